@@ -1,0 +1,327 @@
+.. ==========================================================================
+.. units.rst : unit boundaries and internal streams
+.. ==========================================================================
+
+=======================================
+Lobby-VDEC Unit Interfaces
+=======================================
+
+1 Conventions
+=============
+
+Every unit runs on ``clk`` and the synchronous active-low ``rst_n``. Field
+positions, widths and codes named here in capitals are the macros of
+``rtl/include/lv_defs.vh`` without their ``LV_`` prefix. A stream is a
+valid/ready pair with its payload. A transfer takes place in a cycle in which
+both are high. A valid, once asserted, is held with a stable payload until the
+transfer.
+
+1.1 Internal memory ports
+-------------------------
+
+Every unit that touches memory has one or more memory ports. A port is an
+AXI4 subset with 256-bit data, 40-bit addresses, INCR bursts of full-width
+beats and a 2-bit local ID. The fabric prefixes the local ID with the
+requester index to form the 6-bit ``m_axi`` ID. The signals of a port with
+prefix ``m_x`` are listed in the table below. A read-only port has only the AR
+and R groups, and a write-only port only AW, W and B.
+
+.. table:: Memory port signals
+
+   ========== ============================================== =====
+   Group      Signals                                         Width
+   ========== ============================================== =====
+   AR         m_x_arvalid, m_x_arready                        1
+   AR         m_x_araddr                                      40
+   AR         m_x_arlen (beats minus one)                     3
+   AR         m_x_arid                                        2
+   R          m_x_rvalid, m_x_rready, m_x_rlast               1
+   R          m_x_rdata                                       256
+   R          m_x_rresp                                       2
+   R          m_x_rid                                         2
+   AW         m_x_awvalid, m_x_awready                        1
+   AW         m_x_awaddr, m_x_awlen, m_x_awid                 40, 3, 2
+   W          m_x_wvalid, m_x_wready, m_x_wlast               1
+   W          m_x_wdata, m_x_wstrb                            256, 32
+   B          m_x_bvalid, m_x_bready                          1
+   B          m_x_bresp, m_x_bid                              2, 2
+   ========== ============================================== =====
+
+Every burst stays inside one 256-byte aligned block (MEM_BLOCK_BYTES), so it
+has at most 8 beats and never crosses a 4 KB boundary. Addresses are 32-byte
+aligned. Read data returns in order within one local ID and in any order across
+local IDs. A write burst's data may be presented before, with or after its
+address. An error response is returned to the port, and the unit uses zero data
+and records ``ERRF_AXI`` for its picture.
+
+1.2 Ring positions
+------------------
+
+A record ring has a power-of-two size between RING_MIN_BYTES and
+2^RING_MAX_LOG2 bytes and a base aligned to its size. Positions on a ring are
+free-running 32-bit byte counts. The address of position ``p`` is
+``base + (p mod size)``. A ring is empty when the acknowledged position equals
+the released position, and the writer may write position ``p`` only while
+``p - released < size``.
+
+2 Entropy decoder (lv_ed)
+=========================
+
+The entropy decoder takes one picture at a time. At a start it reads the
+descriptor at ``s_start_desc_addr`` through its bitstream port, writes the
+picture record, parses every slice NAL unit of the bitstream buffer, and ends
+with the end-of-picture record. It then reports done. The ports are listed
+below.
+
+.. table:: lv_ed ports
+
+   ======================= ===== ==== ==========================================
+   Port                    Dir   Bits Meaning
+   ======================= ===== ==== ==========================================
+   s_start_valid/ready     in/out 1   Start a picture
+   s_start_tag             in    4    Decode tag of the picture
+   s_start_desc_addr       in    40   Descriptor address (1,024-byte aligned)
+   s_start_wd_limit        in    32   Watchdog budget in counted cycles
+   started_valid           out   1    Pulse: PIC record position is known
+   started_tag             out   4    Tag of the started picture
+   started_pos             out   32   Ring position of the PIC record
+   m_done_valid/ready      out/in 1   Picture finished
+   m_done_tag              out   4    Tag
+   m_done_flags            out   16   Error flags (ERRF_*)
+   m_done_mbs              out   17   MBs for which MB records were written
+   m_done_cycles           out   32   Counted cycles
+   m_done_timeout          out   1    The watchdog stopped the picture
+   ring_base               in    40   Record ring base
+   ring_size_log2          in    5    Record ring size as a power of two
+   ring_release_pos        in    32   Position up to which the ring is free
+   ring_ack_pos            out   32   Position below which every write is acknowledged
+   bins_count              out   2    Bins decoded in this cycle
+   m_bs_*                  --    --   Read port: descriptor and bitstream
+   m_rec_*                 --    --   Write port: record ring
+   ======================= ===== ==== ==========================================
+
+2.1 Bit window
+--------------
+
+The bitstream reader gives the parsers a window of the RBSP of the current NAL
+unit, after emulation-prevention removal. The window signals are registered.
+
+.. table:: Bit window signals
+
+   ================ ===== ==== ==================================================
+   Signal           Dir   Bits Meaning
+   ================ ===== ==== ==================================================
+   bw_valid         out   1    The window holds at least 32 valid bits, or the
+                               NAL end lies inside it
+   bw_bits          out   64   Next bits, the next bit in bit 63
+   bw_rbsp_left     out   7    Bits before the rbsp_stop_one_bit, saturated at
+                               127 (zero means more_rbsp_data() is false)
+   bw_consume       in    6    Bits consumed in this cycle, 0 to 32
+   bw_overrun       out   1    Sticky: bits past the NAL end were consumed
+   bw_nal_valid     out   1    A new slice NAL unit is at the window start
+   bw_nal_type      out   5    nal_unit_type of it (1 or 5)
+   bw_nal_ref_idc   out   2    nal_ref_idc of it
+   bw_nal_next      in    1    Pulse: skip to the next slice NAL unit
+   bw_end           out   1    No further slice NAL unit in the buffer
+   ================ ===== ==== ==================================================
+
+A consume is applied to the window of the next cycle. Bits past the NAL end
+read as zero. Exactly one parser drives ``bw_consume`` at a time, and the entropy
+decoder's own sequencer selects it.
+
+2.2 Slice parameters
+--------------------
+
+The slice header parser hands the slice-data parser (CABAC or CAVLC) the
+fields below with a one-cycle ``sd_start`` pulse, after writing the slice
+record. The slice-data parser answers with ``sd_done`` and its status.
+
+.. table:: Slice-data parser interface
+
+   ====================== ===== ==== =============================================
+   Signal                 Dir   Bits Meaning
+   ====================== ===== ==== =============================================
+   sd_start               in    1    Start parsing slice data at the window
+   sd_slice_type          in    2    SLICE_P, SLICE_B or SLICE_I
+   sd_first_mb            in    17   first_mb_in_slice
+   sd_slice_qp            in    6    SliceQPY
+   sd_cabac_init_idc      in    2    cabac_init_idc
+   sd_nref0, sd_nref1     in    5    num_ref_idx_lX_active_minus1
+   sd_direct_spatial      in    1    direct_spatial_mv_pred_flag
+   sd_width_mbs           in    9    Picture width in MBs
+   sd_height_mbs          in    9    Picture height in MBs
+   sd_t8x8_mode           in    1    transform_8x8_mode_flag
+   sd_direct_8x8          in    1    direct_8x8_inference_flag
+   sd_cip                 in    1    constrained_intra_pred_flag
+   sd_done                out   1    Pulse: slice data ended
+   sd_done_error          out   1    The slice ended with an error record
+   sd_done_code           out   16   ERRF_* bit of the error
+   sd_done_last_mb        out   17   Address of the last MB record written
+   m_rw_valid/ready       out/in 1   Record words
+   m_rw_data              out   64   Record word
+   m_rw_last              out   1    Last word of a record
+   ====================== ===== ==== =============================================
+
+The slice-data parser writes one MB record per MB, skipped MBs included, and
+ends a slice in error with an ERR record. In an MB record the length field of
+the header is written as zero, and the record writer fills it in.
+
+2.3 Records
+-----------
+
+Records are sequences of 64-bit words, four to a 256-bit beat, word ``i`` of a
+beat in bits ``64i+63:64i``. The fields are given in ``lv_defs.vh`` under
+"Record rings" and specified in the interface specification. Every MB record
+fits in REC_MAX_MB_WORDS words.
+
+3 Reconstruction engine (lv_engine)
+===================================
+
+.. table:: lv_engine ports
+
+   ======================= ===== ==== ==========================================
+   Port                    Dir   Bits Meaning
+   ======================= ===== ==== ==========================================
+   ref_wr_valid            in    1    Write one reference table entry
+   ref_wr_index            in    4    DPB entry index
+   ref_wr_base             in    40   Buffer base of the entry
+   ref_wr_present          in    1    The entry names a valid buffer
+   ref_wr_compressed       in    1    The compressed copy is present
+   ref_wr_fenced           in    1    The buffer is the partner's current output
+   ref_wr_error            in    1    The buffer carries the error flag
+   s_start_valid/ready     in/out 1   Start a picture
+   s_start_tag             in    4    Decode tag
+   s_start_ring            in    2    Record ring of the picture's ED
+   s_start_pos             in    32   Ring position of the picture's PIC record
+   s_start_out_base        in    40   Output buffer base
+   s_start_width_mbs       in    9    Width in MBs
+   s_start_height_mbs      in    9    Height in MBs
+   s_start_wd_limit        in    32   Watchdog budget in counted cycles
+   s_start_fence_active    in    1    Fence-active flag
+   s_start_conceal_ref     in    5    Concealment DPB entry or DC_NONE
+   ring_base               in    40   Base of the selected ring
+   ring_size_log2          in    5    Size of the selected ring
+   ring_ack_pos            in    32   Acknowledged position of the selected ring
+   ring_consumed_pos       out   32   Position up to which records are consumed
+   ring_eop_seen           out   1    Pulse: the picture's EOP record is consumed
+   partner_progress        in    11   Partner's published luma tile rows
+   fence_clear             in    1    Pulse: clear the fence-active flag
+   progress                out   11   Published luma tile rows
+   cur_mb_addr             out   17   Current MB address for RWS
+   m_done_valid/ready      out/in 1   Picture finished
+   m_done_tag              out   4    Tag
+   m_done_result           out   8    RESULT_*
+   m_done_flags            out   16   ERRF_*
+   m_done_decoded          out   17   MBs decoded from records
+   m_done_concealed        out   17   MBs concealed
+   m_done_cycles           out   32   Counted cycles
+   m_done_errmap           out   320  Error map, bit r for MB row r
+   stall_rec, stall_fence  out   1    Stall reasons of this cycle
+   stall_write, stall_read out   1    Stall reasons of this cycle
+   mb_done                 out   1    Pulse: one MB written back
+   m_rec_*                 --    --   Read port: records
+   m_col_*                 --    --   Read port: co-located motion
+   m_ref_*                 --    --   Read port: reference tiles
+   m_wb_*                  --    --   Write port: pixels and motion
+   ======================= ===== ==== ==========================================
+
+3.1 MB information stream
+-------------------------
+
+The record reader sends one transfer per MB, concealed MBs included, on
+``mbi_valid``, ``mbi_ready`` and ``mbi_data`` (MBI_W bits, fields MBI_*). The
+engine broadcasts it to the units that need it through their own FIFOs. A
+concealed MB with a valid concealment reference has kind KIND_P_SKIP and the
+conceal bit set, and the MV unit then uses a zero vector on the concealment
+entry. A concealed MB without one has kind KIND_I_16X16, DC prediction (mode 2),
+no coded block pattern and the conceal bit set.
+
+Before the first MB of a picture the record reader writes the 28 scaling-list
+words of the PIC record through ``sl_wr_valid``, ``sl_wr_index`` (5 bits) and
+``sl_wr_data`` (64 bits), and the picture's flat-scaling bit through
+``sl_flat``.
+
+3.2 Coefficient stream
+----------------------
+
+The record reader expands each coded block to dense levels in scan order,
+eight a beat. A 4x4 block takes two beats, a chroma DC block one and an 8x8
+block eight. AC blocks keep their zigzag positions 1 to 15, position 0 being
+zero. An I_PCM MB sends its 384 samples as 48 beats of category CAT_PCM
+(luma raster, then Cb, then Cr). An MB without coded blocks sends one beat of
+category CAT_NONE. Blocks follow the order of the MB record.
+
+.. table:: Coefficient stream signals
+
+   ============== ==== =========================================================
+   Signal         Bits Meaning
+   ============== ==== =========================================================
+   coef_valid     1    Beat valid
+   coef_ready     1    Beat accepted
+   coef_data      128  Eight levels, entry j in bits 16j+15:16j
+   coef_cat       4    CAT_* of the block
+   coef_idx       4    Block index within its category
+   coef_beat      3    Beat number within the block
+   coef_blk_last  1    Last beat of the block
+   coef_mb_last   1    Last beat of the MB
+   ============== ==== =========================================================
+
+3.3 Prediction stream
+---------------------
+
+The inter prediction unit sends, for every MB of an inter kind and every MB
+concealed by copy, 24 beats of 16 predicted samples: the 16 luma 4x4 blocks in
+decoding order, then the four Cb and the four Cr blocks. Samples of a beat are
+in raster order within the block, sample j in bits ``8j+7:8j``.
+
+.. table:: Prediction stream signals
+
+   ============== ==== =========================================================
+   Signal         Bits Meaning
+   ============== ==== =========================================================
+   pred_valid     1    Beat valid
+   pred_ready     1    Beat accepted
+   pred_data      128  Sixteen samples
+   pred_blk       5    0 to 15 luma, 16 to 19 Cb, 20 to 23 Cr
+   pred_mb_last   1    Last beat of the MB
+   ============== ==== =========================================================
+
+3.4 Motion information stream
+-----------------------------
+
+The MV unit sends four beats per MB, one per 8x8 quadrant, intra MBs included,
+on ``mvi_valid``, ``mvi_ready``, ``mvi_data`` (MVI_W bits), ``mvi_quad`` (2 bits)
+and ``mvi_mb_last``. A beat holds the list 0 and list 1 references of the
+quadrant as {valid, DPB index} and, for each of its four 4x4 blocks in raster
+order, the list 0 x and y and the list 1 x and y components, 16 bits each,
+starting at bit 10. An unused list has its valid bit clear and zero vectors.
+The deblocking unit derives boundary strengths from it.
+
+3.5 Tile stream
+---------------
+
+Deblocking sends finished tiles to the write-back unit, half a tile a beat.
+
+.. table:: Tile stream signals
+
+   ============== ==== =========================================================
+   Signal         Bits Meaning
+   ============== ==== =========================================================
+   tile_valid     1    Beat valid
+   tile_ready     1    Beat accepted
+   tile_data      256  Two tile rows of 16 bytes, byte b of row r at bits
+                       8(16r+b)+7:8(16r+b)
+   tile_plane     1    0 luma, 1 interleaved CbCr
+   tile_x         9    Tile column
+   tile_row       11   Tile row of the plane
+   tile_half      1    0 for rows 0 and 1, 1 for rows 2 and 3
+   tile_last      1    Last beat of the picture
+   ============== ==== =========================================================
+
+Tiles of one plane's tile row may arrive in any order. The write-back unit
+counts the tiles of every row and publishes progress ``p``, the largest value
+for which luma tile rows 0 to ``p-1``, chroma tile rows 0 to ``p/2-1`` (integer
+division) and the motion records of MB rows 0 to ``p/4-1`` are all written and
+acknowledged. A luma read of tile row ``r`` therefore waits for ``p > r``, a
+chroma read of tile row ``c`` for ``p > 2c+1`` and a co-located read of MB row
+``y`` for ``p > 4y+3``.
