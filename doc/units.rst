@@ -325,3 +325,67 @@ division) and the motion records of MB rows 0 to ``p/4-1`` are all written and
 acknowledged. A luma read of tile row ``r`` therefore waits for ``p > r``, a
 chroma read of tile row ``c`` for ``p > 2c+1`` and a co-located read of MB row
 ``y`` for ``p > 4y+3``.
+
+4 Top level
+===========
+
+The full build is ``lv_vdec_full`` and the edge build ``lv_vdec_edge``. Each is
+a wrapper that fixes the parameters of ``lv_vdec_core`` and has the ports
+below, with ``DW`` equal to 256 in the full build and 128 in the edge build.
+
+.. table:: Top-level ports
+
+   ==================================== ===== ======= ===========================
+   Port                                 Dir   Bits    Meaning
+   ==================================== ===== ======= ===========================
+   clk                                  in    1       Core and bus clock
+   rst_n                                in    1       Synchronous reset, active low
+   s_axil_awvalid, s_axil_awready       in/out 1      Write address handshake
+   s_axil_awaddr                        in    16      Write address
+   s_axil_awprot                        in    3       Ignored
+   s_axil_wvalid, s_axil_wready         in/out 1      Write data handshake
+   s_axil_wdata                         in    32      Write data
+   s_axil_wstrb                         in    4       Byte strobes
+   s_axil_bvalid, s_axil_bready         out/in 1      Write response handshake
+   s_axil_bresp                         out   2       Write response
+   s_axil_arvalid, s_axil_arready       in/out 1      Read address handshake
+   s_axil_araddr                        in    16      Read address
+   s_axil_arprot                        in    3       Ignored
+   s_axil_rvalid, s_axil_rready         out/in 1      Read data handshake
+   s_axil_rdata                         out   32      Read data
+   s_axil_rresp                         out   2       Read response
+   irq                                  out   1       Level interrupt
+   m_axi_awvalid, m_axi_awready         out/in 1      Write address handshake
+   m_axi_awid                           out   6       Write ID
+   m_axi_awaddr                         out   40      Write address
+   m_axi_awlen                          out   8       Beats minus one, at most 15
+   m_axi_awsize                         out   3       log2(DW/8)
+   m_axi_awburst                        out   2       INCR
+   m_axi_awlock, m_axi_awcache,
+   m_axi_awprot                         out   1, 4, 3 Zero, 4'b0011, zero
+   m_axi_wvalid, m_axi_wready           out/in 1      Write data handshake
+   m_axi_wdata                          out   DW      Write data
+   m_axi_wstrb                          out   DW/8    Byte strobes
+   m_axi_wlast                          out   1       Last beat
+   m_axi_bvalid, m_axi_bready           in/out 1      Write response handshake
+   m_axi_bid                            in    6       Response ID
+   m_axi_bresp                          in    2       Response
+   m_axi_arvalid, m_axi_arready         out/in 1      Read address handshake
+   m_axi_arid                           out   6       Read ID
+   m_axi_araddr                         out   40      Read address
+   m_axi_arlen                          out   8       Beats minus one, at most 15
+   m_axi_arsize                         out   3       log2(DW/8)
+   m_axi_arburst                        out   2       INCR
+   m_axi_arlock, m_axi_arcache,
+   m_axi_arprot                         out   1, 4, 3 Zero, 4'b0011, zero
+   m_axi_rvalid, m_axi_rready           in/out 1      Read data handshake
+   m_axi_rid                            in    6       Read ID
+   m_axi_rdata                          in    DW      Read data
+   m_axi_rresp                          in    2       Response
+   m_axi_rlast                          in    1       Last beat
+   ==================================== ===== ======= ===========================
+
+``lv_vdec_core`` has the parameters ``NUM_ED``, ``NUM_RE``, ``NUM_CTX``,
+``HAS_L2``, ``AXI_DW``, ``MAX_WIDTH_MBS`` and ``MAX_HEIGHT_MBS`` with the values
+of the build table in the architecture, so the proofs can instantiate it at 4
+by 3 MBs.
