@@ -10,7 +10,9 @@ TESTS      ?=
 
 export BUILD
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model clean format
+
+FORMAT     := verible-verilog-format --indentation_spaces=4 --column_limit=100 --inplace
 
 all: lint test elab
 
@@ -25,3 +27,6 @@ test-%:
 
 clean:
 	rm -rf $(BUILD)
+
+format:
+	$(FORMAT) $(shell find rtl -name '*.v')

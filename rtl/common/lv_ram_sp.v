@@ -10,13 +10,13 @@ module lv_ram_sp #(
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wdata,
-    output reg  [WIDTH-1:0]  rdata
+    input  wire [ WIDTH-1:0] wdata,
+    output reg  [ WIDTH-1:0] rdata
 );
 
     // Behavioral array. Arrays over 4,096 bits are mapped to the PDK's
     // macros by the layout configuration, which replaces this body.
-    reg [WIDTH-1:0] mem [0:DEPTH-1];
+    reg [WIDTH-1:0] mem[0:DEPTH-1];
 
     always @(posedge clk) begin
         if (en) begin

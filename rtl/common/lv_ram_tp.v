@@ -9,15 +9,15 @@ module lv_ram_tp #(
     input  wire              clk,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [WIDTH-1:0]  wr_data,
+    input  wire [ WIDTH-1:0] wr_data,
     input  wire              rd_en,
     input  wire [ADDR_W-1:0] rd_addr,
-    output reg  [WIDTH-1:0]  rd_data
+    output reg  [ WIDTH-1:0] rd_data
 );
 
     // A read of the address written in the same cycle returns the old word,
     // as the register-file macros do.
-    reg [WIDTH-1:0] mem [0:DEPTH-1];
+    reg [WIDTH-1:0] mem[0:DEPTH-1];
 
     always @(posedge clk) begin
         if (wr_en) begin
