@@ -2,8 +2,8 @@
 # tools.mk : commands of the simulator, synthesis and checkers
 # ============================================================================
 SIM          ?= poppy sim
-SIM_RANDOM    = --two-state=random:$(1) --two-state-module $(2)
+SIM_RANDOM   ?= --two-state=random:%s --two-state-module %s
 VERILATOR    ?= verilator
 SLANG        ?= slang
 ELAB_LINT    ?= gatesyn lint --rules chip --no-latches
-export SIM
+export SIM SIM_RANDOM
