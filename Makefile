@@ -17,6 +17,23 @@ FORMAT     := verible-verilog-format --indentation_spaces=4 --column_limit=100 -
 all: lint test elab
 
 # ----------------------------------------------------------------------------
+# Lint of both shipped builds
+# ----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall -F $(RTL_FULL) --top-module lv_vdec_full
+	$(VERILATOR) --lint-only -Wall -F $(RTL_EDGE) --top-module lv_vdec_edge
+	$(SLANG) -q -F $(RTL_FULL) --top lv_vdec_full
+	$(SLANG) -q -F $(RTL_EDGE) --top lv_vdec_edge
+	python3 sw/gen_regs.py --check
+
+# ----------------------------------------------------------------------------
+# Elaboration: no unintended latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+elab:
+	$(ELAB_LINT) --top lv_vdec_full -F $(RTL_FULL)
+	$(ELAB_LINT) --top lv_vdec_edge -F $(RTL_EDGE)
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 test:

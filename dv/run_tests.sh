@@ -31,8 +31,14 @@ for t in "${tests[@]}"; do
     for s in $seeds; do
         [ $ok -eq 1 ] || break
         log=$out/seed$s.log
+        extra=()
+        # A random start state: the file names the module whose state is drawn.
+        if [ -f "$dir/random_state" ]; then
+            : "${SIM_RANDOM:?SIM_RANDOM must give the simulator's random-state options}"
+            read -r -a extra < <(printf "$SIM_RANDOM\n" "$s" "$(head -1 "$dir/random_state")")
+        fi
         timeout "${TEST_TIMEOUT:-1200}" $SIM -F "$dir/files.f" --top "tb_$t" --seed "$s" \
-            "+out_dir=$out" "${args[@]}" > "$log" 2>&1
+            "${extra[@]+"${extra[@]}"}" "+out_dir=$out" "${args[@]+"${args[@]}"}" > "$log" 2>&1
         rc=$?
         checks=$(sed -n 's/^TEST PASSED checks=\([0-9]*\).*/\1/p' "$log" | tail -1)
         if [ $rc -ne 0 ] || [ -z "$checks" ] || [ "$checks" -eq 0 ]; then
