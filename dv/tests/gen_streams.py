@@ -1,0 +1,218 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_streams.py : encode test streams and decode reference frames
+# ============================================================================
+"""Encodes the top-level test streams with ffmpeg's libx264 and decodes their
+reference frames with ffmpeg's own decoder, into dv/tests/cases/.
+
+Run it from anywhere: python3 dv/tests/gen_streams.py [--check] [case ...]
+--check re-encodes into a scratch folder and compares with the committed files.
+"""
+
+import argparse
+import hashlib
+import os
+import shutil
+import subprocess
+import sys
+import tempfile
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+CASES_DIR = os.path.join(HERE, "cases")
+
+# ----------------------------------------------------------------------------
+# Case table
+# ----------------------------------------------------------------------------
+# Release-1 cases use I and P pictures only, with no 8x8 transform, no
+# weighted prediction and flat scaling, so they need no later feature.
+BASE_IP = ["-bf", "0", "-8x8dct", "0", "-weightp", "0", "-refs", "2"]
+INTRA = ["-g", "1", "-bf", "0", "-8x8dct", "0"]
+BFEAT = ["-bf", "2", "-b-pyramid", "normal", "-weightp", "2", "-8x8dct", "1", "-refs", "3"]
+
+
+def src(kind, width, height):
+    size = "size=%dx%d:rate=25" % (width, height)
+    if kind == "testsrc":
+        return "testsrc=" + size
+    if kind == "testsrc2":
+        return "testsrc2=" + size
+    if kind == "mandelbrot":
+        return "mandelbrot=" + size
+    if kind == "noise":
+        return "testsrc2=%s,noise=alls=40:allf=t+u:all_seed=7" % size
+    raise ValueError(kind)
+
+
+# name: (source, width, height, frames, qp, coder, extra options, reference)
+# reference is "yuv" (raw 4:2:0 frames) or "md5" (one MD5 per frame)
+CASES = {
+    "i_cabac":      ("testsrc2",   80,   48, 3, 26, 1, INTRA, "yuv"),
+    "i_cavlc":      ("mandelbrot", 80,   48, 3, 26, 0, INTRA, "yuv"),
+    "p_cabac":      ("noise",      80,   48, 5, 26, 1, BASE_IP, "yuv"),
+    "p_cavlc":      ("testsrc",    80,   48, 5, 26, 0, BASE_IP, "yuv"),
+    "slices_cabac": ("noise",     112,   80, 3, 26, 1, BASE_IP + ["-x264-params", "slices=3"],
+                     "yuv"),
+    "slices_cavlc": ("mandelbrot", 112,  80, 3, 26, 0, BASE_IP + ["-x264-params", "slices=3"],
+                     "yuv"),
+    "qp10":         ("noise",      80,   48, 3, 10, 1, BASE_IP, "yuv"),
+    "qp18":         ("noise",      80,   48, 3, 18, 1, INTRA, "yuv"),
+    "qp18_cavlc":   ("noise",      80,   48, 3, 18, 0, BASE_IP, "yuv"),
+    "qp34":         ("testsrc",    80,   48, 3, 34, 1, BASE_IP, "yuv"),
+    "qp51":         ("mandelbrot", 80,   48, 3, 51, 0, BASE_IP, "yuv"),
+    "odd_48x32":    ("noise",      48,   32, 4, 26, 1, BASE_IP, "yuv"),
+    "odd_80x48":    ("mandelbrot", 80,   48, 4, 28, 0, BASE_IP, "yuv"),
+    "odd_112x80":   ("testsrc",   112,   80, 4, 24, 1, BASE_IP, "yuv"),
+    "one_mb_wide":  ("noise",      16,   64, 4, 26, 1, BASE_IP, "yuv"),
+    "max_width":    ("testsrc2", 7680,   32, 2, 30, 1, BASE_IP, "md5"),
+    "b_spatial_cabac":  ("noise",     80, 48, 7, 26, 1, BFEAT + ["-direct-pred", "spatial"],
+                         "yuv"),
+    "b_temporal_cabac": ("testsrc",   80, 48, 7, 26, 1, BFEAT + ["-direct-pred", "temporal"],
+                         "yuv"),
+    "b_spatial_cavlc":  ("mandelbrot", 80, 48, 7, 26, 0, BFEAT + ["-direct-pred", "spatial"],
+                         "yuv"),
+    "b_temporal_cavlc": ("noise",     80, 48, 7, 26, 0, BFEAT + ["-direct-pred", "temporal"],
+                         "yuv"),
+}
+
+COMMON = ["-c:v", "libx264", "-preset", "medium", "-threads", "1",
+          "-flags", "+bitexact", "-fflags", "+bitexact", "-pix_fmt", "yuv420p"]
+
+
+# ----------------------------------------------------------------------------
+# Helpers
+# ----------------------------------------------------------------------------
+def run(cmd):
+    result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.PIPE)
+    if result.returncode != 0:
+        sys.stderr.write(result.stderr.decode(errors="replace"))
+        raise SystemExit("command failed: " + " ".join(cmd))
+    return result.stdout
+
+
+def ffmpeg_version():
+    return run(["ffmpeg", "-version"]).decode().splitlines()[0].strip()
+
+
+def encode(name, folder):
+    kind, width, height, frames, qp, coder, extra, _ = CASES[name]
+    stream = os.path.join(folder, name + ".264")
+    cmd = ["ffmpeg", "-hide_banner", "-nostdin", "-y", "-f", "lavfi",
+           "-i", src(kind, width, height), "-frames:v", str(frames)] + COMMON
+    cmd += ["-coder", str(coder), "-qp", str(qp)] + extra + ["-f", "h264", stream]
+    run(cmd)
+    return stream
+
+
+def decode(stream):
+    """Reference frames in output order, as a list of yuv420p frame bytes."""
+    raw = run(["ffmpeg", "-hide_banner", "-nostdin", "-threads", "1", "-i", stream,
+               "-f", "rawvideo", "-pix_fmt", "yuv420p", "-fps_mode", "passthrough", "-"])
+    return raw
+
+
+def frame_md5s(raw, width, height):
+    size = width * height * 3 // 2
+    if len(raw) % size:
+        raise SystemExit("decoded size is not a whole number of frames")
+    return [hashlib.md5(raw[i:i + size]).hexdigest() for i in range(0, len(raw), size)]
+
+
+def make_case(name, folder):
+    _, width, height, frames, _, _, _, ref = CASES[name]
+    stream = encode(name, folder)
+    raw = decode(stream)
+    md5s = frame_md5s(raw, width, height)
+    if len(md5s) != frames:
+        raise SystemExit("%s: decoded %d frames, expected %d" % (name, len(md5s), frames))
+    files = [name + ".264"]
+    if ref == "yuv":
+        with open(os.path.join(folder, name + ".yuv"), "wb") as handle:
+            handle.write(raw)
+        files.append(name + ".yuv")
+    else:
+        with open(os.path.join(folder, name + ".md5"), "w") as handle:
+            for index, digest in enumerate(md5s):
+                handle.write("%d %s\n" % (index, digest))
+        files.append(name + ".md5")
+    return files
+
+
+def write_manifest(folder, entries, version):
+    lines = [
+        "# Generated by dv/tests/gen_streams.py; do not edit by hand.",
+        "# Encoder and decoder: " + version,
+        "# Streams are Annex B H.264 from libx264. Reference frames are ffmpeg's",
+        "# decoded output in display order, raw yuv420p (.yuv), or for the",
+        "# 7,680-wide case one MD5 per frame (.md5) of the same raw frames.",
+        "# case width height frames qp coder file bytes sha256",
+    ]
+    for name in sorted(entries):
+        _, width, height, frames, qp, coder, _, _ = CASES[name]
+        for fname in entries[name]:
+            path = os.path.join(folder, fname)
+            with open(path, "rb") as handle:
+                digest = hashlib.sha256(handle.read()).hexdigest()
+            lines.append("%s %d %d %d %d %d %s %d %s" % (
+                name, width, height, frames, qp, coder, fname, os.path.getsize(path), digest))
+    with open(os.path.join(folder, "MANIFEST"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def read_manifest(folder=CASES_DIR):
+    """Case table from the manifest: name -> dict of fields and files."""
+    cases = {}
+    with open(os.path.join(folder, "MANIFEST")) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            name, width, height, frames, qp, coder, fname, size, digest = line.split()
+            case = cases.setdefault(name, {"width": int(width), "height": int(height),
+                                           "frames": int(frames), "qp": int(qp),
+                                           "coder": int(coder), "files": {}})
+            case["files"][fname] = (int(size), digest)
+    return cases
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--check", action="store_true",
+                        help="regenerate into a scratch folder and compare")
+    parser.add_argument("cases", nargs="*")
+    args = parser.parse_args()
+    names = args.cases or sorted(CASES)
+    version = ffmpeg_version()
+
+    if args.check:
+        scratch = tempfile.mkdtemp()
+        try:
+            committed = read_manifest()
+            bad = 0
+            for name in names:
+                for fname in make_case(name, scratch):
+                    with open(os.path.join(scratch, fname), "rb") as handle:
+                        digest = hashlib.sha256(handle.read()).hexdigest()
+                    if committed[name]["files"][fname][1] != digest:
+                        print("DIFFERS %s" % fname)
+                        bad += 1
+            print("%d cases checked, %d files differ" % (len(names), bad))
+            return 1 if bad else 0
+        finally:
+            shutil.rmtree(scratch)
+
+    os.makedirs(CASES_DIR, exist_ok=True)
+    entries = {}
+    if args.cases and os.path.exists(os.path.join(CASES_DIR, "MANIFEST")):
+        for name, case in read_manifest().items():
+            entries[name] = list(case["files"])
+    for name in names:
+        entries[name] = make_case(name, CASES_DIR)
+        print("%-18s %s" % (name, " ".join(entries[name])))
+    write_manifest(CASES_DIR, entries, version)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
