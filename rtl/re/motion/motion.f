@@ -1,0 +1,2 @@
++incdir+../../include
+lv_engine.v
