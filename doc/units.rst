@@ -118,6 +118,7 @@ unit, after emulation-prevention removal. The window signals are registered.
                                127 (zero means more_rbsp_data() is false)
    bw_consume       in    6    Bits consumed in this cycle, 0 to 32
    bw_overrun       out   1    Sticky: bits past the NAL end were consumed
+   bw_bit_phase     out   3    RBSP bits consumed so far, modulo 8
    bw_nal_valid     out   1    A new slice NAL unit is at the window start
    bw_nal_type      out   5    nal_unit_type of it (1 or 5)
    bw_nal_ref_idc   out   2    nal_ref_idc of it
