@@ -1,0 +1,3 @@
+-F ../common/common.f
++incdir+../include
+lv_ed.v
