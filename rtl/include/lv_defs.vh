@@ -96,6 +96,16 @@
 `define LV_MOTION_MB_BYTES      128
 `define LV_BUF_BASE_ALIGN       4096
 
+// Compressed reference format
+`define LV_CMP_K_W              3
+`define LV_CMP_ESC_ONES         16
+`define LV_CMP_ESC_BITS         9
+`define LV_CMP_ROW_MIN_BITS     26
+`define LV_CMP_ROW_MAX_BITS     128
+`define LV_CMP_TILE_RAW_BITS    512
+`define LV_CMP_HDR_BYTES        4
+`define LV_CMP_GRAY             8'd128
+
 // ----------------------------------------------------------------------------
 // Record rings
 // ----------------------------------------------------------------------------
@@ -422,6 +432,7 @@
 `define LV_R_CTX_PENDING        16'h0024
 `define LV_R_CTX_PENDING_EN     16'h0028
 `define LV_R_ERROR              16'h002C
+`define LV_R_STATUS             16'h0030
 `define LV_R_RING0_BASE_LO      16'h0040
 `define LV_R_RING0_BASE_HI      16'h0044
 `define LV_R_RING0_SIZE         16'h0048
@@ -482,10 +493,26 @@
 `define LV_GERR_DESC_AXI        1
 `define LV_GERR_RING_CFG        2
 
+// Global status, build parameter and maximum size fields
+`define LV_GS_IDLE              0
+`define LV_BLD_NUM_ED           3:0
+`define LV_BLD_NUM_RE           7:4
+`define LV_BLD_NUM_CTX          15:8
+`define LV_BLD_AXI_DW           27:16
+`define LV_BLD_HAS_L2           28
+`define LV_MS_WIDTH             15:0
+`define LV_MS_HEIGHT            31:16
+
+// Performance counter control fields
+`define LV_PC_ENABLE            0
+`define LV_PC_CLEAR             1
+`define LV_RWS_THRESH_MBS       16:0
+
 // Reset values
 `define LV_RWS_THRESH_RESET     32'd2
 `define LV_WD_LIMIT_RESET       32'd4096
 `define LV_RING_INDEX_W         16
+`define LV_CTX_RING_MAX         32768
 
 // ----------------------------------------------------------------------------
 // Engine internal streams
