@@ -327,6 +327,56 @@ acknowledged. A luma read of tile row ``r`` therefore waits for ``p > r``, a
 chroma read of tile row ``c`` for ``p > 2c+1`` and a co-located read of MB row
 ``y`` for ``p > 4y+3``.
 
+3.6 Motion record stream
+------------------------
+
+The MV unit sends the write-back unit one 128-byte motion record per MB,
+intra and concealed MBs included, as four beats of 256 bits in MB address
+order. The write-back unit stores record ``a`` at byte ``128a`` of the motion
+area. An all-zero record stands for an intra MB with zero motion, and the
+abort fill writes it.
+
+.. table:: Motion record stream signals
+
+   ============== ==== =========================================================
+   Signal         Bits Meaning
+   ============== ==== =========================================================
+   mrec_valid     1    Beat valid
+   mrec_ready     1    Beat accepted
+   mrec_data      256  Bytes 32b to 32b+31 of the record in beat b
+   mrec_mb_addr   17   MB address of the record
+   mrec_beat      2    Beat number b
+   mrec_last      1    Last beat of the record
+   ============== ==== =========================================================
+
+3.7 Residual and reconstruction streams
+---------------------------------------
+
+The inverse transform unit sends the intra unit 24 residual beats per MB in
+decoding order (16 luma 4x4 blocks, then four Cb and four Cr blocks), sample
+``j`` of a block in raster order at bits ``16j+15:16j``, signed. A beat with
+``res_zero`` set carries an all-zero block. For I_PCM the beats carry the
+samples themselves, in the same block order, with ``res_pcm`` set. The intra
+unit sends the deblocking unit 24 beats per MB in the same order, sixteen
+8-bit samples a beat as in the prediction stream, with the MB information
+held on ``rec_mbi`` throughout the MB.
+
+.. table:: Residual and reconstruction stream signals
+
+   ============== ==== =========================================================
+   Signal         Bits Meaning
+   ============== ==== =========================================================
+   res_data       256  Sixteen residuals or PCM samples
+   res_blk        5    Block number as in pred_blk
+   res_zero       1    All residuals are zero
+   res_pcm        1    The beat holds I_PCM samples
+   res_mb_last    1    Last beat of the MB
+   rec_data       128  Sixteen reconstructed samples
+   rec_blk        5    Block number as in pred_blk
+   rec_mb_last    1    Last beat of the MB
+   rec_mbi        179  MB information of the MB
+   ============== ==== =========================================================
+
 4 Top level
 ===========
 

@@ -1,0 +1,5 @@
++incdir+../../include
+lv_iqit.v
+lv_intra.v
+lv_deblock.v
+lv_writeback.v
