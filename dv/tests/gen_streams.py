@@ -72,6 +72,9 @@ CASES = {
                          "yuv"),
     "b_temporal_cavlc": ("noise",     80, 48, 7, 26, 0, BFEAT + ["-direct-pred", "temporal"],
                          "yuv"),
+    "b_cqm_cabac":      ("noise",     80, 48, 7, 24, 1, BFEAT + ["-direct-pred", "spatial",
+                                                                 "-x264-params", "cqm=jvt"],
+                         "yuv"),
 }
 
 COMMON = ["-c:v", "libx264", "-preset", "medium", "-threads", "1",
