@@ -553,6 +553,11 @@
 `define LV_MVI_REF_L1           9:5
 `define LV_MVI_MV0              73:10
 `define LV_MVI_W                266
+// Motion syntax, record reader to MV unit: word kinds of a group
+`define LV_MVS_MB               2'd0
+`define LV_MVS_MVD              2'd1
+`define LV_MVS_SLICE            2'd2
+`define LV_MVS_DPB              2'd3
 // Tile stream: half a tile a beat
 `define LV_TILE_BEAT_W          256
 
