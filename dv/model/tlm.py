@@ -292,18 +292,24 @@ class Model:
 # ----------------------------------------------------------------------------
 # Dispatch order rules
 # ----------------------------------------------------------------------------
-def check_dispatch(order, sync_contexts=()):
+def check_dispatch(order, pairs=()):
     """Problems with an observed global dispatch order, a list of
-    (ctx, index, engine) in start order. Empty when legal."""
+    (ctx, index, engine) in start order. pairs lists (ctx, first, second) of
+    sync pairs that were admitted as one unit. Empty when legal."""
     problems = []
     last = {}
-    for position, (ctx, index, engine) in enumerate(order):
+    for ctx, index, _ in order:
         if ctx in last and index <= last[ctx]:
             problems.append("ctx %d index %d started after index %d" % (ctx, index, last[ctx]))
         last[ctx] = index
-    for ctx in sync_contexts:
-        starts = [(pos, idx) for pos, (c, idx, _) in enumerate(order) if c == ctx]
-        for (pos_a, idx_a), (pos_b, idx_b) in zip(starts[0::2], starts[1::2]):
-            if idx_b == idx_a + 1 and pos_b != pos_a + 1:
-                problems.append("sync pair %d,%d of ctx %d not consecutive" % (idx_a, idx_b, ctx))
+    position = {(ctx, index): pos for pos, (ctx, index, _) in enumerate(order)}
+    engine = {(ctx, index): eng for ctx, index, eng in order}
+    for ctx, first, second in pairs:
+        a, b = (ctx, first), (ctx, second)
+        if a not in position or b not in position:
+            problems.append("sync pair %d,%d of ctx %d not dispatched" % (first, second, ctx))
+        elif position[b] != position[a] + 1:
+            problems.append("sync pair %d,%d of ctx %d not consecutive" % (first, second, ctx))
+        elif engine[a] == engine[b]:
+            problems.append("sync pair %d,%d of ctx %d on one engine" % (first, second, ctx))
     return problems
