@@ -2,4 +2,7 @@
 lv_inter_luma.v
 lv_inter_chroma.v
 lv_inter.v
+lv_mvd_pred.v
+lv_mvd_emit.v
+lv_mvd.v
 lv_engine.v
