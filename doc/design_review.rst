@@ -1,0 +1,138 @@
+.. ==========================================================================
+.. design_review.rst : findings of the design reviews and their tests
+.. ==========================================================================
+
+=======================================
+Lobby-VDEC Design Review
+=======================================
+
+1 Findings
+==========
+
+The architecture was reviewed against the requirements before design work
+started. The reviewers worked concrete cases through the plan and recomputed
+its budgets. A second review of the plan found six further cases. Every fix
+below is part of the architecture and of the interface specification.
+
+The test column names the test, run or proof of the test plan (Lobby-VDEC
+Test Plan) that is to cover each case. None of these exists yet, so no
+finding is covered at present.
+
+The table below lists the findings. Rows 1 to 12 come from the first review
+and rows 13 to 18 from the second.
+
+.. list-table:: Design review findings
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A finished picture's writer tag stayed in the buffer table and was later reused. With three references, IBBP and asynchronous dispatch, P9 on one RE fetched from I0's buffer, matched the reused tag of B7 on the other RE and waited for B7, while B7 waited for P9. Both engines hung.
+     - Critical
+     - Fences are resolved once, at RE start. An entry is fenced only when its buffer is the other RE's current output, and the fence-active flag is cleared when that picture completes. No stored tag is compared at fetch time.
+     - None yet. Planned: top_async_tags, the fence-order checker and the wait-order proof F2.
+   * - 2
+     - RWS applied to a dependent pair (P6 and the B4 that references it) blocked P6 whenever B4 was not waiting on its fence, because progress in whole tile rows keeps the gap above one MB row. The engines took turns, for 1.5 times one engine on IBBP and 1.0 on IPPP, and asynchronous pairs were throttled for whole pictures.
+     - Major
+     - RWS applies only to a synchronous pair of one context in which neither picture lists the other's output, decided at dispatch. The block lifts while the slower RE stalls on anything but its own L2 grant.
+     - None yet. Planned: perf_two_engine with RWS on and off, and top_rws_dependent.
+   * - 3
+     - Synchronous pairs could fail to form: a sync context interleaved with an async one in the global order, a lone last picture, a rejected partner, or an IPPP pair whose second picture writes the buffer the first reads. Each left a picture with no dispatch and no status.
+     - Critical
+     - A sync context's two pictures are admitted as one unit at consecutive global positions. The first goes alone when the second is not queued, is rejected or is held by the buffer rule.
+     - None yet. Planned: top_sync_modes.
+   * - 4
+     - The watchdog counted cycles spent waiting on other pictures. A hostile context holding both REs for its full budget made an intact context's ED wait on a full ring until its own watchdog fired.
+     - Critical
+     - The watchdog counts only cycles in which the unit's own picture could move. The ED pauses on a full ring, and the RE on records, fences and RWS.
+     - None yet. Planned: err_hostile.
+   * - 5
+     - An RE aborted at MB row 100 published full progress over rows it had never written. Later pictures already admitted read the old rows and stale compressed headers with a clean status, and a garbage header could send the decompressor outside its slot.
+     - Critical
+     - The aborted RE's write-back fills every unwritten tile, segment, header and motion record before publishing progress. The buffer keeps an error flag that referencing pictures report, and the decompressor validates every size header.
+     - None yet. Planned: err_watchdog and err_garbage_ref.
+   * - 6
+     - Four raw tiles (256 bytes) plus a size header inside the slot overflowed the 256-byte slot into the next segment.
+     - Critical
+     - Size headers live in a separate header array, each tile row's headers starting on a 128-byte line. The slot holds tile data only, and the raw fallback bounds it at 256 bytes.
+     - None yet. Planned: the noise-segment round trip in the rc testbench and the round-trip proof F4.
+   * - 7
+     - A decompressor of 4 samples per cycle needed 144 cycles for a P MB and 288 for a bi-predicted B MB, and a compressor at that rate had no margin within 96 cycles.
+     - Major
+     - The decompressor has four tile decoders of four row decoders each, 16 samples per cycle. The compressor codes 8 samples per cycle with a double-buffered write-combine buffer.
+     - None yet. Planned: perf_cycles with recompression on.
+   * - 8
+     - 32 outstanding L1 misses covered only 1.8 MBs of lead against a 215-cycle miss latency, so one engine averaged about 108 cycles per MB on IBBP.
+     - Major
+     - 64 misses outstanding per RE, and a lookahead sized by the full miss latency rather than a count of MBs.
+     - None yet. Planned: perf_cycles at 200-cycle latency and 80% ready, L2 on and off and in the edge build.
+   * - 9
+     - The L2 refused lines of a picture still being written, so in IPPP and dependent pairs every compressed tile read fetched its header and shared sectors again, raising the bytes per pixel.
+     - Major
+     - The L2 allocates lines of a picture being written once its fence has released them. Lines never span tile rows, and rows stay final until the buffer is reassigned.
+     - None yet. Planned: perf_bandwidth on an asynchronous IPPP stream with two REs.
+   * - 10
+     - With whole 128-byte line fills and headers inside the slot, a segment compressed 2:1 still cost two lines, as much as raw, and a header miss added a dependent round trip.
+     - Major
+     - Per-sector valid bits with fills of the sectors needed only, and line-aligned header rows that one cached line serves for many segments.
+     - None yet. Planned: perf_bandwidth, L2 and recompression on against both bypassed.
+   * - 11
+     - The chroma line buffer held 2 rows, but whole 8x4 CbCr tiles need a 4-row shift because the next row's edge filter rewrites row 7.
+     - Critical
+     - Four luma and four CbCr rows of 7,680 bytes, with the 4-row shift stated for both planes.
+     - None yet. Planned: top_max_width and the deblock testbench.
+   * - 12
+     - The inter budget counted output samples only. A 16-lane filter on 8x8 blocks needs 144 cycles, and the L1 tile reads of a B_8x8 MB reach 80.
+     - Minor
+     - Interpolation takes 32 reference samples per cycle, with a budget per partition size.
+     - None yet. Planned: perf_partition and the cycle counts of the inter testbench.
+   * - 13
+     - An RE aborted by its watchdog stopped reading its records while its ED was still writing the picture. The ring filled, the ED could never write its end-of-picture record, and every later picture of that ring hung.
+     - Critical
+     - After an abort the record reader keeps reading and discarding the picture's records through its end-of-picture record, publishing its position, before the RE takes another picture.
+     - None yet. Planned: err_watchdog (RE expiry with its ED still writing to a minimum-size ring) and the stall-bound proof F2.
+   * - 14
+     - Two REs held consecutive pictures of one ring. The RE of the later picture published its read position as the ring's, which released space still holding the earlier picture's unread records, and the ED overwrote them.
+     - Critical
+     - Space is released in ring order. Each RE keeps one read position, and the ring's released position is taken from the RE that holds the ring's oldest picture.
+     - None yet. Planned: top_ring_order and the ring proof F5.
+   * - 15
+     - A tile with one noisy row of 176 bits and three flat rows of 26 bits totals 254 bits and was stored coded, but the decompressor's check that no row is longer than raw (128 bits) rejected it, so a legal reference came back mid-gray.
+     - Critical
+     - The compressor stores a tile raw when any row codes to more than 128 bits, so every coded row length is 26 to 128.
+     - None yet. Planned: the one-noisy-row case in the rc testbench and the round-trip proof F4.
+   * - 16
+     - Two REs can miss on up to 36 tiles per 96 cycles (0.375 a cycle), but 48 reads outstanding against a 215-cycle miss latency sustain only 48 / 215 = 0.22 reads a cycle. With one read per tile miss the engines waited on the L2.
+     - Major
+     - A miss fetches the missing sectors of its whole 256-byte block in one burst, and later misses to those sectors merge into it, so each outstanding read serves up to four tiles.
+     - None yet. Planned: the merge cases of the l2 testbench, perf_cycles and perf_bandwidth.
+   * - 17
+     - The host reused the buffer of a non-reference picture still being decoded on the other RE as the next picture's output. Both REs wrote the buffer at once, and the L2 kept lines of the older content.
+     - Critical
+     - A new picture is also held while its output buffer is the other RE's current output. The L2 range is then invalidated and the picture started.
+     - None yet. Planned: top_buffer_reuse.
+   * - 18
+     - The RE read a reference's base and compressed-copy flag from the buffer table at its start, after a later admission had reassigned or invalidated the slot, and read the wrong buffer or format. The error flag of a slot was cleared by the slot's next writer before a reader had reported it.
+     - Critical
+     - At admission each reference's base, size and compressed-copy flag are copied into the picture's own state and used at RE start. Error flags are kept per decode tag until every reader has finished.
+     - None yet. Planned: top_slot_reuse.
+
+2 Severity
+==========
+
+The severities are defined as follows.
+
+.. table:: Severity levels
+
+   ========= =============================================================
+   Severity  Meaning
+   ========= =============================================================
+   Critical  A hang, a write outside a buffer, corrupt data in a later
+             picture or a missing status
+   Major     A missed performance target or a large loss of margin
+   Minor     A budget error that the design absorbs
+   ========= =============================================================
