@@ -1,4 +1,8 @@
 +incdir+../../include
+lv_iqit_dequant.v
+lv_iqit_idct4.v
+lv_iqit_idct8_1d.v
+lv_iqit_idct8.v
 lv_iqit.v
 lv_intra.v
 lv_deblock.v
