@@ -34,7 +34,7 @@ and rows 13 to 18 from the second.
      - A finished picture's writer tag stayed in the buffer table and was later reused. With three references, IBBP and asynchronous dispatch, P9 on one RE fetched from I0's buffer, matched the reused tag of B7 on the other RE and waited for B7, while B7 waited for P9. Both engines hung.
      - Critical
      - Fences are resolved once, at RE start. An entry is fenced only when its buffer is the other RE's current output, and the fence-active flag is cleared when that picture completes. No stored tag is compared at fetch time.
-     - None yet. Planned: top_async_tags, the fence-order checker and the wait-order proof F2.
+     - None yet. Planned: top_async_tags and the wait-order property F2, which also runs as an assertion in simulation.
    * - 2
      - RWS applied to a dependent pair (P6 and the B4 that references it) blocked P6 whenever B4 was not waiting on its fence, because progress in whole tile rows keeps the gap above one MB row. The engines took turns, for 1.5 times one engine on IBBP and 1.0 on IPPP, and asynchronous pairs were throttled for whole pictures.
      - Major

@@ -1,0 +1,514 @@
+.. ==========================================================================
+.. verification.rst : test plan
+.. ==========================================================================
+
+=======================================
+Lobby-VDEC Test Plan
+=======================================
+
+1 Approach
+==========
+
+The block is verified against the interface specification (Lobby-VDEC
+Interface Specification). Expected values come from ffmpeg's decoder, from
+the transaction-level reference model or from independent models in the unit
+testbenches, never from the design. Where the design and the reference model
+disagree, the specification decides which one is fixed.
+
+The top-level testbench instantiates ``lv_vdec_full`` or ``lv_vdec_edge`` with
+an AXI4-Lite master, a DRAM model and a host driver model. The DRAM model has
+a programmable read latency (200 cycles by default), a ready probability on
+every channel (80% by default), reordering of bursts across IDs and error
+responses on chosen address ranges. The host driver model parses SPS, PPS and
+slice headers, manages the DPB and the buffer slots as a driver would, builds
+descriptors and checks every status entry. Every decoded picture is compared
+byte for byte with ffmpeg's output for the stream.
+
+The transaction-level model (``dv/model``) is written from the specification.
+It predicts the admission order, fences, holds and status order, the L2
+traffic and the compressed sizes, and the testbench checks the design's
+status entries and counters against it.
+
+Bound checkers carry concurrent assertions on every handshake, on the memory
+port rules (256-byte blocks, ID ranges), on the AXI protocol at the top, on
+ring flow control and on progress. Assertions are on in every test.
+
+A test passes when the simulator exits 0 and its log reports
+``TEST PASSED checks=N`` with N above zero. A new test that fails stays in the
+suite with a ``KNOWN_ISSUE`` file giving the reason. Every test runs on fixed
+seeds listed in its folder. Tests must also run under the coverage simulator,
+so properties avoid ``or``, ``within`` and ``[->N]``.
+
+Every item below is planned. The status column records each item's state and
+is updated as tests are written and run. A target or figure is filled in only
+from a run, with the make target that produced it.
+
+2 Unit testbenches
+==================
+
+Only the hardest units get a testbench of their own. Each one compares the
+unit with an independent model written from the H.264 standard or from the
+interface specification.
+
+.. list-table:: Unit testbenches
+   :header-rows: 1
+   :widths: 12 14 50 12 12
+
+   * - Test
+     - Unit
+     - Stimulus and expected values
+     - Run by
+     - Status
+   * - common
+     - Common modules
+     - FIFO, register slice, round-robin arbiter and RAM wrappers under random valid and ready, with a queue model. Full and empty limits, arbiter fairness.
+     - make test-common
+     - Planned
+   * - cabac
+     - lv_cabac
+     - A model CABAC encoder encodes random syntax elements of every High Profile kind (mb_type, sub_mb_type, mvd, ref_idx, cbp, qp delta, coded block flags, significance maps including 8x8, levels, end of slice, I_PCM) under random cabac_init_idc and QP, and the engine must decode them back. Bins per cycle are counted.
+     - make test-cabac
+     - Planned
+   * - cavlc
+     - lv_cavlc
+     - A model CAVLC encoder writes random MBs: every coeff_token table by nC, level suffix growth and escapes, total_zeros and run_before, 8x8 blocks as four interleaved 4x4 blocks, Exp-Golomb MB elements. Invalid codes must end the slice with ERRF_ENTROPY.
+     - make test-cavlc
+     - Planned
+   * - inter
+     - lv_inter
+     - Random reference windows and vectors at quarter and eighth sample, every partition and sub-partition size, default, explicit and implicit weighting, bi-prediction, against a model of the standard's interpolation and weighting. Cycles are counted per partition size.
+     - make test-inter
+     - Planned
+   * - deblock
+     - lv_deblock
+     - Random MB pairs with every boundary strength, QP, chroma QP offset, alpha and beta offsets and disable_deblocking_filter_idc 1 and 2, at the maximum width, against a model of the standard's filter. The 4-row shift of both planes is checked.
+     - make test-deblock
+     - Planned
+   * - rc
+     - lv_rc_comp, lv_rc_decomp
+     - Tiles that are flat, gradients, random and worst-case noise, a tile with one noisy row (176 bits) and three flat rows, every k and escape codes, against a Python model of the compressed format. Segments are checked to stay in their slots. Headers and slots of random bytes must give mid-gray tiles with ERRF_DECOMP and no read outside the slot.
+     - make test-rc
+     - Planned
+   * - l2
+     - lv_l2
+     - Random sector requests from two ports with fills of the missing sectors of a 256-byte block, merges into pending fills, 48 outstanding reads, invalidation with fills outstanding, RWS block and lift, against a model of the tag state.
+     - make test-l2
+     - Planned
+
+3 Top-level stream tests
+========================
+
+The streams come from ffmpeg's libx264 encoder, and the reference frames from
+ffmpeg's decoder, through ``dv/tests/gen_streams.py`` into ``dv/tests/cases``.
+Unless stated otherwise, each stream is decoded in both builds, in
+asynchronous and synchronous mode, with the L2 and recompression on and off.
+The first group uses I and P pictures only. The later groups add B pictures,
+8x8 transforms, weighted and direct prediction and scaling matrices.
+
+.. list-table:: Top-level stream tests
+   :header-rows: 1
+   :widths: 16 56 14 14
+
+   * - Test
+     - Streams and setup
+     - Run by
+     - Status
+   * - top_ip
+     - I and P streams, CABAC and CAVLC (i_cabac, i_cavlc, p_cabac, p_cavlc)
+     - make test-top_ip
+     - Planned
+   * - top_slices
+     - Several slices per picture, CABAC and CAVLC (slices_cabac, slices_cavlc)
+     - make test-top_slices
+     - Planned
+   * - top_qp
+     - QP 10, 18, 34 and 51, CABAC, and QP 18 CAVLC (qp10, qp18, qp34, qp51, qp18_cavlc)
+     - make test-top_qp
+     - Planned
+   * - top_odd
+     - Odd sizes and one MB wide (odd_48x32, odd_80x48, odd_112x80, one_mb_wide)
+     - make test-top_odd
+     - Planned
+   * - top_max_width
+     - 7,680 samples wide (max_width), compared by MD5 per frame, full build. The edge build must reject it with REJ_GEOMETRY.
+     - make test-top_max_width
+     - Planned
+   * - top_bframes
+     - B pyramids, 8x8 transforms, weighted prediction, spatial and temporal direct and scaling matrices (b_spatial_cabac, b_spatial_cavlc, b_temporal_cabac, b_temporal_cavlc, b_cqm_cabac)
+     - make test-top_bframes
+     - Planned
+   * - top_async_tags
+     - An IBBP stream with three references and more than 16 pictures in asynchronous mode on two REs, so that decode tags are reused while references outlive them
+     - make test-top_async_tags
+     - Planned
+   * - top_sync_modes
+     - Mixed sync and async contexts, one queued picture in sync mode, a rejected partner, sync IPPP with two alternating buffers
+     - make test-top_sync_modes
+     - Planned
+   * - top_rws_dependent
+     - A dependent sync pair with RWS enabled, which must never be blocked, and an independent pair, which must be
+     - make test-top_rws_dependent
+     - Planned
+   * - top_multi_ctx
+     - 32 contexts (16 in the edge build) decoding different streams at once
+     - make test-top_multi_ctx
+     - Planned
+   * - top_buffer_reuse
+     - A host that reuses the output buffer of a non-reference picture still on the other RE, and a new output that the other RE still references
+     - make test-top_buffer_reuse
+     - Planned
+   * - top_slot_reuse
+     - A reference slot reassigned or invalidated between a picture's admission and its RE start, and a writer's error flag reported by a reader that finishes after the slot has been rewritten
+     - make test-top_slot_reuse
+     - Planned
+   * - top_ring_order
+     - Small pictures on minimum-size (4,096-byte) record rings, so that two REs hold consecutive pictures of one ring
+     - make test-top_ring_order
+     - Planned
+   * - top_far_vectors
+     - Streams written by the project's own generator with vectors far below and beside the picture and into rows the other RE has not finished
+     - make test-top_far_vectors
+     - Planned
+
+4 Error and reset tests
+=======================
+
+Each error test checks the status entries against the reference model, that
+no write leaves its buffer, and that the pictures from the next intact IDR
+match ffmpeg.
+
+.. list-table:: Error and reset tests
+   :header-rows: 1
+   :widths: 16 56 14 14
+
+   * - Test
+     - Case
+     - Run by
+     - Status
+   * - err_reject
+     - One descriptor per reject reason, and one failing two checks to show the order. The output slot is invalidated, and a later reference to it gets REJ_REF_INVALID.
+     - make test-err_reject
+     - Planned
+   * - err_trunc_cabac
+     - A CABAC slice truncated mid-MB, so that the engine runs past the NAL end: ERRF_OVERRUN, the rest concealed, progress complete
+     - make test-err_trunc_cabac
+     - Planned
+   * - err_missing_slice
+     - A slice removed from a picture: ERRF_MISSING_MB, concealment by copy and by DC, progress advancing
+     - make test-err_missing_slice
+     - Planned
+   * - err_watchdog
+     - A small R_WD_LIMIT: ED expiry, RE expiry with its ED still writing to a minimum-size ring, and a mid-picture RE expiry with three dependent pictures in flight, which must report ERRF_REF_ERROR
+     - make test-err_watchdog
+     - Planned
+   * - err_axi
+     - Error responses on descriptor, status, bitstream, record, co-located, reference and write traffic, with the outcomes of the specification
+     - make test-err_axi
+     - Planned
+   * - err_hostile
+     - A hostile context (corrupt streams, oversized lengths) beside an intact context, whose pictures must all match ffmpeg
+     - make test-err_hostile
+     - Planned
+   * - err_garbage_ref
+     - A reference whose compressed area and size headers hold random bytes
+     - make test-err_garbage_ref
+     - Planned
+   * - err_flush
+     - Flush with descriptors queued, during admission and during a sync pair, and with the status ring full
+     - make test-err_flush
+     - Planned
+   * - err_corrupt
+     - 2,000 seeded corruptions (bit flips, truncations, dropped and duplicated NAL units). A fixed subset runs in CI and the full campaign on its own.
+     - make test-err_corrupt
+     - Planned
+   * - reset_mid
+     - Reset at random cycles during decoding with traffic on every channel, then a full decode that must match ffmpeg
+     - make test-reset_mid
+     - Planned
+   * - reset_first_access
+     - AXI-Lite read and write presented in the first cycle after reset, and the reset value of every register in both builds
+     - make test-reset_first_access
+     - Planned
+   * - random_state
+     - Start from a random state of every register, reset, then decode
+     - make test-random_state
+     - Planned
+   * - regs
+     - Access types, byte strobes, SLVERR addresses, refused configuration writes, the producer and read index rules and every case of the concurrent-access table, driven in the same cycle
+     - make test-regs
+     - Planned
+
+5 Corner cases of the requirements
+==================================
+
+The corner cases named in the requirements are covered by the tests below.
+
+.. list-table:: Corner cases
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Case
+     - Test
+     - Status
+   * - A vector pointing far below the picture
+     - top_far_vectors
+     - Planned
+   * - A vector into rows the other engine has not finished
+     - top_far_vectors, top_async_tags
+     - Planned
+   * - A ref_idx naming the other engine's current output
+     - top_async_tags, top_ip in async mode
+     - Planned
+   * - A slice truncated mid-MB with CABAC running past the NAL
+     - err_trunc_cabac
+     - Planned
+   * - Missing slices that concealment fills so that progress still advances
+     - err_missing_slice
+     - Planned
+   * - Throttling applied to an engine whose partner is stalled on a fence
+     - top_rws_dependent, the l2 testbench and model M1
+     - Planned
+
+6 Cover points
+==============
+
+The cover points below are collected in the top-level tests and must all be
+hit for the coverage target.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 26 60 14
+
+   * - Cover point
+     - Event
+     - Status
+   * - fence_wait
+     - A luma, a chroma and a co-located read each wait on a fence
+     - Planned
+   * - fence_same_cycle
+     - An RE resolves fences in the cycle the other RE's picture completes
+     - Planned
+   * - rws_block
+     - RWS blocks the faster RE
+     - Planned
+   * - rws_lift
+     - RWS lifts for each reason: empty record ring, write backpressure, fence, end of picture
+     - Planned
+   * - sync_alone
+     - A sync first picture goes alone for each reason: not queued, rejected, held, no status room
+     - Planned
+   * - buffer_hold
+     - A start is held because the output is a reference of, or the output of, the other RE's picture
+     - Planned
+   * - inval_fill
+     - An L2 invalidation waits for an outstanding fill
+     - Planned
+   * - ring_full
+     - An ED stalls on a full ring, and a record wraps at the ring end
+     - Planned
+   * - ring_two_re
+     - Two REs hold pictures of one ring
+     - Planned
+   * - tags_full
+     - All 16 decode tags are in use
+     - Planned
+   * - status_full
+     - Admission waits for status ring room
+     - Planned
+   * - reject_each
+     - Every reject reason
+     - Planned
+   * - result_each
+     - Every result code
+     - Planned
+   * - errf_each
+     - Every error flag
+     - Planned
+   * - rc_raw
+     - A tile stored raw by the total rule and one by the row rule
+     - Planned
+   * - rc_codes
+     - Every k and an escape code
+     - Planned
+   * - rc_bad_header
+     - The decompressor rejects a header
+     - Planned
+   * - l2_merge
+     - A miss merges into a pending fill, and 48 reads are outstanding
+     - Planned
+   * - l1_full
+     - 64 L1 misses are outstanding
+     - Planned
+   * - axi_error_each
+     - An error response on each requester
+     - Planned
+   * - mb_kinds
+     - Every MB kind, partition, sub-MB shape and prediction, residual category, I_PCM and CAVLC 8x8
+     - Planned
+   * - weights
+     - Default, explicit and implicit weighting, spatial and temporal direct
+     - Planned
+   * - wd_expiry
+     - ED and RE watchdog expiry, and an RE abort with responses outstanding
+     - Planned
+   * - reg_collisions
+     - A W1C set and clear in one cycle, a producer write as the consumer advances, a read and write of one register in one cycle, an access in the first cycle after reset
+     - Planned
+   * - flush_admission
+     - A flush during admission
+     - Planned
+
+7 Formal properties
+===================
+
+The proofs instantiate ``lv_vdec_core`` at 4 by 3 MBs with two engines, with a
+free memory that answers within a fixed bound. A bounded proof states its
+depth, and an undecided proof counts as failed. Each property is also written
+as concurrent SVA and runs in the simulation tests.
+
+.. list-table:: Formal properties
+   :header-rows: 1
+   :widths: 8 62 16 14
+
+   * - Id
+     - Property
+     - Run by
+     - Status
+   * - F1
+     - A reference fetch of a fenced entry is issued only for rows whose writes have been acknowledged
+     - make formal
+     - Planned
+   * - F2
+     - Waits follow decode order: a fence or RWS wait names only an earlier picture or the partner, and every wait ends within the bound of the interface specification, section 8.7
+     - make formal
+     - Planned
+   * - F3
+     - Every write lands inside its picture's buffer, its record ring or its status entry
+     - make formal
+     - Planned
+   * - F4
+     - One tile round-trips through recompression, and its coded size and header obey the format
+     - make formal
+     - Planned
+   * - F5
+     - The ED never writes at or above the released position plus the ring size, and the released position follows ring order
+     - make formal
+     - Planned
+   * - F6
+     - Every consumed descriptor gets exactly one status entry, in descriptor order per context
+     - make formal
+     - Planned
+   * - F7
+     - The fence-active flag clears only after the partner's picture completes, and no progress of a new picture is published before
+     - make formal
+     - Planned
+
+8 Performance measurements
+==========================
+
+The measurements below check the targets of the specification. The targets
+are not changed by the results. A missed target is listed as a known issue.
+
+.. list-table:: Performance measurements
+   :header-rows: 1
+   :widths: 16 34 36 14
+
+   * - Test
+     - Target
+     - Setup
+     - Status
+   * - perf_cycles
+     - At most 96 cycles per MB per engine
+     - IBBP High Profile streams, 200-cycle latency, 80% ready, L2 and recompression on and off, and the edge build
+     - Planned
+   * - perf_two_engine
+     - Two engines reach 1.8 times one
+     - The same streams, one and two REs, RWS on and off
+     - Planned
+   * - perf_cabac_bins
+     - At least 0.9 bins per cycle per CABAC engine
+     - I-slice streams at QP 18
+     - Planned
+   * - perf_bandwidth
+     - Reference read bytes per pixel at least 25% lower
+     - L2 and recompression on against both bypassed, and an asynchronous IPPP stream on two REs
+     - Planned
+   * - perf_partition
+     - Cycles per MB by partition size
+     - Report only, for the inter budget
+     - Planned
+   * - err_corrupt
+     - Every picture returns a status, at least 99% from the next intact IDR match ffmpeg, misses listed
+     - 2,000 seeded corruptions
+     - Planned
+
+9 Protocol models
+=================
+
+The fence, progress, RWS and invalidation protocol is model-checked in Murphi
+before its RTL is written. ``make model`` runs the models outside CI. Each
+model must finish within five minutes, and what a model leaves out is stated
+in its file. Each counterexample becomes a test.
+
+.. list-table:: Protocol models
+   :header-rows: 1
+   :widths: 8 62 16 14
+
+   * - Id
+     - Model
+     - Checks
+     - Status
+   * - M1
+     - The messages between scheduler, two REs and the L2: start, fence resolution, progress, fence clear, RWS block and lift, hold and invalidation. A message that a state does not expect is an error.
+     - Ownership, order, deadlock
+     - Planned
+   * - M2
+     - The L2 pipeline, cycle by cycle, which reads its tags and writes them later: lookups, sector fills, merges and invalidation, with only the stalls and bypasses of the design
+     - Data, order, deadlock
+     - Planned
+
+10 Mutant campaign
+==================
+
+Thirty one-line faults are planted in the RTL to check that the tests catch
+them. A script draws the lines once with ``shuf`` across the units, half of
+them in control logic, and picks each fault from a fixed list of operators.
+The mutant table (old text, new text, and the test that catches it) states
+that its entries are deliberate test bugs and is committed before any run.
+Each mutant is applied to a copy of the RTL and run against its test. A build
+error or a wall-clock time-out is not a kill, and the testbench's cycle
+watchdog is. A survivor gets a new test or is shown equivalent, and at most
+two are waived, each with a reason. A row leaves the table only if it does
+not build or its line is gone, and later draws only add rows. A unit's
+mutants join CI when its own tests first pass.
+
+11 Continuous integration
+=========================
+
+CI runs the targets below.
+
+.. list-table:: CI targets
+   :header-rows: 1
+   :widths: 14 66 20
+
+   * - Target
+     - Content
+     - Status
+   * - lint
+     - Lint of both builds with every waiver reasoned, and ``python3 sw/gen_regs.py --check``, which fails when the C register header differs from what ``lv_defs.vh`` gives
+     - Planned
+   * - test
+     - Every test of sections 2 to 4 and 8 on fixed seeds
+     - Planned
+   * - elab
+     - Synthesis reads the whole design and finds no unintended latch, loop, undriven or multiply driven net
+     - Planned
+   * - coverage
+     - 90% of RTL lines and branches, every exclusion reasoned, and the cover points of section 6
+     - Planned
+   * - formal
+     - The properties of section 7
+     - Planned
+   * - mutants
+     - The campaign of section 10
+     - Planned
