@@ -122,9 +122,9 @@ One clock, ``clk``, runs the core and both bus ports. There is one reset,
 or reset domain, and the AXI interconnect and memory on the other side of
 ``m_axi`` are reset by the same signal.
 
-A reset abandons every register value and every operation in flight: pictures
-being decoded, descriptor fetches, status writes and every outstanding AXI
-transaction. Both sides of ``m_axi`` are reset together, so no response to an
+A reset returns every register to its reset value and abandons every
+operation in flight: pictures being decoded, descriptor fetches, status writes
+and every outstanding AXI transaction. Both sides of ``m_axi`` are reset together, so no response to an
 abandoned transaction arrives afterwards. No status entry is written for an
 abandoned picture. The buffer table is cleared, so every buffer slot is
 invalid after reset. Memory contents are not touched.
@@ -190,7 +190,7 @@ disabled. The reference fetch IDs are used only in the edge build.
    WID_SCHED        0          Status entry writes
    WID_REC_WR0      1 to 4     Record writes of ED 0 to 3
    WID_WB0          5 to 6     Raw pixel and motion writes of RE 0 and 1
-   WID_RC0          7 to 8     Compressed segment and size header writes
+   WID_RC0          7 to 8     Compressed and size header writes of RE 0 and 1
    ================ ========== ===========================================
 
 The following ordering rules apply at the port:
@@ -308,7 +308,9 @@ makes every picture time out at once. R_RWS_THRESH may be changed at any
 time and is used from the next cycle.
 
 R_IRQ_STATUS bit IRQ_CTX is the OR of R_CTX_PENDING ANDed with
-R_CTX_PENDING_EN, and bit IRQ_ERROR is the OR of R_ERROR. The fields of
+R_CTX_PENDING_EN, and bit IRQ_ERROR is the OR of R_ERROR. Bits of
+R_CTX_PENDING and R_CTX_PENDING_EN for contexts that the build does not have
+read as zero. The fields of
 R_ERROR are listed below.
 
 .. table:: R_ERROR fields
@@ -364,12 +366,12 @@ Context ``c`` has a block of 0x40 bytes at R_CTX_BASE + c * R_CTX_STRIDE
    0x00   RC_CTRL             RW     CC_ENABLE, CC_FLUSH (W1S), CC_SYNC,
                                      CC_RWS_EN
    0x04   RC_STATE            RO     CS_ACTIVE, CS_FLUSHING, CS_CFG_ERROR (W1C)
-   0x08   RC_DESC_BASE_LO     RW*    Descriptor ring base, bits 31:10 (9:0 zero)
+   0x08   RC_DESC_BASE_LO     RW*    Descriptor ring base, address bits 31:0
    0x0C   RC_DESC_BASE_HI     RW*    Descriptor ring base, bits 39:32 in 7:0
    0x10   RC_DESC_SIZE        RW*    Descriptor ring size in entries
    0x14   RC_DESC_PROD        RW     Producer index (doorbell), 15:0
    0x18   RC_DESC_CONS        RO     Consumer index, 15:0
-   0x1C   RC_STAT_BASE_LO     RW*    Status ring base, bits 31:6 (5:0 zero)
+   0x1C   RC_STAT_BASE_LO     RW*    Status ring base, address bits 31:0
    0x20   RC_STAT_BASE_HI     RW*    Status ring base, bits 39:32 in 7:0
    0x24   RC_STAT_SIZE        RW*    Status ring size in entries
    0x28   RC_STAT_WR          RO     Status write index, 15:0
@@ -465,6 +467,12 @@ requests, meet on one register or resource in one cycle.
      - In an RWS pair the RE with the smaller current MB address first, otherwise round-robin.
    * - Two requesters present an AXI address in one cycle
      - Round-robin among requesters. The order is free.
+   * - An RE resolves its fences in the cycle the other RE's picture completes
+     - The completed picture counts as finished and fences nothing (section 8.3).
+   * - L2 invalidation while a fill into the range is outstanding
+     - The invalidation waits for the fill, then makes its pass (section 8.4).
+   * - Both REs finish pictures of one context in one cycle
+     - Their status entries are written in descriptor order. Across contexts the order is free.
 
 4 Descriptors and status
 ========================
@@ -599,11 +607,12 @@ REJ_AXI, which change no slot. The buffer table is described in section 4.6.
    REJ_FIELD_RANGE    4    DS_LOG2_FN or DS_LOG2_POC above 12, DS_POC_TYPE 3,
                            DP_INIT_QP above 51, a chroma QP offset outside -12
                            to 12, DF_WBIPRED 3, D_FRAME_NUM not below
-                           2^(DS_LOG2_FN+4), DF_IDR not equal to DS_NAL_TYPE
-                           being 5, an IDR with D_FRAME_NUM not 0 or with
-                           DS_NAL_REF_IDC 0, DF_REFERENCE not equal to
-                           DS_NAL_REF_IDC being nonzero, a used DPB entry with
-                           DE_MARK 3, or a scaling entry of 0 with DF_SCALING
+                           2^(DS_LOG2_FN+4), DF_IDR set with DS_NAL_TYPE 1 or
+                           clear with 5, an IDR with D_FRAME_NUM not 0 or with
+                           DS_NAL_REF_IDC 0, DF_REFERENCE set with
+                           DS_NAL_REF_IDC 0 or clear with a nonzero one, a used
+                           DPB entry with DE_MARK 3, or a scaling entry of 0
+                           with DF_SCALING
    REJ_DPB_COUNT      9    D_NUM_DPB above 16
    REJ_OUT_SLOT       5    D_OUT_SLOT above 31
    REJ_OUT_ALIGN      6    The output base is not 4,096-byte aligned, or base
@@ -699,14 +708,15 @@ CTRL_RC_EN. When the picture's status is written, the slot's error flag is
 set if the result is not RESULT_DECODED or any error flag is set, so errors
 propagate to pictures decoded from it until the next IDR.
 
-At admission the block copies each used DPB entry's base, size and
-compressed-copy flag, and the decode tag of the picture that writes it if
-that picture is still in flight, into the picture's own state. The RE uses
-these copies at its start, so later changes to the table do not affect the
-picture. The error flag of a picture in flight is kept with its decode tag,
-and the tag is not reused until every picture that references it has written
-its status. A picture reports ERRF_REF_ERROR when any of its references
-carries the error flag at its completion.
+At admission the block copies each used DPB entry's base, size,
+compressed-copy flag and error flag into the picture's own state. When the
+picture that writes the entry is still in flight, its decode tag is copied in
+place of the error flag. The RE uses these copies at its start, so later
+changes to the table do not affect the picture. The error flag of a picture
+in flight is kept with its decode tag, and the tag is not reused until every
+picture that copied it has written its status. A picture reports
+ERRF_REF_ERROR when any of its references carries the error flag at its
+completion.
 
 4.7 Flush
 ---------
@@ -773,9 +783,10 @@ Examples are given below.
 A tile is 64 bytes (TILE_BYTES): 16 by 4 luma samples, or 8 by 4 CbCr pairs
 with Cb in the even bytes. Its four rows of 16 bytes are stored in order, so
 byte ``b`` of row ``r`` is at offset 16r + b. Tile column ``x`` of tile row
-``t`` is at section base + t * P + 64x. Luma tile row ``t`` holds picture rows
-4t to 4t+3, and CbCr tile row ``t`` holds chroma rows 4t to 4t+3. Bytes of a
-tile row past 64W are padding and are never written.
+``t`` is at section base + t * P + 64x. Luma tile ``(x, t)`` holds samples
+16x to 16x+15 of picture rows 4t to 4t+3, and CbCr tile ``(x, t)`` holds the
+pairs 8x to 8x+7 of chroma rows 4t to 4t+3. Bytes of a tile row past 64W are
+padding and are never written.
 
 5.3 Motion records
 ------------------
@@ -858,9 +869,10 @@ slot is then at most 256 bytes without a further check, because each tile is
 at most 64 bytes. A tile is also bad when a row's code does not end exactly
 at its stated length or a decoded sample falls outside 0 to 255.
 
-The decompressor returns a bad tile, and every later tile of the same
-segment, as 64 bytes of value 128 (CMP_GRAY) and sets ERRF_DECOMP for the
-reading picture. It reads no byte outside the slot in any case.
+The decompressor returns a bad tile as 64 bytes of value 128 (CMP_GRAY) and
+sets ERRF_DECOMP for the reading picture. A rejected header also makes every
+later tile of the segment bad, because their offsets depend on it. The
+decompressor reads no byte outside the slot in any case.
 
 6.6 L2 fills
 ------------
@@ -868,7 +880,8 @@ reading picture. It reads no byte outside the slot in any case.
 The L2 keeps per-sector valid bits on 128-byte lines of 32-byte sectors. On a
 miss it fetches, in one burst, the sectors from the first to the last missing
 sector of the 256-byte aligned block that holds the requested sector, so a
-miss on one tile of a segment also brings in its neighbours. A later miss to
+miss on one tile of a segment also brings in its neighbours. Valid sectors
+inside that range are read again and their data dropped. A later miss to
 a sector already being fetched waits for that burst rather than issuing
 another, so each of the 48 outstanding reads can serve up to four tiles. A
 burst that receives an error response allocates nothing.
@@ -896,9 +909,9 @@ been consumed. The ED writes only below the released position plus the ring
 size.
 
 A ring must hold two of the largest MB records (2 * 256 words of 8 bytes), so
-its minimum size is 4,096 bytes. An RE can start a picture once its ED has
-written the picture record, so a picture larger than its ring streams
-through.
+its minimum size is 4,096 bytes. An RE can start a picture as soon as its ED
+has started it and the position of its picture record is known, so a picture
+larger than its ring streams through.
 
 7.2 Record header
 -----------------
@@ -993,19 +1006,19 @@ with DF_WBIPRED 1, implicit for a B slice with DF_WBIPRED 2 and default
 otherwise. In explicit mode a weight word follows for each list 0 entry, 0 to
 NREF0, then for a B slice each list 1 entry, so the record has
 5 + (NREF0 + 1) + (NREF1 + 1) words at most. An entry whose weight flag is 0
-carries weight 2^denom and offset 0. The RE computes implicit weights from
-the POCs of the picture record.
+carries weight 2^denom and offset 0, which is why a weight can be 128. The RE
+computes implicit weights from the POCs of the picture record.
 
 .. table:: Weight word
 
    ============= ===== ==================================
    Field         Bits  Contents, signed
    ============= ===== ==================================
-   WT_LUMA_W     8:0   Luma weight, -128 to 127
+   WT_LUMA_W     8:0   Luma weight, -128 to 128
    WT_LUMA_O     16:9  Luma offset, -128 to 127
-   WT_CB_W       25:17 Cb weight, -128 to 127
+   WT_CB_W       25:17 Cb weight, -128 to 128
    WT_CB_O       33:26 Cb offset, -128 to 127
-   WT_CR_W       42:34 Cr weight, -128 to 127
+   WT_CR_W       42:34 Cr weight, -128 to 128
    WT_CR_O       50:43 Cr offset, -128 to 127
    ============= ===== ==================================
 
@@ -1080,6 +1093,9 @@ differences and every 4x4 and chroma block full: 3 + 16 + 16 * 9 + 2 * 3 +
 8 * 9 = 241 words, within REC_MAX_MB_WORDS (256). The record writer sets
 ERRF_RING_LEN and ends the slice if a record would exceed 256 words.
 
+The MB_QP of an I_PCM MB is QPY,PRED. The RE uses QP 0 for it in
+deblocking, as the H.264 standard requires.
+
 7.6 Residual blocks and PCM samples
 -----------------------------------
 
@@ -1131,8 +1147,8 @@ CAT_PCM and CAT_NONE are used only on the RE's internal coefficient stream.
 ------------------------------------
 
 An error record ends a slice that failed. ERR_MB_ADDR (50:34) is the address
-of the first MB that the slice did not write, and ERR_CODE (15:0) holds the
-ERRF flag of the failure. The RE conceals MBs from that address up to the
+of the first MB that the slice did not write, and ERR_CODE (15:0) has the
+ERRF bit of the failure set. The RE conceals MBs from that address up to the
 first MB of the next slice.
 
 The end-of-picture record holds EOP_TAG (50:47), the decode tag, EOP_MB_COUNT
@@ -1219,7 +1235,13 @@ completes. Every other entry was written by a finished picture.
 While the flag is set, every tile request on a fenced entry, hit or miss, and
 every co-located read on it waits until the other RE's progress passes the
 requested row (section 8.2). No stored tag is compared at fetch time, so a
-fence waits only on the picture admitted just before on the other RE.
+fence only ever waits on the other RE's current picture, which is earlier in
+decode order.
+
+A picture that completes in the cycle in which the other RE resolves its
+fences is treated as finished, and its buffer is not fenced. An RE publishes
+no progress for a new picture before the fence-active flag of the other RE
+that names its previous picture has been cleared.
 
 8.4 Buffer reuse
 ----------------
@@ -1228,8 +1250,11 @@ Before an RE starts a picture, the scheduler holds it while its output buffer
 is a used DPB entry or the concealment reference of the picture on the other
 RE, or is that picture's own output. When the hold ends, the L2 invalidates
 every line inside the output buffer's address range, whatever CTRL_L2_EN, and
-the RE starts only after the invalidation has completed. In the edge build
-there is no L2 and no hold.
+the RE starts only after the invalidation has completed. The invalidation
+waits until every L2 fill outstanding when it was requested has completed,
+then makes one pass over the 64 sets of each bank, so no fill can validate a
+line of the range afterwards. Lookups of the other RE may stall during the
+pass. In the edge build there is no L2 and no hold.
 
 8.5 Dispatch modes
 ------------------
@@ -1257,7 +1282,8 @@ it is issuing. When the two addresses differ by more than R_RWS_THRESH
 (default 2 MBs), every L2 request of the RE with the larger address is
 blocked. The block is lifted at once while the other RE is stalled by
 anything but its own L2 grants: an empty record ring, write backpressure, a
-fence, or the end of its picture.
+fence, or the end of its picture. A fence stall cannot arise inside an
+eligible pair, but the rule covers it.
 
 8.7 Stall bound
 ---------------
@@ -1275,10 +1301,10 @@ in MBs of picture j, picture X completes within
 
 after its admission. S(X) holds X, its partner and the pictures in flight
 when X was admitted, at most 16 in all. ``2 * L * N_j`` is the ED and RE
-budgets of picture j. F_j is the cycles of an abort of j, at most the time
-to write one buffer (section 5.1) in 32-byte beats plus the time to receive
-the responses outstanding. C is the fixed cost of a picture start, at most
-the L2 invalidation (64 set cycles) plus the reference table write. The bound
+budgets of picture j. F_j is the length of an abort of j: the wait for its
+outstanding responses plus the fill, which writes at most S_j / 32 beats for
+a buffer of S_j bytes (section 5.1). C is the fixed cost of a picture start:
+the L2 invalidation of section 8.4 and the reference table write. The bound
 assumes that the memory answers every transaction in finite time. A fence or
 RWS wait of X ends within T(X).
 
