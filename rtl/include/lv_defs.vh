@@ -126,6 +126,8 @@
 `define LV_REC_MB               4'h3
 `define LV_REC_ERR              4'h4
 `define LV_REC_EOP              4'h5
+// A zero word pads the last beat of a picture and counts as a one-word record
+`define LV_REC_PAD              4'h0
 
 // Picture record, header word
 `define LV_PIC_TAG              50:47
