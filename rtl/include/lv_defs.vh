@@ -94,6 +94,14 @@
 `define LV_SEG_TILES            4
 `define LV_SEG_BYTES            256
 `define LV_MOTION_MB_BYTES      128
+// Motion record, one 32-byte part per 8x8 quadrant: four vectors of the
+// quadrant's 4x4 blocks in bits 127:0, then the fields below
+`define LV_MOT_QUAD_BYTES       32
+`define LV_MOT_POC              159:128
+`define LV_MOT_REF              164:160
+`define LV_MOT_LONG             165
+`define LV_MOT_LIST             166
+`define LV_MOT_INTER            167
 `define LV_BUF_BASE_ALIGN       4096
 
 // Compressed reference format
