@@ -793,9 +793,33 @@ padding and are never written.
 
 The motion record of the MB at (x, y) is 128 bytes (MOTION_MB_BYTES) at
 motion base + 128 * (y * W + x). One is written for every MB, intra and
-concealed MBs included. Its contents are specified in the unit interfaces
-document (Lobby-VDEC Unit Interfaces), section 3.6. Software does not read
-motion records.
+concealed MBs included, and later pictures read it as co-located motion for
+direct prediction. It is written from the motion record stream of the unit
+interfaces document (Lobby-VDEC Unit Interfaces), section 3.6. Software does
+not read motion records.
+
+The record has one part of 32 bytes (MOT_QUAD_BYTES) per 8x8 quadrant, in
+raster order. A part describes the motion of one list: list 0 when the
+quadrant uses list 0, otherwise list 1. Its fields are listed below, as bit
+positions within the 256-bit part. A part of an intra or concealed MB is all
+zero.
+
+.. table:: Motion record part of one quadrant
+
+   ============== ======= ========================================================
+   Field          Bits    Contents
+   ============== ======= ========================================================
+   Vectors        127:0   The vectors of the quadrant's four 4x4 blocks in raster
+                          order, block i at bits 32i+31:32i, x in the low and y in
+                          the high 16 bits, signed quarter samples
+   MOT_POC        159:128 POC of the reference picture
+   MOT_REF        164:160 ref_idx in its list, 0 to 15
+   MOT_LONG       165     The reference is long-term
+   MOT_LIST       166     0 for list 0, 1 for list 1
+   MOT_INTER      167     The quadrant is inter predicted
+   ============== ======= ========================================================
+
+Bits 255:168 of a part are zero.
 
 6 Compressed reference format
 =============================
@@ -930,11 +954,15 @@ record types are listed below. Bits that a record does not define are zero.
    REC_MB       3    One MB                          3 to 256
    REC_ERR      4    Error ending a slice            1
    REC_EOP      5    End of picture                  1
+   REC_PAD      0    A zero word after the EOP       1
    ============ ==== =============================== ================
 
 A picture's records are one picture record, then for each slice one slice
 record, its MB records in increasing address order and at most one error
-record, and finally one end-of-picture record.
+record, and finally one end-of-picture record. Zero to three pad words follow
+it, up to the next 32-byte boundary, so every picture record starts on a
+32-byte boundary of the ring. A pad word is all zero and counts as a
+one-word record although its length field is zero.
 
 7.3 Picture record
 ------------------
