@@ -1385,8 +1385,9 @@ ERRF_MISSING_MB.
 A concealed MB copies the co-located MB of the descriptor's concealment
 reference with a zero vector through the inter path. When DC_REF is DC_NONE,
 it is predicted intra 16x16 DC with no residual. Concealed MBs write zero
-motion as intra MBs do, use DP_INIT_QP as their QP and have deblocking
-disabled on their own edges. The concealment reference is fenced like any
+motion as intra MBs do, carry QP 26 and have deblocking disabled on their
+own edges (disable_deblocking_filter_idc 1), so a neighbour that filters a
+shared edge averages its own QP with 26. The concealment reference is fenced like any
 other DPB entry. Every MB of a picture is decoded or concealed, so progress
 always reaches the end of the picture.
 
