@@ -2,11 +2,7 @@
 # ============================================================================
 # gen_regs.py : C register header from lv_defs.vh
 # ============================================================================
-"""Write sw/include/lv_vdec_regs.h from rtl/include/lv_defs.vh.
-
-With --check, compare the committed header with the generated text and exit
-with status 1 when they differ or the header is missing.
-"""
+"""Write sw/include/lv_vdec_regs.h from rtl/include/lv_defs.vh."""
 
 import argparse
 import os
