@@ -5,4 +5,6 @@ lv_inter.v
 lv_mvd_pred.v
 lv_mvd_emit.v
 lv_mvd.v
+lv_ref_asm.v
+lv_ref_fetch.v
 lv_engine.v

@@ -1,0 +1,279 @@
+// ============================================================================
+// lv_ref_asm.v : reference window rows from L1 tiles
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_ref_asm (
+    input wire clk,
+    input wire rst_n,
+
+    // Window descriptors in tile request order
+    input  wire        s_win_valid,
+    output wire        s_win_ready,
+    input  wire        s_win_plane,
+    input  wire [16:0] s_win_x0,
+    input  wire [16:0] s_win_y0,
+    input  wire [12:0] s_win_max_x,
+    input  wire [12:0] s_win_max_y,
+    input  wire [ 8:0] s_win_tile_x,
+    input  wire [ 1:0] s_win_tile_cols,
+    input  wire [10:0] s_win_tile_row0,
+    input  wire [10:0] s_win_tile_row1,
+    input  wire [ 4:0] s_win_rows,
+    input  wire [ 2:0] s_win_frac_x,
+    input  wire [ 2:0] s_win_frac_y,
+    input  wire [ 1:0] s_win_blk_x,
+    input  wire [ 1:0] s_win_blk_y,
+    input  wire [ 1:0] s_win_width,
+    input  wire        s_win_mb_last,
+
+    // Tiles in request order
+    input  wire         s_tile_valid,
+    output wire         s_tile_ready,
+    input  wire [511:0] s_tile_data,
+
+    // Window rows
+    output wire         rw_valid,
+    input  wire         rw_ready,
+    output wire [255:0] rw_data,
+    output wire         rw_plane,
+    output wire         rw_first,
+    output wire         rw_last,
+    output wire         rw_mb_last,
+    output wire [  2:0] rw_frac_x,
+    output wire [  2:0] rw_frac_y,
+    output wire [  1:0] rw_blk_x,
+    output wire [  1:0] rw_blk_y,
+    output wire [  1:0] rw_width
+);
+    // ------------------------------------------------------------------------
+    // Constants
+    // ------------------------------------------------------------------------
+    localparam SAMPLES = 32;
+    localparam STAGE_BYTES = 48;
+    localparam STAGE_ROW_W = 8 * STAGE_BYTES;
+    localparam MAP_W = 6 * SAMPLES;
+
+    // ------------------------------------------------------------------------
+    // Column map of the window head: staging byte of each output sample
+    // ------------------------------------------------------------------------
+    // Clamping each coordinate to the picture is the edge padding. A chroma
+    // sample i is pair i/2, component i%2.
+    reg [MAP_W-1:0] head_map;
+    reg [4:0] sample_index;
+    reg signed [17:0] column;
+    // Offsets stay below 48, so the low bits of the difference suffice.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [12:0] clamped;
+    reg [12:0] first_column;
+    reg [6:0] offset;
+    /* verilator lint_on UNUSEDSIGNAL */
+    integer sample;
+    always @(*) begin
+        first_column = s_win_plane ? {1'b0, s_win_tile_x, 3'b000} : {s_win_tile_x, 4'b0000};
+        for (sample = 0; sample < SAMPLES; sample = sample + 1) begin
+            sample_index = sample[4:0];
+            if (s_win_plane) begin
+                column = $signed({s_win_x0[16], s_win_x0}) + $signed({13'd0, sample_index[4:1]});
+            end else begin
+                column = $signed({s_win_x0[16], s_win_x0}) + $signed({13'd0, sample_index});
+            end
+            if (column < 0) begin
+                clamped = 13'd0;
+            end else if (column > $signed({5'd0, s_win_max_x})) begin
+                clamped = s_win_max_x;
+            end else begin
+                clamped = column[12:0];
+            end
+            offset = clamped[6:0] - first_column[6:0];
+            if (s_win_plane) begin
+                head_map[6*sample+:6] = {offset[4:0], sample[0]};
+            end else begin
+                head_map[6*sample+:6] = offset[5:0];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Staging buffers, one tile row of up to three tiles each
+    // ------------------------------------------------------------------------
+    reg [1:0] stage_valid_reg;
+    reg [STAGE_ROW_W-1:0] stage_data_reg[0:7];
+    reg [MAP_W-1:0] stage_map_reg[0:1];
+    reg [16:0] stage_y0_reg[0:1];
+    reg [12:0] stage_max_y_reg[0:1];
+    // The staged tile row is only read by the bound checker.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [10:0] stage_row_reg[0:1];
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [4:0] stage_rows_reg[0:1];
+    reg [14:0] stage_info_reg[0:1];
+
+    // ------------------------------------------------------------------------
+    // Loader
+    // ------------------------------------------------------------------------
+    reg load_sel_reg;
+    reg [1:0] load_column_reg;
+    reg [10:0] load_row_reg;
+    reg load_started_reg;
+
+    wire [10:0] load_row = load_started_reg ? load_row_reg : s_win_tile_row0;
+    wire load_free = !stage_valid_reg[load_sel_reg];
+    wire load_go = s_win_valid && load_free && s_tile_valid;
+    wire load_row_done = load_go && (load_column_reg == s_win_tile_cols - 1'b1);
+    wire load_window_done = load_row_done && (load_row == s_win_tile_row1);
+
+    assign s_tile_ready = s_win_valid && load_free;
+    assign s_win_ready  = load_window_done;
+
+    integer row;
+    always @(posedge clk) begin
+        if (load_go) begin
+            for (row = 0; row < 4; row = row + 1) begin
+                stage_data_reg[4*load_sel_reg+row][128*load_column_reg+:128] <=
+                    s_tile_data[128*row+:128];
+            end
+            if (load_column_reg == 2'd0) begin
+                stage_map_reg[load_sel_reg] <= head_map;
+                stage_y0_reg[load_sel_reg] <= s_win_y0;
+                stage_max_y_reg[load_sel_reg] <= s_win_max_y;
+                stage_row_reg[load_sel_reg] <= load_row;
+                stage_rows_reg[load_sel_reg] <= s_win_rows;
+                stage_info_reg[load_sel_reg] <= {
+                    s_win_plane,
+                    s_win_frac_x,
+                    s_win_frac_y,
+                    s_win_blk_x,
+                    s_win_blk_y,
+                    s_win_width,
+                    s_win_mb_last,
+                    1'b0
+                };
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            load_sel_reg     <= 1'b0;
+            load_column_reg  <= 2'd0;
+            load_row_reg     <= 11'd0;
+            load_started_reg <= 1'b0;
+        end else if (load_go) begin
+            if (load_row_done) begin
+                load_column_reg  <= 2'd0;
+                load_sel_reg     <= !load_sel_reg;
+                load_row_reg     <= load_row + 1'b1;
+                load_started_reg <= !load_window_done;
+            end else begin
+                load_column_reg  <= load_column_reg + 1'b1;
+                load_row_reg     <= load_row;
+                load_started_reg <= 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Emitter
+    // ------------------------------------------------------------------------
+    reg          emit_sel_reg;
+    reg  [  4:0] emit_row_reg;
+    reg  [ 16:0] emit_y_reg;
+
+    reg          out_valid_reg;
+    reg  [255:0] out_data_reg;
+    reg  [ 15:0] out_info_reg;
+
+    wire         emit_ready = !out_valid_reg || rw_ready;
+    wire         emit_go = stage_valid_reg[emit_sel_reg] && emit_ready;
+    wire [ 16:0] emit_y = (emit_row_reg == 5'd0) ? stage_y0_reg[emit_sel_reg] : emit_y_reg;
+    wire [ 16:0] next_y = emit_y + 1'b1;
+    wire         window_end = (emit_row_reg == stage_rows_reg[emit_sel_reg] - 1'b1);
+
+    function [12:0] clamp_row;
+        input [16:0] raw;
+        input [12:0] limit;
+        begin
+            if (raw[16]) begin
+                clamp_row = 13'd0;
+            end else if (raw[15:0] > {3'd0, limit}) begin
+                clamp_row = limit;
+            end else begin
+                clamp_row = raw[12:0];
+            end
+        end
+    endfunction
+
+    wire [           12:0] emit_clamped = clamp_row(emit_y, stage_max_y_reg[emit_sel_reg]);
+    // Only the tile row of the next row is compared.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [           12:0] next_clamped = clamp_row(next_y, stage_max_y_reg[emit_sel_reg]);
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                   row_change = (next_clamped[12:2] != emit_clamped[12:2]);
+    wire                   release_stage = emit_go && (window_end || row_change);
+
+    wire [STAGE_ROW_W-1:0] emit_source = stage_data_reg[{emit_sel_reg, emit_clamped[1:0]}];
+    reg  [          255:0] emit_data;
+    reg  [            5:0] emit_index;
+    always @(*) begin
+        for (sample = 0; sample < SAMPLES; sample = sample + 1) begin
+            emit_index = stage_map_reg[emit_sel_reg][6*sample+:6];
+            emit_data[8*sample+:8] = emit_source[8*emit_index+:8];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            emit_sel_reg  <= 1'b0;
+            emit_row_reg  <= 5'd0;
+            out_valid_reg <= 1'b0;
+        end else begin
+            if (emit_go) begin
+                out_valid_reg <= 1'b1;
+                emit_row_reg  <= window_end ? 5'd0 : emit_row_reg + 1'b1;
+                if (release_stage) begin
+                    emit_sel_reg <= !emit_sel_reg;
+                end
+            end else if (rw_ready) begin
+                out_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (emit_go) begin
+            emit_y_reg   <= next_y;
+            out_data_reg <= emit_data;
+            out_info_reg <= {stage_info_reg[emit_sel_reg][14:1], emit_row_reg == 5'd0, window_end};
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Staging ownership
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            stage_valid_reg <= 2'b00;
+        end else begin
+            if (load_row_done) begin
+                stage_valid_reg[load_sel_reg] <= 1'b1;
+            end
+            if (release_stage) begin
+                stage_valid_reg[emit_sel_reg] <= 1'b0;
+            end
+        end
+    end
+
+    assign rw_valid   = out_valid_reg;
+    assign rw_data    = out_data_reg;
+    assign rw_plane   = out_info_reg[15];
+    assign rw_frac_x  = out_info_reg[14:12];
+    assign rw_frac_y  = out_info_reg[11:9];
+    assign rw_blk_x   = out_info_reg[8:7];
+    assign rw_blk_y   = out_info_reg[6:5];
+    assign rw_width   = out_info_reg[4:3];
+    assign rw_mb_last = out_info_reg[2] && out_info_reg[0];
+    assign rw_first   = out_info_reg[1];
+    assign rw_last    = out_info_reg[0];
+
+endmodule
