@@ -1186,8 +1186,9 @@ The end-of-picture record holds EOP_TAG (50:47), the decode tag, EOP_MB_COUNT
 7.8 Entropy decoder checks
 --------------------------
 
-The ED reads the bitstream buffer as an Annex B byte stream and decodes NAL
-units of types 1 and 5 only. Other NAL units are skipped, and slices with a
+The ED reads the bitstream buffer as an Annex B byte stream and reads no byte
+outside D_BS_ADDR to D_BS_ADDR + D_BS_LEN - 1. It decodes NAL units of types
+1 and 5 only. Other NAL units are skipped, and slices with a
 nonzero redundant_pic_cnt are skipped without error. The slice header parser
 checks every field and discards a slice that fails, with ERRF_SLICE_HDR
 unless stated otherwise. The checks are listed below.
@@ -1343,7 +1344,11 @@ RWS wait of X ends within T(X).
 ------------------
 
 No input makes the block hang, write outside a buffer or carry bad data into
-a later picture without an error flag. The table below gives the action for
+a later picture without an error flag. Reads stay inside the picture's own
+descriptor, bitstream, record ring and reference buffers: reference
+coordinates are clamped to the picture before a tile address is formed, which
+also provides the edge padding, so any vector, however wild, reads inside the
+reference buffer. The table below gives the action for
 each condition.
 
 .. table:: Error handling
