@@ -950,7 +950,7 @@ record types are listed below. Bits that a record does not define are zero.
    Type         Code Content                         Length, words
    ============ ==== =============================== ================
    REC_PIC      1    Picture parameters              46
-   REC_SLICE    2    Slice parameters                5 to 69
+   REC_SLICE    2    Slice parameters                5 to 37
    REC_MB       3    One MB                          3 to 256
    REC_ERR      4    Error ending a slice            1
    REC_EOP      5    End of picture                  1
@@ -1033,7 +1033,7 @@ The weight mode is explicit for a P slice with DF_WP_FLAG and for a B slice
 with DF_WBIPRED 1, implicit for a B slice with DF_WBIPRED 2 and default
 otherwise. In explicit mode a weight word follows for each list 0 entry, 0 to
 NREF0, then for a B slice each list 1 entry, so the record has
-5 + (NREF0 + 1) + (NREF1 + 1) words at most. An entry whose weight flag is 0
+5 + (NREF0 + 1) + (NREF1 + 1) words, at most 5 + 16 + 16 = 37. An entry whose weight flag is 0
 carries weight 2^denom and offset 0, which is why a weight can be 128. The RE
 computes implicit weights from the POCs of the picture record.
 
