@@ -214,7 +214,7 @@ section 9.1.
 -------------
 
 ``irq`` is a registered level output. It is high in the cycle after
-IRQ_STATUS ANDed with IRQ_ENABLE is nonzero and stays high while that holds.
+R_IRQ_STATUS ANDed with R_IRQ_ENABLE is nonzero and stays high while that holds.
 
 3 Registers
 ===========
@@ -284,7 +284,8 @@ The fields of R_CTRL are described below.
    CTRL_L2_EN    1   L2 allocation, sampled at each RE start (full only)
    CTRL_RC_EN    2   Compressed copies written, sampled at admission
                      (full only)
-   CTRL_RWS_EN   3   Reference-window synchronization (full only)
+   CTRL_RWS_EN   3   Reference-window synchronization, sampled at dispatch
+                     (full only)
    ============= === ===================================================
 
 Writing CTRL_ENABLE from 0 to 1 first checks the record ring of every ED
@@ -1187,7 +1188,7 @@ The end-of-picture record holds EOP_TAG (50:47), the decode tag, EOP_MB_COUNT
 --------------------------
 
 The ED reads the bitstream buffer as an Annex B byte stream and reads no byte
-outside D_BS_ADDR to D_BS_ADDR + D_BS_LEN - 1. It decodes NAL units of types
+outside the D_BS_LEN bytes that start at the bitstream address. It decodes NAL units of types
 1 and 5 only. Other NAL units are skipped, and slices with a
 nonzero redundant_pic_cnt are skipped without error. The slice header parser
 checks every field and discards a slice that fails, with ERRF_SLICE_HDR
