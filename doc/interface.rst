@@ -1188,11 +1188,11 @@ The end-of-picture record holds EOP_TAG (50:47), the decode tag, EOP_MB_COUNT
 --------------------------
 
 The ED reads the bitstream buffer as an Annex B byte stream and reads no byte
-outside the D_BS_LEN bytes that start at the bitstream address. It decodes NAL units of types
-1 and 5 only. Other NAL units are skipped, and slices with a
+outside the D_BS_LEN bytes that start at the bitstream address. It decodes NAL
+units of types 1 and 5 only. Other NAL units are skipped, and slices with a
 nonzero redundant_pic_cnt are skipped without error. The slice header parser
-checks every field and discards a slice that fails, with ERRF_SLICE_HDR
-unless stated otherwise. The checks are listed below.
+checks every field and discards a slice that fails, with ERRF_SLICE_HDR unless
+stated otherwise. The checks are listed below.
 
 .. table:: Slice header checks
 
