@@ -589,7 +589,9 @@ Y, inter Y), each in zigzag order. Every entry must be 1 to 255.
 --------------------
 
 The block checks every descriptor in the order of the table below and rejects
-it with the reason of the first check that fails. A rejected descriptor
+it with the reason of the first check that fails. The two reference checks
+are made entry by entry, in DPB entry order, REJ_REF_SELF before
+REJ_REF_INVALID for each used entry. A rejected descriptor
 causes no memory access beyond its own read and its status write. Its output
 slot (D_OUT_SLOT bits 4:0) is marked invalid, except for REJ_MAGIC and
 REJ_AXI, which change no slot. The buffer table is described in section 4.6.
@@ -603,25 +605,25 @@ REJ_AXI, which change no slot. The buffer table is described in section 4.6.
                            (GERR_DESC_AXI is set too)
    REJ_MAGIC          1    D_MAGIC differs from DESC_MAGIC_VALUE
    REJ_GEOMETRY       2    Width or height is zero or above R_MAX_SIZE
-   REJ_UNSUPPORTED    3    DF_FRAME_MBS_ONLY is 0, DS_CHROMA_FMT is not 1, a
-                           bit depth is not 0, or DS_NAL_TYPE is not 1 or 5
-   REJ_FIELD_RANGE    4    DS_LOG2_FN or DS_LOG2_POC above 12, DS_POC_TYPE 3,
-                           DP_INIT_QP above 51, a chroma QP offset outside -12
-                           to 12, DF_WBIPRED 3, D_FRAME_NUM not below
-                           2^(DS_LOG2_FN+4), DF_IDR set with DS_NAL_TYPE 1 or
-                           clear with 5, an IDR with D_FRAME_NUM not 0 or with
-                           DS_NAL_REF_IDC 0, DF_REFERENCE set with
-                           DS_NAL_REF_IDC 0 or clear with a nonzero one, a used
-                           DPB entry with DE_MARK 3, or a scaling entry of 0
-                           with DF_SCALING
-   REJ_DPB_COUNT      9    D_NUM_DPB above 16
+   REJ_UNSUPPORTED    3    DF_FRAME_MBS_ONLY is 0, DS_CHROMA_FMT is not 1, or a
+                           bit depth is not 0
+   REJ_FIELD_RANGE    4    DS_NAL_TYPE not 1 or 5, DS_LOG2_FN or DS_LOG2_POC
+                           above 12, DS_POC_TYPE 3, DP_INIT_QP above 51, a
+                           chroma QP offset outside -12 to 12, DF_WBIPRED 3,
+                           D_FRAME_NUM not below 2^(DS_LOG2_FN+4), DF_IDR set
+                           with DS_NAL_TYPE 1 or clear with 5, an IDR with
+                           D_FRAME_NUM not 0 or with DS_NAL_REF_IDC 0,
+                           DF_REFERENCE set with DS_NAL_REF_IDC 0 or clear with
+                           a nonzero one, a used DPB entry with DE_MARK 3, or a
+                           scaling entry of 0 with DF_SCALING
    REJ_OUT_SLOT       5    D_OUT_SLOT above 31
    REJ_OUT_ALIGN      6    The output base is not 4,096-byte aligned, or base
                            plus buffer size (section 5.1) exceeds 2^40
-   REJ_BITSTREAM      10   D_BS_LEN is zero, or address plus length exceeds 2^40
+   REJ_DPB_COUNT      9    D_NUM_DPB above 16
    REJ_REF_SELF       8    A used DPB entry names the output slot
    REJ_REF_INVALID    7    A used DPB entry names an invalid slot, or a slot
                            whose buffer size differs from this picture's
+   REJ_BITSTREAM      10   D_BS_LEN is zero, or address plus length exceeds 2^40
    REJ_CONCEAL_REF    11   DC_REF is not DC_NONE and is not below D_NUM_DPB, or
                            names an unused entry
    ================== ==== =====================================================
