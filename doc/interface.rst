@@ -704,7 +704,10 @@ A picture may carry flags with any result.
 4.6 Buffer table
 ----------------
 
-Each context has a table of NUM_SLOTS (32) buffer slots. When a picture is
+Each context has a table of NUM_SLOTS (32) buffer slots. The block identifies
+a buffer by its context and slot. The host must not give two slots, of one
+context or of two, overlapping memory while a picture that uses either is in
+flight, and the block does not check this. When a picture is
 admitted, its output slot becomes valid with the output base, the buffer size
 of section 5.1, a cleared error flag and the compressed-copy flag equal to
 CTRL_RC_EN. When the picture's status is written, the slot's error flag is
