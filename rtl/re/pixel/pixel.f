@@ -4,6 +4,7 @@ lv_iqit_idct4.v
 lv_iqit_idct8_1d.v
 lv_iqit_idct8.v
 lv_iqit.v
+lv_intra_pred4.v
 lv_intra.v
 lv_deblock.v
 lv_writeback.v
