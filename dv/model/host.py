@@ -615,7 +615,7 @@ def write_outputs(out, memory, writes, commands, pictures_expect, statuses):
             fields = ["%d" % entry.ctx, "%d" % entry.seq]
             for value, mask in zip(entry.words, entry.masks):
                 fields.append("%08x %08x" % (value & 0xFFFF_FFFF, mask))
-            fields.append("%d" % entry.total)
+            fields.append("%d %08x" % (entry.total, entry.anyof))
             handle.write(" ".join(fields) + "\n")
 
 

@@ -96,6 +96,7 @@ class Status:
         self.words = [0] * STATUS_WORDS
         self.masks = [ALL] * STATUS_WORDS
         self.total = 0
+        self.anyof = 0
         self.words[0] = (index & 0xFFFF) | (result << 16) | (reject << 24)
         self.words[D["ST_WORD_FLAGS"]] = flags
         self.words[D["ST_WORD_DECODED"]] = decoded
@@ -282,6 +283,10 @@ class Model:
             status.loosen_map()
         if outcome and "flags_mask" in outcome:
             status.masks[D["ST_WORD_FLAGS"]] = outcome["flags_mask"]
+        if outcome and "anyof" in outcome:
+            status.anyof = outcome["anyof"]
+        if outcome and outcome.get("any_result"):
+            status.masks[0] &= ~(0xFF << D["ST_W0_RESULT"][1])
         context.statuses.append(status)
         slot = context.slots[desc.out_slot]
         slot.valid = True

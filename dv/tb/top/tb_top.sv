@@ -1,0 +1,659 @@
+// ============================================================================
+// tb_top.sv : top-level testbench driven by host model files
+// ============================================================================
+`include "lv_defs.vh"
+
+module tb_top;
+
+`ifdef LV_TB_EDGE
+    localparam int DW = 128;
+`else
+    localparam int DW = 256;
+`endif
+    localparam int AW = `LV_ADDR_W;
+    localparam int IW = `LV_AXI_ID_W;
+    localparam int MAX_CTX = `LV_MAX_CTX;
+    localparam int ST_WORDS = `LV_STATUS_BYTES / 4;
+
+    // ------------------------------------------------------------------------
+    // Clock, reset and cycle count
+    // ------------------------------------------------------------------------
+    logic clk = 1'b0;
+    logic rst_n = 1'b0;
+    initial forever #1 clk = ~clk;
+
+    longint cycles = 0;
+    longint max_cycles = 2000000;
+    always @(posedge clk) cycles <= cycles + 1;
+
+    int checks = 0;
+    int errors = 0;
+
+    // ------------------------------------------------------------------------
+    // Buses
+    // ------------------------------------------------------------------------
+    logic                        s_axil_awvalid;
+    logic                        s_axil_awready;
+    logic [`LV_AXIL_AW-1:0]      s_axil_awaddr;
+    logic [2:0]                  s_axil_awprot;
+    logic                        s_axil_wvalid;
+    logic                        s_axil_wready;
+    logic [`LV_AXIL_DW-1:0]      s_axil_wdata;
+    logic [`LV_AXIL_DW/8-1:0]    s_axil_wstrb;
+    logic                        s_axil_bvalid;
+    logic                        s_axil_bready;
+    logic [1:0]                  s_axil_bresp;
+    logic                        s_axil_arvalid;
+    logic                        s_axil_arready;
+    logic [`LV_AXIL_AW-1:0]      s_axil_araddr;
+    logic [2:0]                  s_axil_arprot;
+    logic                        s_axil_rvalid;
+    logic                        s_axil_rready;
+    logic [`LV_AXIL_DW-1:0]      s_axil_rdata;
+    logic [1:0]                  s_axil_rresp;
+    logic                        irq;
+
+    logic                        m_axi_awvalid;
+    logic                        m_axi_awready;
+    logic [IW-1:0]               m_axi_awid;
+    logic [AW-1:0]               m_axi_awaddr;
+    logic [7:0]                  m_axi_awlen;
+    logic [2:0]                  m_axi_awsize;
+    logic [1:0]                  m_axi_awburst;
+    logic                        m_axi_awlock;
+    logic [3:0]                  m_axi_awcache;
+    logic [2:0]                  m_axi_awprot;
+    logic                        m_axi_wvalid;
+    logic                        m_axi_wready;
+    logic [DW-1:0]               m_axi_wdata;
+    logic [DW/8-1:0]             m_axi_wstrb;
+    logic                        m_axi_wlast;
+    logic                        m_axi_bvalid;
+    logic                        m_axi_bready;
+    logic [IW-1:0]               m_axi_bid;
+    logic [1:0]                  m_axi_bresp;
+    logic                        m_axi_arvalid;
+    logic                        m_axi_arready;
+    logic [IW-1:0]               m_axi_arid;
+    logic [AW-1:0]               m_axi_araddr;
+    logic [7:0]                  m_axi_arlen;
+    logic [2:0]                  m_axi_arsize;
+    logic [1:0]                  m_axi_arburst;
+    logic                        m_axi_arlock;
+    logic [3:0]                  m_axi_arcache;
+    logic [2:0]                  m_axi_arprot;
+    logic                        m_axi_rvalid;
+    logic                        m_axi_rready;
+    logic [IW-1:0]               m_axi_rid;
+    logic [DW-1:0]               m_axi_rdata;
+    logic [1:0]                  m_axi_rresp;
+    logic                        m_axi_rlast;
+
+    // ------------------------------------------------------------------------
+    // Design under test
+    // ------------------------------------------------------------------------
+`ifdef LV_TB_EDGE
+    lv_vdec_edge u_dut (
+`else
+    lv_vdec_full u_dut (
+`endif
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .s_axil_awvalid(s_axil_awvalid),
+        .s_axil_awready(s_axil_awready),
+        .s_axil_awaddr (s_axil_awaddr),
+        .s_axil_awprot (s_axil_awprot),
+        .s_axil_wvalid (s_axil_wvalid),
+        .s_axil_wready (s_axil_wready),
+        .s_axil_wdata  (s_axil_wdata),
+        .s_axil_wstrb  (s_axil_wstrb),
+        .s_axil_bvalid (s_axil_bvalid),
+        .s_axil_bready (s_axil_bready),
+        .s_axil_bresp  (s_axil_bresp),
+        .s_axil_arvalid(s_axil_arvalid),
+        .s_axil_arready(s_axil_arready),
+        .s_axil_araddr (s_axil_araddr),
+        .s_axil_arprot (s_axil_arprot),
+        .s_axil_rvalid (s_axil_rvalid),
+        .s_axil_rready (s_axil_rready),
+        .s_axil_rdata  (s_axil_rdata),
+        .s_axil_rresp  (s_axil_rresp),
+        .irq           (irq),
+        .m_axi_awvalid (m_axi_awvalid),
+        .m_axi_awready (m_axi_awready),
+        .m_axi_awid    (m_axi_awid),
+        .m_axi_awaddr  (m_axi_awaddr),
+        .m_axi_awlen   (m_axi_awlen),
+        .m_axi_awsize  (m_axi_awsize),
+        .m_axi_awburst (m_axi_awburst),
+        .m_axi_awlock  (m_axi_awlock),
+        .m_axi_awcache (m_axi_awcache),
+        .m_axi_awprot  (m_axi_awprot),
+        .m_axi_wvalid  (m_axi_wvalid),
+        .m_axi_wready  (m_axi_wready),
+        .m_axi_wdata   (m_axi_wdata),
+        .m_axi_wstrb   (m_axi_wstrb),
+        .m_axi_wlast   (m_axi_wlast),
+        .m_axi_bvalid  (m_axi_bvalid),
+        .m_axi_bready  (m_axi_bready),
+        .m_axi_bid     (m_axi_bid),
+        .m_axi_bresp   (m_axi_bresp),
+        .m_axi_arvalid (m_axi_arvalid),
+        .m_axi_arready (m_axi_arready),
+        .m_axi_arid    (m_axi_arid),
+        .m_axi_araddr  (m_axi_araddr),
+        .m_axi_arlen   (m_axi_arlen),
+        .m_axi_arsize  (m_axi_arsize),
+        .m_axi_arburst (m_axi_arburst),
+        .m_axi_arlock  (m_axi_arlock),
+        .m_axi_arcache (m_axi_arcache),
+        .m_axi_arprot  (m_axi_arprot),
+        .m_axi_rvalid  (m_axi_rvalid),
+        .m_axi_rready  (m_axi_rready),
+        .m_axi_rid     (m_axi_rid),
+        .m_axi_rdata   (m_axi_rdata),
+        .m_axi_rresp   (m_axi_rresp),
+        .m_axi_rlast   (m_axi_rlast)
+    );
+
+    // ------------------------------------------------------------------------
+    // Host and memory models
+    // ------------------------------------------------------------------------
+    tb_axil_master #(
+        .AW(`LV_AXIL_AW),
+        .DW(`LV_AXIL_DW)
+    ) u_host (
+        .clk           (clk),
+        .m_axil_awvalid(s_axil_awvalid),
+        .m_axil_awready(s_axil_awready),
+        .m_axil_awaddr (s_axil_awaddr),
+        .m_axil_awprot (s_axil_awprot),
+        .m_axil_wvalid (s_axil_wvalid),
+        .m_axil_wready (s_axil_wready),
+        .m_axil_wdata  (s_axil_wdata),
+        .m_axil_wstrb  (s_axil_wstrb),
+        .m_axil_bvalid (s_axil_bvalid),
+        .m_axil_bready (s_axil_bready),
+        .m_axil_bresp  (s_axil_bresp),
+        .m_axil_arvalid(s_axil_arvalid),
+        .m_axil_arready(s_axil_arready),
+        .m_axil_araddr (s_axil_araddr),
+        .m_axil_arprot (s_axil_arprot),
+        .m_axil_rvalid (s_axil_rvalid),
+        .m_axil_rready (s_axil_rready),
+        .m_axil_rdata  (s_axil_rdata),
+        .m_axil_rresp  (s_axil_rresp)
+    );
+
+    tb_axi_dram #(
+        .DW(DW),
+        .IW(IW),
+        .AW(AW)
+    ) u_dram (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_axi_awvalid(m_axi_awvalid),
+        .s_axi_awready(m_axi_awready),
+        .s_axi_awid   (m_axi_awid),
+        .s_axi_awaddr (m_axi_awaddr),
+        .s_axi_awlen  (m_axi_awlen),
+        .s_axi_awsize (m_axi_awsize),
+        .s_axi_awburst(m_axi_awburst),
+        .s_axi_wvalid (m_axi_wvalid),
+        .s_axi_wready (m_axi_wready),
+        .s_axi_wdata  (m_axi_wdata),
+        .s_axi_wstrb  (m_axi_wstrb),
+        .s_axi_wlast  (m_axi_wlast),
+        .s_axi_bvalid (m_axi_bvalid),
+        .s_axi_bready (m_axi_bready),
+        .s_axi_bid    (m_axi_bid),
+        .s_axi_bresp  (m_axi_bresp),
+        .s_axi_arvalid(m_axi_arvalid),
+        .s_axi_arready(m_axi_arready),
+        .s_axi_arid   (m_axi_arid),
+        .s_axi_araddr (m_axi_araddr),
+        .s_axi_arlen  (m_axi_arlen),
+        .s_axi_arsize (m_axi_arsize),
+        .s_axi_arburst(m_axi_arburst),
+        .s_axi_rvalid (m_axi_rvalid),
+        .s_axi_rready (m_axi_rready),
+        .s_axi_rid    (m_axi_rid),
+        .s_axi_rdata  (m_axi_rdata),
+        .s_axi_rresp  (m_axi_rresp),
+        .s_axi_rlast  (m_axi_rlast)
+    );
+
+    // ------------------------------------------------------------------------
+    // Checks and watchdog
+    // ------------------------------------------------------------------------
+    function automatic void fail(string message);
+        errors++;
+        $error("%s", message);
+    endfunction
+
+    function automatic void pass();
+        checks++;
+    endfunction
+
+    always @(posedge clk) begin
+        if (cycles > max_cycles) begin
+            $display("TEST FAILED watchdog: no end after %0d cycles", max_cycles);
+            $fatal(1, "cycle watchdog expired");
+        end
+    end
+
+    irq_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+    else $error("irq unknown after reset");
+
+    // ------------------------------------------------------------------------
+    // Register shadow of the status rings
+    // ------------------------------------------------------------------------
+    logic [AW-1:0] stat_base[MAX_CTX];
+    int unsigned   stat_size[MAX_CTX];
+    int unsigned   stat_rd[MAX_CTX];
+    int unsigned   stat_got[MAX_CTX];
+
+    function automatic void shadow_reset();
+        for (int c = 0; c < MAX_CTX; c++) begin
+            stat_base[c] = '0;
+            stat_size[c] = 0;
+            stat_rd[c] = 0;
+            stat_got[c] = 0;
+        end
+    endfunction
+
+    function automatic void shadow_write(logic [15:0] address, logic [31:0] value);
+        int ctx;
+        int offset;
+        if (address < `LV_R_CTX_BASE) return;
+        ctx = (address - `LV_R_CTX_BASE) / `LV_R_CTX_STRIDE;
+        offset = (address - `LV_R_CTX_BASE) % `LV_R_CTX_STRIDE;
+        if (ctx >= MAX_CTX) return;
+        case (offset)
+            `LV_RC_STAT_BASE_LO: stat_base[ctx][31:0] = value;
+            `LV_RC_STAT_BASE_HI: stat_base[ctx][AW-1:32] = value[AW-33:0];
+            `LV_RC_STAT_SIZE:    stat_size[ctx] = value;
+            default: ;
+        endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Expected status entries
+    // ------------------------------------------------------------------------
+    typedef struct {
+        int                          ctx;
+        int                          seq;
+        logic [ST_WORDS*32-1:0]      words;
+        logic [ST_WORDS*32-1:0]      masks;
+        int                          total;
+        logic [31:0]                 anyof;
+        bit                          used;
+    } status_exp_t;
+    status_exp_t st_exp[$];
+
+    task automatic load_status(string path);
+        int fd;
+        int count;
+        status_exp_t entry;
+        logic [31:0] word;
+        logic [31:0] mask;
+        fd = $fopen(path, "r");
+        if (fd == 0) begin
+            fail({"cannot open ", path});
+            return;
+        end
+        while ($fscanf(fd, "%d %d", entry.ctx, entry.seq) == 2) begin
+            for (int w = 0; w < ST_WORDS; w++) begin
+                count = $fscanf(fd, "%h %h", word, mask);
+                entry.words[32*w+:32] = word;
+                entry.masks[32*w+:32] = mask;
+            end
+            count = $fscanf(fd, "%d %h", entry.total, entry.anyof);
+            if (count != 2) fail({"unparsed line in ", path});
+            entry.used = 1'b0;
+            st_exp.push_back(entry);
+        end
+        $fclose(fd);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Performance
+    // ------------------------------------------------------------------------
+    longint first_prod_cycle = -1;
+    longint last_status_cycle = 0;
+    longint total_mbs = 0;
+
+    // ------------------------------------------------------------------------
+    // Register access
+    // ------------------------------------------------------------------------
+    task automatic reg_write(logic [15:0] address, logic [31:0] value);
+        logic [1:0] resp;
+        u_host.write(address, value, 4'hF, resp);
+        shadow_write(address, value);
+        if (address >= `LV_R_CTX_BASE &&
+            (address - `LV_R_CTX_BASE) % `LV_R_CTX_STRIDE == `LV_RC_DESC_PROD &&
+            first_prod_cycle < 0)
+            first_prod_cycle = cycles;
+        if (resp !== `LV_RESP_OKAY) fail($sformatf("write %h: response %b", address, resp));
+        else pass();
+    endtask
+
+    task automatic reg_read(logic [15:0] address, output logic [31:0] value);
+        logic [1:0] resp;
+        u_host.read(address, value, resp);
+        if (resp !== `LV_RESP_OKAY) fail($sformatf("read %h: response %b", address, resp));
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Status collection
+    // ------------------------------------------------------------------------
+    bit use_irq = 1'b0;
+    int poll_gap = 64;
+
+    function automatic logic [15:0] ctx_reg(int ctx, int offset);
+        return `LV_R_CTX_BASE + ctx * `LV_R_CTX_STRIDE + offset;
+    endfunction
+
+    task automatic check_entry(int ctx, int unsigned index);
+        logic [AW-1:0] address;
+        logic [ST_WORDS*32-1:0] seen;
+        int found;
+        int sum;
+        found = -1;
+        address = stat_base[ctx] + (index % stat_size[ctx]) * `LV_STATUS_BYTES;
+        for (int w = 0; w < ST_WORDS; w++) seen[32*w+:32] = u_dram.peek32(address + 4 * w);
+        for (int n = 0; n < st_exp.size(); n++) begin
+            if (!st_exp[n].used && st_exp[n].ctx == ctx) begin
+                found = n;
+                break;
+            end
+        end
+        total_mbs += seen[32*`LV_ST_WORD_DECODED+:32] + seen[32*`LV_ST_WORD_CONCEALED+:32];
+        last_status_cycle = cycles;
+        if (found < 0) begin
+            fail($sformatf("ctx %0d: status entry %0d not expected, word 0 %h", ctx, index,
+                           seen[31:0]));
+            return;
+        end
+        st_exp[found].used = 1'b1;
+        for (int w = 0; w < ST_WORDS; w++) begin
+            if (((seen[32*w+:32] ^ st_exp[found].words[32*w+:32]) &
+                 st_exp[found].masks[32*w+:32]) != 0) begin
+                fail($sformatf("ctx %0d status %0d word %0d: expected %h (mask %h), seen %h",
+                               ctx, st_exp[found].seq, w, st_exp[found].words[32*w+:32],
+                               st_exp[found].masks[32*w+:32], seen[32*w+:32]));
+                return;
+            end
+        end
+        sum = seen[32*`LV_ST_WORD_DECODED+:32] + seen[32*`LV_ST_WORD_CONCEALED+:32];
+        if (st_exp[found].total != 0 && sum != st_exp[found].total) begin
+            fail($sformatf("ctx %0d status %0d: decoded plus concealed %0d, expected %0d", ctx,
+                           st_exp[found].seq, sum, st_exp[found].total));
+            return;
+        end
+        if (st_exp[found].anyof != 0 &&
+            (seen[32*`LV_ST_WORD_FLAGS+:32] & st_exp[found].anyof) == 0) begin
+            fail($sformatf("ctx %0d status %0d: flags %h hold none of %h", ctx,
+                           st_exp[found].seq, seen[32*`LV_ST_WORD_FLAGS+:32],
+                           st_exp[found].anyof));
+            return;
+        end
+        $display("[%0d] ctx %0d status %0d: result %0d reject %0d flags %h decoded %0d "
+                 "concealed %0d ed %0d re %0d", cycles, ctx, st_exp[found].seq,
+                 seen[`LV_ST_W0_RESULT], seen[`LV_ST_W0_REJECT], seen[63:32],
+                 seen[32*`LV_ST_WORD_DECODED+:32], seen[32*`LV_ST_WORD_CONCEALED+:32],
+                 seen[32*`LV_ST_WORD_ED_CYCLES+:32], seen[32*`LV_ST_WORD_RE_CYCLES+:32]);
+        pass();
+    endtask
+
+    task automatic collect(int ctx, int unsigned target);
+        logic [31:0] value;
+        int unsigned written;
+        while (stat_got[ctx] < target) begin
+            if (use_irq) begin
+                while (irq !== 1'b1) @(posedge clk);
+                reg_read(`LV_R_CTX_PENDING, value);
+                if (!value[ctx]) begin
+                    repeat (poll_gap) @(posedge clk);
+                    continue;
+                end
+            end
+            reg_read(ctx_reg(ctx, `LV_RC_STAT_WR), value);
+            written = value[`LV_RING_INDEX_W-1:0];
+            if (written == stat_rd[ctx]) begin
+                repeat (poll_gap) @(posedge clk);
+                continue;
+            end
+            while (stat_rd[ctx] != written) begin
+                check_entry(ctx, stat_rd[ctx]);
+                stat_rd[ctx] = (stat_rd[ctx] + 1) % (1 << `LV_RING_INDEX_W);
+                stat_got[ctx]++;
+            end
+            reg_write(ctx_reg(ctx, `LV_RC_STAT_RD), stat_rd[ctx]);
+            if (use_irq) reg_write(`LV_R_CTX_PENDING, 32'd1 << ctx);
+        end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Picture comparison
+    // ------------------------------------------------------------------------
+    int          pic_fd = 0;
+    bit          pic_have = 1'b0;
+    int          pic_number;
+    logic [AW-1:0] pic_addr;
+    logic [255:0] pic_data;
+
+    function automatic bit pic_next();
+        if (pic_fd == 0) return 1'b0;
+        pic_have = $fscanf(pic_fd, "%d %h %h", pic_number, pic_addr, pic_data) == 3;
+        return pic_have;
+    endfunction
+
+    // values: compare with ffmpeg; otherwise only require every byte written
+    task automatic check_picture(int number, bit values);
+        int words;
+        int bad;
+        logic [255:0] seen;
+        words = 0;
+        bad = 0;
+        while (pic_have && pic_number < number) void'(pic_next());
+        while (pic_have && pic_number == number) begin
+            for (int b = 0; b < 32; b++) begin
+                seen[8*b+:8] = u_dram.peek(pic_addr + b);
+                if (!values && !u_dram.written(pic_addr + b)) seen[8*b+:8] = ~pic_data[8*b+:8];
+            end
+            if (values ? seen !== pic_data : seen === ~pic_data) begin
+                if (bad < 4)
+                    $display("picture %0d word %h: expected %h seen %h", number, pic_addr,
+                             pic_data, seen);
+                bad++;
+            end
+            words++;
+            void'(pic_next());
+        end
+        if (words == 0) fail($sformatf("picture %0d: no expected data", number));
+        else if (bad != 0)
+            fail($sformatf("picture %0d: %0d of %0d words differ%s", number, bad, words,
+                           values ? " from ffmpeg" : " (never written)"));
+        else begin
+            $display("[%0d] picture %0d: %0d words %s", cycles, number, words,
+                     values ? "match ffmpeg" : "written");
+            pass();
+        end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Reset with an optional access in the first cycle after it
+    // ------------------------------------------------------------------------
+    task automatic do_reset(int length, int access);
+        logic [31:0] value;
+        logic [1:0] resp;
+        rst_n <= 1'b0;
+        repeat (length) @(posedge clk);
+        shadow_reset();
+        case (access)
+            1: begin
+                fork
+                    rst_n <= 1'b1;
+                    u_host.read(`LV_R_ID, value, resp);
+                join
+                if (resp !== `LV_RESP_OKAY || value !== `LV_ID_VALUE)
+                    fail($sformatf("first-cycle read of ID: %h response %b", value, resp));
+                else pass();
+            end
+            2: begin
+                fork
+                    rst_n <= 1'b1;
+                    u_host.write(`LV_R_WD_LIMIT, 32'h0000_1234, 4'hF, resp);
+                join
+                if (resp !== `LV_RESP_OKAY) fail($sformatf("first-cycle write: response %b", resp));
+                reg_read(`LV_R_WD_LIMIT, value);
+                if (value !== 32'h0000_1234)
+                    fail($sformatf("first-cycle write of WD_LIMIT read back as %h", value));
+                else pass();
+            end
+            default: rst_n <= 1'b1;
+        endcase
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Command script
+    // ------------------------------------------------------------------------
+    string out_dir;
+
+    task automatic load_memory(string path);
+        int fd;
+        logic [AW-1:0] address;
+        logic [255:0] data;
+        int words;
+        fd = $fopen(path, "r");
+        if (fd == 0) begin
+            fail({"cannot open ", path});
+            return;
+        end
+        words = 0;
+        while ($fscanf(fd, "%h %h", address, data) == 2) begin
+            for (int b = 0; b < 32; b++) u_dram.poke(address + b, data[8*b+:8]);
+            words++;
+        end
+        $fclose(fd);
+        $display("memory image: %0d words", words);
+    endtask
+
+    task automatic run_script(string path);
+        int fd;
+        int count;
+        string command;
+        string name;
+        logic [63:0] a;
+        logic [63:0] b;
+        logic [63:0] c;
+        logic [63:0] d;
+        logic [63:0] e;
+        logic [31:0] value;
+        fd = $fopen(path, "r");
+        if (fd == 0) begin
+            fail({"cannot open ", path});
+            return;
+        end
+        while ($fscanf(fd, "%s", command) == 1) begin
+            if (command == "W") begin
+                count = $fscanf(fd, "%h %h", a, b);
+                reg_write(a[15:0], b[31:0]);
+            end else if (command == "R") begin
+                count = $fscanf(fd, "%h %h %h", a, b, c);
+                reg_read(a[15:0], value);
+                if (((value ^ b[31:0]) & c[31:0]) != 0)
+                    fail($sformatf("read %h: expected %h mask %h, seen %h", a[15:0], b[31:0],
+                                   c[31:0], value));
+                else pass();
+            end else if (command == "WAIT") begin
+                count = $fscanf(fd, "%d %d", a, b);
+                collect(int'(a), int'(b));
+            end else if (command == "PIC") begin
+                count = $fscanf(fd, "%d", a);
+                check_picture(int'(a), 1'b1);
+            end else if (command == "PICW") begin
+                count = $fscanf(fd, "%d", a);
+                check_picture(int'(a), 1'b0);
+            end else if (command == "IDLE") begin
+                count = $fscanf(fd, "%d", a);
+                repeat (int'(a)) @(posedge clk);
+            end else if (command == "RESET") begin
+                count = $fscanf(fd, "%d %d", a, b);
+                do_reset(int'(a), int'(b));
+            end else if (command == "MODE") begin
+                count = $fscanf(fd, "%s", name);
+                use_irq = name == "irq";
+            end else if (command == "WDOG") begin
+                count = $fscanf(fd, "%d", a);
+                max_cycles = longint'(a);
+            end else if (command == "DRAM") begin
+                count = $fscanf(fd, "%s %d", name, a);
+                if (name == "latency") u_dram.read_latency = int'(a);
+                else if (name == "wlatency") u_dram.write_latency = int'(a);
+                else if (name == "ready") u_dram.ready_pct = int'(a);
+                else if (name == "data") u_dram.data_pct = int'(a);
+                else if (name == "reorder") u_dram.reorder = a[0];
+                else fail({"unknown DRAM setting ", name});
+            end else if (command == "DRAMERR") begin
+                count = $fscanf(fd, "%h %h %d %d %d", a, b, c, d, e);
+                u_dram.add_error(a[AW-1:0], b[AW-1:0], c[0], d[0], e[1:0]);
+            end else if (command == "AXIL") begin
+                count = $fscanf(fd, "%d %d %d", a, b, c);
+                u_host.order = int'(a);
+                u_host.max_skew = int'(b);
+                u_host.max_stall = int'(c);
+            end else if (command == "END") begin
+                break;
+            end else begin
+                fail({"unknown command ", command});
+                break;
+            end
+        end
+        $fclose(fd);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Main
+    // ------------------------------------------------------------------------
+    initial begin
+        int value;
+        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+        if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+        if ($value$plusargs("dram_latency=%d", value)) begin
+            u_dram.read_latency = value;
+            u_dram.write_latency = value;
+        end
+        if ($value$plusargs("dram_ready=%d", value)) u_dram.ready_pct = value;
+        shadow_reset();
+        load_memory({out_dir, "/mem.hex"});
+        load_status({out_dir, "/status.hex"});
+        pic_fd = $fopen({out_dir, "/expect.hex"}, "r");
+        void'(pic_next());
+        do_reset(16, 0);
+        repeat (4) @(posedge clk);
+        run_script({out_dir, "/cmd.txt"});
+
+        foreach (st_exp[n]) begin
+            if (!st_exp[n].used)
+                fail($sformatf("ctx %0d status %0d never arrived", st_exp[n].ctx, st_exp[n].seq));
+        end
+        if (u_host.timeouts != 0) fail($sformatf("%0d register accesses timed out",
+                                                 u_host.timeouts));
+        if (u_dram.protocol_errors != 0) fail("AXI protocol errors on the memory port");
+        if (total_mbs > 0 && first_prod_cycle >= 0)
+            $display("PERF cycles=%0d mbs=%0d cycles_per_mb=%0.1f read_beats=%0d write_beats=%0d",
+                     last_status_cycle - first_prod_cycle, total_mbs,
+                     real'(last_status_cycle - first_prod_cycle) / real'(total_mbs),
+                     u_dram.read_beats, u_dram.write_beats);
+        if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+        else begin
+            $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+            $fatal(1, "test failed");
+        end
+        $finish;
+    end
+
+endmodule

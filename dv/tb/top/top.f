@@ -1,0 +1,4 @@
++incdir+../../../rtl/include
+tb_axil_master.sv
+tb_axi_dram.sv
+tb_top.sv
