@@ -34,6 +34,21 @@ elab:
 	$(ELAB_LINT) --top lv_vdec_edge -F $(RTL_EDGE)
 
 # ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+MODELS     := lv_fp lv_l2pipe
+
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	mkdir -p $(BUILD)/model
+	rumur --deadlock-detection stuck dv/murphi/$*.m --output $(BUILD)/model/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout 300 $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1; \
+	    rc=$$?; tail -4 $(BUILD)/model/$*.log; \
+	    grep -q "No error found" $(BUILD)/model/$*.log && [ $$rc -eq 0 ]
+
+# ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
 test:
