@@ -1,0 +1,7 @@
++incdir+.
+lv_cabac_init_rom.v
+lv_cabac_ctx_store.v
+lv_cabac_engine.v
+lv_cabac_resid.v
+lv_cabac_mb.v
+lv_cabac.v

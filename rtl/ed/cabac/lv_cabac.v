@@ -1,0 +1,389 @@
+// ============================================================================
+// lv_cabac.v : CABAC slice-data parser
+// ============================================================================
+`include "lv_defs.vh"
+`include "lv_cabac_ops.vh"
+
+module lv_cabac #(
+    parameter MAX_WIDTH_MBS = 480
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // Bit window
+    input  wire                    bw_valid,
+    input  wire [            63:0] bw_bits,
+    input  wire [             6:0] bw_rbsp_left,
+    output wire [             5:0] bw_consume,
+    input  wire                    bw_overrun,
+    // Slice parameters
+    input  wire                    sd_start,
+    input  wire [             1:0] sd_slice_type,
+    input  wire [`LV_MBADDR_W-1:0] sd_first_mb,
+    input  wire [             5:0] sd_slice_qp,
+    input  wire [             1:0] sd_cabac_init_idc,
+    input  wire [             4:0] sd_nref0,
+    input  wire [             4:0] sd_nref1,
+    input  wire                    sd_direct_spatial,
+    input  wire [             8:0] sd_width_mbs,
+    input  wire [             8:0] sd_height_mbs,
+    input  wire                    sd_t8x8_mode,
+    input  wire                    sd_direct_8x8,
+    input  wire                    sd_cip,
+    output wire                    sd_done,
+    output wire                    sd_done_error,
+    output wire [            15:0] sd_done_code,
+    output wire [`LV_MBADDR_W-1:0] sd_done_last_mb,
+    // Record words
+    output wire                    m_rw_valid,
+    input  wire                    m_rw_ready,
+    output wire [            63:0] m_rw_data,
+    output wire                    m_rw_last,
+    // Performance
+    output reg  [             1:0] bins_count
+);
+
+    localparam REC_FIFO_DEPTH = 16;
+
+    // ------------------------------------------------------------------------
+    // Slice start, held until the parser takes it
+    // ------------------------------------------------------------------------
+    reg                        start_pending_reg;
+    reg  [                1:0] slice_type_reg;
+    reg  [   `LV_MBADDR_W-1:0] first_mb_reg;
+    reg  [                5:0] slice_qp_reg;
+    reg  [                1:0] init_idc_reg;
+    reg  [                4:0] nref0_reg;
+    reg  [                4:0] nref1_reg;
+    reg  [                8:0] width_reg;
+    reg  [                8:0] height_reg;
+    reg                        t8x8_mode_reg;
+    reg                        direct_8x8_reg;
+
+    // Direct prediction mode and constrained intra prediction do not change
+    // the CABAC parsing of a non-partitioned slice.
+    wire                       unused_params = sd_direct_spatial ^ sd_cip;
+
+    // ------------------------------------------------------------------------
+    // Signals between the units
+    // ------------------------------------------------------------------------
+    wire                       advance;
+    wire                       bin0;
+    wire                       bin1;
+    wire [               31:0] raw_bits;
+    wire                       engine_overrun;
+    wire                       engine_ready;
+    wire                       engine_start;
+    wire                       fetch_enable;
+    wire [`LV_CTX_STATE_W-1:0] ctx_state;
+    wire [`LV_CTX_STATE_W-1:0] ctx_state_next;
+    wire [`LV_CTX_STATE_W-1:0] ram_state;
+    wire                       init_start;
+    wire [                1:0] init_table;
+    wire [                5:0] init_qp;
+    wire                       init_busy;
+
+    wire [       `LV_OP_W-1:0] mb_op_mode;
+    wire [  `LV_CTX_IDX_W-1:0] mb_ctx;
+    wire [       `LV_OP_W-1:0] resid_op_mode;
+    wire [  `LV_CTX_IDX_W-1:0] resid_ctx;
+    wire                       resid_start;
+    wire                       resid_selected;
+    wire                       resid_running;
+    wire                       resid_done;
+    wire                       resid_error;
+    wire                       resid_active;
+
+    wire [                3:0] mb_cbp_luma;
+    wire [                1:0] mb_cbp_chroma;
+    wire                       mb_i16;
+    wire                       mb_t8x8;
+    wire                       mb_intra;
+    wire                       avail_left;
+    wire                       avail_above;
+    wire [                3:0] left_luma_col;
+    wire                       left_luma_dc;
+    wire [                1:0] left_chroma_dc;
+    wire [                3:0] left_chroma_col;
+    wire [                3:0] above_luma_row;
+    wire                       above_luma_dc;
+    wire [                1:0] above_chroma_dc;
+    wire [                3:0] above_chroma_row;
+    wire [               15:0] resid_cbf_luma;
+    wire                       resid_cbf_luma_dc;
+    wire [                1:0] resid_cbf_chroma_dc;
+    wire [                7:0] resid_cbf_chroma_ac;
+
+    wire                       mb_push_valid;
+    wire [               63:0] mb_push_data;
+    wire                       mb_push_end;
+    wire                       resid_push_valid;
+    wire [               63:0] resid_push_data;
+
+    // ------------------------------------------------------------------------
+    // Operation pipeline
+    // ------------------------------------------------------------------------
+    reg  [       `LV_OP_W-1:0] op_mode_reg;
+    reg  [  `LV_CTX_IDX_W-1:0] ctx_idx_reg;
+    reg                        forward_reg;
+    reg  [`LV_CTX_STATE_W-1:0] forward_state_reg;
+
+    wire [       `LV_OP_W-1:0] op_mode_next = resid_selected ? resid_op_mode : mb_op_mode;
+    wire [  `LV_CTX_IDX_W-1:0] ctx_next = resid_selected ? resid_ctx : mb_ctx;
+    wire                       op_regular = (op_mode_reg == `LV_OP_REG);
+
+    // A context written this cycle is read back stale by the RAM, so the
+    // updated state is forwarded to the next bin instead.
+    assign ctx_state = forward_reg ? forward_state_reg : ram_state;
+
+    wire fifo_ready;
+    assign advance = engine_ready && fifo_ready;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            op_mode_reg       <= `LV_OP_NONE;
+            ctx_idx_reg       <= {`LV_CTX_IDX_W{1'b0}};
+            forward_reg       <= 1'b0;
+            forward_state_reg <= {`LV_CTX_STATE_W{1'b0}};
+        end else if (advance) begin
+            op_mode_reg       <= op_mode_next;
+            ctx_idx_reg       <= ctx_next;
+            forward_reg       <= op_regular && (ctx_next == ctx_idx_reg);
+            forward_state_reg <= ctx_state_next;
+        end
+    end
+
+    always @* begin
+        bins_count = 2'd0;
+        if (advance) begin
+            case (op_mode_reg)
+                `LV_OP_REG, `LV_OP_BYP1, `LV_OP_TERM: bins_count = 2'd1;
+                `LV_OP_BYP2:                          bins_count = 2'd2;
+                default:                              bins_count = 2'd0;
+            endcase
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Slice start
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            start_pending_reg <= 1'b0;
+            slice_type_reg    <= `LV_SLICE_I;
+            first_mb_reg      <= {`LV_MBADDR_W{1'b0}};
+            slice_qp_reg      <= 6'd0;
+            init_idc_reg      <= 2'd0;
+            nref0_reg         <= 5'd0;
+            nref1_reg         <= 5'd0;
+            width_reg         <= 9'd0;
+            height_reg        <= 9'd0;
+            t8x8_mode_reg     <= 1'b0;
+            direct_8x8_reg    <= 1'b0;
+        end else begin
+            if (sd_start) begin
+                start_pending_reg <= 1'b1;
+                slice_type_reg    <= sd_slice_type;
+                first_mb_reg      <= sd_first_mb;
+                slice_qp_reg      <= sd_slice_qp;
+                init_idc_reg      <= sd_cabac_init_idc;
+                nref0_reg         <= sd_nref0;
+                nref1_reg         <= sd_nref1;
+                width_reg         <= sd_width_mbs;
+                height_reg        <= sd_height_mbs;
+                t8x8_mode_reg     <= sd_t8x8_mode;
+                direct_8x8_reg    <= sd_direct_8x8;
+            end else if (init_start) begin
+                start_pending_reg <= 1'b0;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Units
+    // ------------------------------------------------------------------------
+    lv_cabac_engine u_engine (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .slice_start   (engine_start),
+        .fetch_enable  (fetch_enable),
+        .op_valid      (advance),
+        .op_mode       (op_mode_reg),
+        .ctx_state     (ctx_state),
+        .op_ready      (engine_ready),
+        .bin0          (bin0),
+        .bin1          (bin1),
+        .ctx_state_next(ctx_state_next),
+        .raw_bits      (raw_bits),
+        .overrun       (engine_overrun),
+        .bw_valid      (bw_valid),
+        .bw_bits       (bw_bits),
+        .bw_rbsp_left  (bw_rbsp_left),
+        .bw_consume    (bw_consume)
+    );
+
+    lv_cabac_ctx_store u_ctx (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .init_start(init_start),
+        .init_table(init_table),
+        .init_qp   (init_qp),
+        .init_busy (init_busy),
+        .rd_en     (advance),
+        .rd_idx    (ctx_next),
+        .rd_state  (ram_state),
+        .wr_en     (advance && op_regular),
+        .wr_idx    (ctx_idx_reg),
+        .wr_state  (ctx_state_next)
+    );
+
+    lv_cabac_mb #(
+        .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
+    ) u_mb (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .sd_start           (start_pending_reg),
+        .sd_slice_type      (slice_type_reg),
+        .sd_first_mb        (first_mb_reg),
+        .sd_slice_qp        (slice_qp_reg),
+        .sd_cabac_init_idc  (init_idc_reg),
+        .sd_nref0           (nref0_reg),
+        .sd_nref1           (nref1_reg),
+        .sd_width_mbs       (width_reg),
+        .sd_height_mbs      (height_reg),
+        .sd_t8x8_mode       (t8x8_mode_reg),
+        .sd_direct_8x8      (direct_8x8_reg),
+        .sd_done            (sd_done),
+        .sd_done_error      (sd_done_error),
+        .sd_done_code       (sd_done_code),
+        .sd_done_last_mb    (sd_done_last_mb),
+        .advance            (advance),
+        .bin0               (bin0),
+        .bin1               (bin1),
+        .raw_bits           (raw_bits),
+        .engine_overrun     (engine_overrun),
+        .bw_overrun         (bw_overrun),
+        .engine_start       (engine_start),
+        .fetch_enable       (fetch_enable),
+        .init_start         (init_start),
+        .init_table         (init_table),
+        .init_qp            (init_qp),
+        .init_busy          (init_busy),
+        .op_mode_next       (mb_op_mode),
+        .ctx_next           (mb_ctx),
+        .resid_start        (resid_start),
+        .resid_selected     (resid_selected),
+        .resid_running      (resid_running),
+        .resid_done         (resid_done),
+        .resid_error        (resid_error),
+        .mb_cbp_luma        (mb_cbp_luma),
+        .mb_cbp_chroma      (mb_cbp_chroma),
+        .mb_i16             (mb_i16),
+        .mb_t8x8            (mb_t8x8),
+        .mb_intra           (mb_intra),
+        .avail_left         (avail_left),
+        .avail_above        (avail_above),
+        .left_luma_col      (left_luma_col),
+        .left_luma_dc       (left_luma_dc),
+        .left_chroma_dc     (left_chroma_dc),
+        .left_chroma_col    (left_chroma_col),
+        .above_luma_row     (above_luma_row),
+        .above_luma_dc      (above_luma_dc),
+        .above_chroma_dc    (above_chroma_dc),
+        .above_chroma_row   (above_chroma_row),
+        .resid_cbf_luma     (resid_cbf_luma),
+        .resid_cbf_luma_dc  (resid_cbf_luma_dc),
+        .resid_cbf_chroma_dc(resid_cbf_chroma_dc),
+        .resid_cbf_chroma_ac(resid_cbf_chroma_ac),
+        .push_valid         (mb_push_valid),
+        .push_data          (mb_push_data),
+        .push_end           (mb_push_end)
+    );
+
+    lv_cabac_resid u_resid (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .advance         (advance),
+        .enable          (resid_running),
+        .start           (resid_start),
+        .bin0            (bin0),
+        .bin1            (bin1),
+        .cbp_luma        (mb_cbp_luma),
+        .cbp_chroma      (mb_cbp_chroma),
+        .mb_i16          (mb_i16),
+        .mb_t8x8         (mb_t8x8),
+        .mb_intra        (mb_intra),
+        .avail_left      (avail_left),
+        .avail_above     (avail_above),
+        .left_luma_col   (left_luma_col),
+        .left_luma_dc    (left_luma_dc),
+        .left_chroma_dc  (left_chroma_dc),
+        .left_chroma_col (left_chroma_col),
+        .above_luma_row  (above_luma_row),
+        .above_luma_dc   (above_luma_dc),
+        .above_chroma_dc (above_chroma_dc),
+        .above_chroma_row(above_chroma_row),
+        .active          (resid_active),
+        .done            (resid_done),
+        .error           (resid_error),
+        .op_mode_next    (resid_op_mode),
+        .ctx_next        (resid_ctx),
+        .push_valid      (resid_push_valid),
+        .push_data       (resid_push_data),
+        .cbf_luma        (resid_cbf_luma),
+        .cbf_luma_dc     (resid_cbf_luma_dc),
+        .cbf_chroma_dc   (resid_cbf_chroma_dc),
+        .cbf_chroma_ac   (resid_cbf_chroma_ac)
+    );
+
+    // ------------------------------------------------------------------------
+    // Record words
+    // ------------------------------------------------------------------------
+    // The last word of an MB is known only after its final block, so every
+    // word waits in one holding register until the next word or the record
+    // end decides its last flag.
+    reg         pending_valid_reg;
+    reg  [63:0] pending_data_reg;
+
+    wire        push_valid = mb_push_valid || resid_push_valid;
+    wire [63:0] push_data = mb_push_valid ? mb_push_data : resid_push_data;
+    wire        fifo_push = advance && pending_valid_reg && (push_valid || mb_push_end);
+    wire [64:0] fifo_in = {mb_push_end, pending_data_reg};
+    wire [64:0] fifo_out;
+    wire [ 4:0] fifo_count;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pending_valid_reg <= 1'b0;
+            pending_data_reg  <= 64'h0;
+        end else if (advance) begin
+            if (push_valid) begin
+                pending_valid_reg <= 1'b1;
+                pending_data_reg  <= push_data;
+            end else if (mb_push_end) begin
+                pending_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    lv_fifo #(
+        .WIDTH(65),
+        .DEPTH(REC_FIFO_DEPTH)
+    ) u_rec_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(fifo_push),
+        .s_ready(fifo_ready),
+        .s_data (fifo_in),
+        .m_valid(m_rw_valid),
+        .m_ready(m_rw_ready),
+        .m_data (fifo_out),
+        .count  (fifo_count)
+    );
+
+    assign m_rw_data = fifo_out[63:0];
+    assign m_rw_last = fifo_out[64];
+
+    // Unused outputs kept for the checker
+    wire unused_signals = unused_params ^ resid_active ^ (|fifo_count);
+
+endmodule

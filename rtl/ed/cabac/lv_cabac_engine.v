@@ -1,0 +1,374 @@
+// ============================================================================
+// lv_cabac_engine.v : CABAC arithmetic decoder and bit buffer
+// ============================================================================
+`include "lv_cabac_ops.vh"
+
+module lv_cabac_engine (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       slice_start,
+    input  wire                       fetch_enable,
+    input  wire                       op_valid,
+    input  wire [       `LV_OP_W-1:0] op_mode,
+    input  wire [`LV_CTX_STATE_W-1:0] ctx_state,
+    output wire                       op_ready,
+    output reg                        bin0,
+    output reg                        bin1,
+    output reg  [`LV_CTX_STATE_W-1:0] ctx_state_next,
+    output wire [               31:0] raw_bits,
+    output wire                       overrun,
+    input  wire                       bw_valid,
+    // The low half of the window is never needed because at most 32 bits
+    // are taken a cycle.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [               63:0] bw_bits,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                6:0] bw_rbsp_left,
+    output wire [                5:0] bw_consume
+);
+
+    // ------------------------------------------------------------------------
+    // Range tables
+    // ------------------------------------------------------------------------
+    function [31:0] range_lps_row;
+        input [5:0] state;
+        begin
+            case (state)
+                6'd0: range_lps_row = 32'hf0d0b080;
+                6'd1: range_lps_row = 32'he3c5a780;
+                6'd2: range_lps_row = 32'hd8bb9e80;
+                6'd3: range_lps_row = 32'hcdb2967b;
+                6'd4: range_lps_row = 32'hc3a98e74;
+                6'd5: range_lps_row = 32'hb9a0876f;
+                6'd6: range_lps_row = 32'haf988069;
+                6'd7: range_lps_row = 32'ha6907a64;
+                6'd8: range_lps_row = 32'h9e89745f;
+                6'd9: range_lps_row = 32'h96826e5a;
+                6'd10: range_lps_row = 32'h8e7b6855;
+                6'd11: range_lps_row = 32'h87756351;
+                6'd12: range_lps_row = 32'h806f5e4d;
+                6'd13: range_lps_row = 32'h7a695949;
+                6'd14: range_lps_row = 32'h74645545;
+                6'd15: range_lps_row = 32'h6e5f5042;
+                6'd16: range_lps_row = 32'h685a4c3e;
+                6'd17: range_lps_row = 32'h6356483b;
+                6'd18: range_lps_row = 32'h5e514538;
+                6'd19: range_lps_row = 32'h594d4135;
+                6'd20: range_lps_row = 32'h55493e33;
+                6'd21: range_lps_row = 32'h50453b30;
+                6'd22: range_lps_row = 32'h4c42382e;
+                6'd23: range_lps_row = 32'h483f352b;
+                6'd24: range_lps_row = 32'h453b3229;
+                6'd25: range_lps_row = 32'h41383027;
+                6'd26: range_lps_row = 32'h3e362d25;
+                6'd27: range_lps_row = 32'h3b332b23;
+                6'd28: range_lps_row = 32'h38302921;
+                6'd29: range_lps_row = 32'h352e2720;
+                6'd30: range_lps_row = 32'h322b251e;
+                6'd31: range_lps_row = 32'h3029231d;
+                6'd32: range_lps_row = 32'h2d27211b;
+                6'd33: range_lps_row = 32'h2b251f1a;
+                6'd34: range_lps_row = 32'h29231e18;
+                6'd35: range_lps_row = 32'h27211c17;
+                6'd36: range_lps_row = 32'h25201b16;
+                6'd37: range_lps_row = 32'h231e1a15;
+                6'd38: range_lps_row = 32'h211d1814;
+                6'd39: range_lps_row = 32'h1f1b1713;
+                6'd40: range_lps_row = 32'h1e1a1612;
+                6'd41: range_lps_row = 32'h1c191511;
+                6'd42: range_lps_row = 32'h1b171410;
+                6'd43: range_lps_row = 32'h1916130f;
+                6'd44: range_lps_row = 32'h1815120e;
+                6'd45: range_lps_row = 32'h1714110e;
+                6'd46: range_lps_row = 32'h1613100d;
+                6'd47: range_lps_row = 32'h15120f0c;
+                6'd48: range_lps_row = 32'h14110e0c;
+                6'd49: range_lps_row = 32'h13100e0b;
+                6'd50: range_lps_row = 32'h120f0d0b;
+                6'd51: range_lps_row = 32'h110f0c0a;
+                6'd52: range_lps_row = 32'h100e0c0a;
+                6'd53: range_lps_row = 32'h0f0d0b09;
+                6'd54: range_lps_row = 32'h0e0c0b09;
+                6'd55: range_lps_row = 32'h0e0c0a08;
+                6'd56: range_lps_row = 32'h0d0b0908;
+                6'd57: range_lps_row = 32'h0c0b0907;
+                6'd58: range_lps_row = 32'h0c0a0907;
+                6'd59: range_lps_row = 32'h0b0a0807;
+                6'd60: range_lps_row = 32'h0b090806;
+                6'd61: range_lps_row = 32'h0a090706;
+                6'd62: range_lps_row = 32'h09080706;
+                6'd63: range_lps_row = 32'h02020202;
+                default: range_lps_row = 32'h0;
+            endcase
+        end
+    endfunction
+
+    function [5:0] next_lps_state;
+        input [5:0] state;
+        begin
+            case (state)
+                6'd0: next_lps_state = 6'd0;
+                6'd1: next_lps_state = 6'd0;
+                6'd2: next_lps_state = 6'd1;
+                6'd3: next_lps_state = 6'd2;
+                6'd4: next_lps_state = 6'd2;
+                6'd5: next_lps_state = 6'd4;
+                6'd6: next_lps_state = 6'd4;
+                6'd7: next_lps_state = 6'd5;
+                6'd8: next_lps_state = 6'd6;
+                6'd9: next_lps_state = 6'd7;
+                6'd10: next_lps_state = 6'd8;
+                6'd11: next_lps_state = 6'd9;
+                6'd12: next_lps_state = 6'd9;
+                6'd13: next_lps_state = 6'd11;
+                6'd14: next_lps_state = 6'd11;
+                6'd15: next_lps_state = 6'd12;
+                6'd16: next_lps_state = 6'd13;
+                6'd17: next_lps_state = 6'd13;
+                6'd18: next_lps_state = 6'd15;
+                6'd19: next_lps_state = 6'd15;
+                6'd20: next_lps_state = 6'd16;
+                6'd21: next_lps_state = 6'd16;
+                6'd22: next_lps_state = 6'd18;
+                6'd23: next_lps_state = 6'd18;
+                6'd24: next_lps_state = 6'd19;
+                6'd25: next_lps_state = 6'd19;
+                6'd26: next_lps_state = 6'd21;
+                6'd27: next_lps_state = 6'd21;
+                6'd28: next_lps_state = 6'd22;
+                6'd29: next_lps_state = 6'd22;
+                6'd30: next_lps_state = 6'd23;
+                6'd31: next_lps_state = 6'd24;
+                6'd32: next_lps_state = 6'd24;
+                6'd33: next_lps_state = 6'd25;
+                6'd34: next_lps_state = 6'd26;
+                6'd35: next_lps_state = 6'd26;
+                6'd36: next_lps_state = 6'd27;
+                6'd37: next_lps_state = 6'd27;
+                6'd38: next_lps_state = 6'd28;
+                6'd39: next_lps_state = 6'd29;
+                6'd40: next_lps_state = 6'd29;
+                6'd41: next_lps_state = 6'd30;
+                6'd42: next_lps_state = 6'd30;
+                6'd43: next_lps_state = 6'd30;
+                6'd44: next_lps_state = 6'd31;
+                6'd45: next_lps_state = 6'd32;
+                6'd46: next_lps_state = 6'd32;
+                6'd47: next_lps_state = 6'd33;
+                6'd48: next_lps_state = 6'd33;
+                6'd49: next_lps_state = 6'd33;
+                6'd50: next_lps_state = 6'd34;
+                6'd51: next_lps_state = 6'd34;
+                6'd52: next_lps_state = 6'd35;
+                6'd53: next_lps_state = 6'd35;
+                6'd54: next_lps_state = 6'd35;
+                6'd55: next_lps_state = 6'd36;
+                6'd56: next_lps_state = 6'd36;
+                6'd57: next_lps_state = 6'd36;
+                6'd58: next_lps_state = 6'd37;
+                6'd59: next_lps_state = 6'd37;
+                6'd60: next_lps_state = 6'd37;
+                6'd61: next_lps_state = 6'd38;
+                6'd62: next_lps_state = 6'd38;
+                6'd63: next_lps_state = 6'd63;
+                default: next_lps_state = 6'd0;
+            endcase
+        end
+    endfunction
+
+    function [3:0] leading_zeros9;
+        input [8:0] value;
+        begin
+            casez (value)
+                9'b1????????: leading_zeros9 = 4'd0;
+                9'b01???????: leading_zeros9 = 4'd1;
+                9'b001??????: leading_zeros9 = 4'd2;
+                9'b0001?????: leading_zeros9 = 4'd3;
+                9'b00001????: leading_zeros9 = 4'd4;
+                9'b000001???: leading_zeros9 = 4'd5;
+                9'b0000001??: leading_zeros9 = 4'd6;
+                9'b00000001?: leading_zeros9 = 4'd7;
+                default:      leading_zeros9 = 4'd8;
+            endcase
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    reg [ 8:0] range_reg;
+    reg [ 8:0] offset_reg;
+    reg [63:0] buffer_reg;
+    reg [ 6:0] fill_reg;
+    reg [ 2:0] bit_phase_reg;
+    reg        window_done_reg;
+
+    // ------------------------------------------------------------------------
+    // Bits needed by the operation
+    // ------------------------------------------------------------------------
+    reg [ 6:0] need_bits;
+    always @* begin
+        case (op_mode)
+            `LV_OP_REG:   need_bits = 7'd6;
+            `LV_OP_BYP1:  need_bits = 7'd1;
+            `LV_OP_BYP2:  need_bits = 7'd2;
+            `LV_OP_TERM:  need_bits = 7'd1;
+            `LV_OP_INIT:  need_bits = 7'd9;
+            `LV_OP_RAW32: need_bits = 7'd32;
+            `LV_OP_ALIGN: need_bits = 7'd7;
+            default:      need_bits = 7'd0;
+        endcase
+    end
+
+    assign op_ready = window_done_reg || (fill_reg >= need_bits);
+    assign raw_bits = buffer_reg[63:32];
+
+    // ------------------------------------------------------------------------
+    // Decoding
+    // ------------------------------------------------------------------------
+    wire [ 5:0] state_index = ctx_state[5:0];
+    wire        state_mps = ctx_state[6];
+    wire [31:0] lps_row = range_lps_row(state_index);
+    reg  [ 7:0] range_lps;
+    always @* begin
+        case (range_reg[7:6])
+            2'd0:    range_lps = lps_row[7:0];
+            2'd1:    range_lps = lps_row[15:8];
+            2'd2:    range_lps = lps_row[23:16];
+            default: range_lps = lps_row[31:24];
+        endcase
+    end
+    wire [8:0] range_mps = range_reg - {1'b0, range_lps};
+    wire take_lps = (offset_reg >= range_mps);
+
+    wire [8:0] decision_range = take_lps ? {1'b0, range_lps} : range_mps;
+    wire [8:0] decision_offset = take_lps ? (offset_reg - range_mps) : offset_reg;
+    wire [3:0] decision_shift = leading_zeros9(decision_range);
+
+    // Bypass, up to two bins
+    wire [9:0] bypass_first = {offset_reg, buffer_reg[63]};
+    wire bypass_bin0 = (bypass_first >= {1'b0, range_reg});
+    wire [8:0] bypass_offset0 = bypass_bin0 ? (bypass_first[8:0] - range_reg) : bypass_first[8:0];
+    wire [9:0] bypass_second = {bypass_offset0, buffer_reg[62]};
+    wire bypass_bin1 = (bypass_second >= {1'b0, range_reg});
+    wire [8:0] bypass_offset1 = bypass_bin1 ? (bypass_second[8:0] - range_reg) : bypass_second[8:0];
+
+    // Terminate
+    wire [8:0] terminate_range = range_reg - 9'd2;
+    wire terminate_bin = (offset_reg >= terminate_range);
+
+    reg [8:0] range_next;
+    reg [8:0] offset_next;
+    reg [5:0] used_bits;
+    always @* begin
+        range_next     = range_reg;
+        offset_next    = offset_reg;
+        used_bits      = 6'd0;
+        bin0           = 1'b0;
+        bin1           = 1'b0;
+        ctx_state_next = ctx_state;
+        case (op_mode)
+            `LV_OP_REG: begin
+                bin0 = take_lps ? !state_mps : state_mps;
+                range_next = decision_range << decision_shift;
+                offset_next = (decision_offset << decision_shift) |
+                    ({3'b000, buffer_reg[63:58]} >> (4'd6 - decision_shift));
+                used_bits = {2'b00, decision_shift};
+                if (take_lps) begin
+                    ctx_state_next = {
+                        (state_index == 6'd0) ? !state_mps : state_mps, next_lps_state(state_index)
+                    };
+                end else begin
+                    ctx_state_next = {
+                        state_mps, (state_index == 6'd62) ? 6'd62 : state_index + 6'd1
+                    };
+                end
+            end
+            `LV_OP_BYP1: begin
+                bin0        = bypass_bin0;
+                offset_next = bypass_offset0;
+                used_bits   = 6'd1;
+            end
+            `LV_OP_BYP2: begin
+                bin0        = bypass_bin0;
+                bin1        = bypass_bin1;
+                offset_next = bypass_offset1;
+                used_bits   = 6'd2;
+            end
+            `LV_OP_TERM: begin
+                bin0 = terminate_bin;
+                if (terminate_bin) begin
+                    range_next = terminate_range;
+                end else if (!terminate_range[8]) begin
+                    range_next  = {terminate_range[7:0], 1'b0};
+                    offset_next = {offset_reg[7:0], buffer_reg[63]};
+                    used_bits   = 6'd1;
+                end else begin
+                    range_next = terminate_range;
+                end
+            end
+            `LV_OP_INIT: begin
+                range_next  = 9'd510;
+                offset_next = buffer_reg[63:55];
+                used_bits   = 6'd9;
+            end
+            `LV_OP_RAW32: begin
+                used_bits = 6'd32;
+            end
+            `LV_OP_ALIGN: begin
+                used_bits = {3'b000, 3'd0 - bit_phase_reg};
+            end
+            default: begin
+                used_bits = 6'd0;
+            end
+        endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Bit buffer refill from the window
+    // ------------------------------------------------------------------------
+    // Fetch at most up to the stop bit so that the window never reports an
+    // overrun for bits the arithmetic decoder did not read.
+    wire       window_limited = (bw_rbsp_left != 7'd127);
+    wire [7:0] window_avail = {1'b0, bw_rbsp_left} + 8'd1;
+    wire       refill = fetch_enable && !window_done_reg && bw_valid && (fill_reg <= 7'd32);
+    wire [5:0] take_bits = (window_limited && (window_avail < 8'd32)) ? window_avail[5:0] : 6'd32;
+    wire       take_last = window_limited && (window_avail <= 8'd32);
+
+    assign bw_consume = refill ? take_bits : 6'd0;
+
+    wire [ 5:0] consumed = op_valid ? used_bits : 6'd0;
+    wire        short_bits = ({1'b0, consumed} > fill_reg);
+    wire [ 6:0] fill_after = short_bits ? 7'd0 : fill_reg - {1'b0, consumed};
+    wire [63:0] buffer_after = buffer_reg << consumed;
+    wire [31:0] take_mask = ~(32'hFFFF_FFFF >> take_bits);
+    wire [63:0] window_word = {bw_bits[63:32] & take_mask, 32'h0};
+
+    assign overrun = op_valid && short_bits;
+
+    always @(posedge clk) begin
+        if (!rst_n || slice_start) begin
+            range_reg       <= 9'd510;
+            offset_reg      <= 9'd0;
+            buffer_reg      <= 64'h0;
+            fill_reg        <= 7'd0;
+            bit_phase_reg   <= 3'd0;
+            window_done_reg <= 1'b0;
+        end else begin
+            if (op_valid) begin
+                range_reg     <= range_next;
+                offset_reg    <= offset_next;
+                bit_phase_reg <= bit_phase_reg + consumed[2:0];
+            end
+            if (refill) begin
+                buffer_reg      <= buffer_after | (window_word >> fill_after);
+                fill_reg        <= fill_after + {1'b0, take_bits};
+                window_done_reg <= take_last;
+            end else begin
+                buffer_reg <= buffer_after;
+                fill_reg   <= fill_after;
+            end
+        end
+    end
+
+endmodule

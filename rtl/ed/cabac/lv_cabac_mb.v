@@ -1,0 +1,1751 @@
+// ============================================================================
+// lv_cabac_mb.v : CABAC macroblock layer parser
+// ============================================================================
+`include "lv_defs.vh"
+`include "lv_cabac_ops.vh"
+
+module lv_cabac_mb #(
+    parameter MAX_WIDTH_MBS = 480
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    // Slice parameters
+    input  wire                     sd_start,
+    input  wire [              1:0] sd_slice_type,
+    input  wire [ `LV_MBADDR_W-1:0] sd_first_mb,
+    input  wire [              5:0] sd_slice_qp,
+    input  wire [              1:0] sd_cabac_init_idc,
+    input  wire [              4:0] sd_nref0,
+    input  wire [              4:0] sd_nref1,
+    input  wire [              8:0] sd_width_mbs,
+    input  wire [              8:0] sd_height_mbs,
+    input  wire                     sd_t8x8_mode,
+    input  wire                     sd_direct_8x8,
+    output reg                      sd_done,
+    output reg                      sd_done_error,
+    output reg  [             15:0] sd_done_code,
+    output reg  [ `LV_MBADDR_W-1:0] sd_done_last_mb,
+    // Engine
+    input  wire                     advance,
+    input  wire                     bin0,
+    input  wire                     bin1,
+    input  wire [             31:0] raw_bits,
+    input  wire                     engine_overrun,
+    input  wire                     bw_overrun,
+    output wire                     engine_start,
+    output wire                     fetch_enable,
+    output wire                     init_start,
+    output wire [              1:0] init_table,
+    output wire [              5:0] init_qp,
+    input  wire                     init_busy,
+    output reg  [     `LV_OP_W-1:0] op_mode_next,
+    output reg  [`LV_CTX_IDX_W-1:0] ctx_next,
+    // Residual parser
+    output wire                     resid_start,
+    output wire                     resid_selected,
+    output wire                     resid_running,
+    input  wire                     resid_done,
+    input  wire                     resid_error,
+    output wire [              3:0] mb_cbp_luma,
+    output wire [              1:0] mb_cbp_chroma,
+    output wire                     mb_i16,
+    output wire                     mb_t8x8,
+    output wire                     mb_intra,
+    output wire                     avail_left,
+    output wire                     avail_above,
+    output wire [              3:0] left_luma_col,
+    output wire                     left_luma_dc,
+    output wire [              1:0] left_chroma_dc,
+    output wire [              3:0] left_chroma_col,
+    output wire [              3:0] above_luma_row,
+    output wire                     above_luma_dc,
+    output wire [              1:0] above_chroma_dc,
+    output wire [              3:0] above_chroma_row,
+    input  wire [             15:0] resid_cbf_luma,
+    input  wire                     resid_cbf_luma_dc,
+    input  wire [              1:0] resid_cbf_chroma_dc,
+    input  wire [              7:0] resid_cbf_chroma_ac,
+    // Record words
+    output reg                      push_valid,
+    output reg  [             63:0] push_data,
+    output reg                      push_end
+);
+
+    // ------------------------------------------------------------------------
+    // States
+    // ------------------------------------------------------------------------
+    localparam ST_W = 5;
+    localparam S_IDLE = 5'd0;
+    localparam S_CTX_INIT = 5'd1;
+    localparam S_ENG_INIT = 5'd2;
+    localparam S_MB_NBR = 5'd3;
+    localparam S_SKIP = 5'd4;
+    localparam S_MBTYPE = 5'd5;
+    localparam S_ISUF = 5'd6;
+    localparam S_I_TERM = 5'd7;
+    localparam S_I16 = 5'd8;
+    localparam S_T8_PRE = 5'd9;
+    localparam S_PRED_FLAG = 5'd10;
+    localparam S_REM = 5'd11;
+    localparam S_CHROMA = 5'd12;
+    localparam S_SUB = 5'd13;
+    localparam S_REF = 5'd14;
+    localparam S_MVD = 5'd15;
+    localparam S_MVD_SUF = 5'd16;
+    localparam S_MVD_SIGN = 5'd17;
+    localparam S_CBP = 5'd18;
+    localparam S_T8_POST = 5'd19;
+    localparam S_QPD = 5'd20;
+    localparam S_EMIT = 5'd21;
+    localparam S_RESID = 5'd22;
+    localparam S_EOS = 5'd23;
+    localparam S_PCM_ALIGN = 5'd24;
+    localparam S_PCM_DATA = 5'd25;
+    localparam S_PCM_INIT = 5'd26;
+    localparam S_ERR = 5'd27;
+    localparam S_DONE = 5'd28;
+
+    // Neighbor entry fields
+    localparam NB_SKIP = 0;
+    localparam NB_INXN = 1;
+    localparam NB_BDIR = 2;
+    localparam NB_T8 = 3;
+    localparam NB_CNZ = 4;
+    localparam NB_CBPL = 5;
+    localparam NB_CBPC = 9;
+    localparam NB_LDC = 11;
+    localparam NB_CDC = 12;
+    localparam NB_LUMA = 14;
+    localparam NB_CAC = 18;
+    localparam NB_MVD = 22;
+    localparam NB_REF = 118;
+    localparam NB_W = 122;
+
+    localparam ADDR_W = (MAX_WIDTH_MBS <= 2) ? 1 : $clog2(MAX_WIDTH_MBS);
+
+    localparam MVD_MAX = 17'd32767;
+
+    // ------------------------------------------------------------------------
+    // Helpers
+    // ------------------------------------------------------------------------
+    // {part, pred0, pred1} of a B mb_type 1 to 22
+    function [5:0] b_type_info;
+        input [4:0] mb_type;
+        reg [4:0] pair;
+        begin
+            if (mb_type == 5'd22) begin
+                b_type_info = {`LV_PART_8X8, `LV_PRED_DIRECT, `LV_PRED_DIRECT};
+            end else if (mb_type <= 5'd3) begin
+                b_type_info = {`LV_PART_16X16, mb_type[1:0], `LV_PRED_DIRECT};
+            end else begin
+                pair = (mb_type - 5'd4) >> 1;
+                b_type_info[5:4] = mb_type[0] ? `LV_PART_16X8 : `LV_PART_8X16;
+                case (pair)
+                    5'd0:    b_type_info[3:0] = {`LV_PRED_L0, `LV_PRED_L0};
+                    5'd1:    b_type_info[3:0] = {`LV_PRED_L1, `LV_PRED_L1};
+                    5'd2:    b_type_info[3:0] = {`LV_PRED_L0, `LV_PRED_L1};
+                    5'd3:    b_type_info[3:0] = {`LV_PRED_L1, `LV_PRED_L0};
+                    5'd4:    b_type_info[3:0] = {`LV_PRED_L0, `LV_PRED_BI};
+                    5'd5:    b_type_info[3:0] = {`LV_PRED_L1, `LV_PRED_BI};
+                    5'd6:    b_type_info[3:0] = {`LV_PRED_BI, `LV_PRED_L0};
+                    5'd7:    b_type_info[3:0] = {`LV_PRED_BI, `LV_PRED_L1};
+                    default: b_type_info[3:0] = {`LV_PRED_BI, `LV_PRED_BI};
+                endcase
+            end
+        end
+    endfunction
+
+    // {shape, pred} of a B sub_mb_type
+    function [3:0] b_sub_info;
+        input [3:0] sub_type;
+        begin
+            case (sub_type)
+                4'd0:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_DIRECT};
+                4'd1:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_L0};
+                4'd2:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_L1};
+                4'd3:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_BI};
+                4'd4:    b_sub_info = {`LV_SHAPE_8X4, `LV_PRED_L0};
+                4'd5:    b_sub_info = {`LV_SHAPE_4X8, `LV_PRED_L0};
+                4'd6:    b_sub_info = {`LV_SHAPE_8X4, `LV_PRED_L1};
+                4'd7:    b_sub_info = {`LV_SHAPE_4X8, `LV_PRED_L1};
+                4'd8:    b_sub_info = {`LV_SHAPE_8X4, `LV_PRED_BI};
+                4'd9:    b_sub_info = {`LV_SHAPE_4X8, `LV_PRED_BI};
+                4'd10:   b_sub_info = {`LV_SHAPE_4X4, `LV_PRED_L0};
+                4'd11:   b_sub_info = {`LV_SHAPE_4X4, `LV_PRED_L1};
+                default: b_sub_info = {`LV_SHAPE_4X4, `LV_PRED_BI};
+            endcase
+        end
+    endfunction
+
+    // First set bit of an 8-bit mask at or above a position, 8 when none
+    function [3:0] first_from;
+        input [7:0] mask;
+        input [3:0] from;
+        integer j;
+        reg found;
+        begin
+            first_from = 4'd8;
+            found = 1'b0;
+            for (j = 0; j < 8; j = j + 1) begin
+                if (!found && mask[j] && (j >= from)) begin
+                    first_from = j[3:0];
+                    found = 1'b1;
+                end
+            end
+        end
+    endfunction
+
+    // Saturated magnitude kept for the mvd context
+    function [5:0] mvd_mag;
+        input [16:0] magnitude;
+        begin
+            mvd_mag = (magnitude > 17'd33) ? 6'd33 : magnitude[5:0];
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    reg  [ST_W-1:0] state_reg;
+    reg  [     5:0] bin_idx_reg;
+    reg  [     5:0] value_reg;
+    reg  [     1:0] slice_type_reg;
+    reg  [    16:0] first_mb_reg;
+    reg  [     1:0] init_idc_reg;
+    reg  [     5:0] slice_qp_reg;
+    reg  [     4:0] nref0_reg;
+    reg  [     4:0] nref1_reg;
+    reg  [     8:0] width_reg;
+    reg  [     8:0] height_reg;
+    reg             t8x8_mode_reg;
+    reg             direct_8x8_reg;
+    reg             init_start_reg;
+
+    reg  [    16:0] mb_addr_reg;
+    reg  [     8:0] mb_x_reg;
+    reg  [     8:0] mb_y_reg;
+    reg  [    16:0] div_rem_reg;
+    reg  [     3:0] div_step_reg;
+    reg  [     5:0] qp_reg;
+    reg             prev_qpd_nz_reg;
+    reg  [    15:0] error_code_reg;
+    reg             error_reg;
+    reg  [    16:0] last_mb_reg;
+    reg             any_mb_reg;
+
+    // Current MB
+    reg  [     3:0] kind_reg;
+    reg  [     1:0] part_reg;
+    reg  [     1:0] pred0_reg;
+    reg  [     1:0] pred1_reg;
+    reg             skip_reg;
+    reg             intra_reg;
+    reg             inxn_reg;
+    reg             i16_reg;
+    reg             pcm_reg;
+    reg             bdir_reg;
+    reg             t8_reg;
+    reg  [     3:0] cbp_luma_reg;
+    reg  [     1:0] cbp_chroma_reg;
+    reg  [     1:0] i16_mode_reg;
+    reg  [     1:0] chroma_mode_reg;
+    reg             qpd_nz_reg;
+    reg  [    15:0] subs_reg;
+    reg  [    39:0] refs_reg;
+    reg  [    63:0] modes_reg;
+    reg  [   383:0] absmvd_reg;
+    reg  [     7:0] refgt0_reg;
+    reg  [     5:0] nmvd_reg;
+    reg  [    15:0] mvd_x_reg;
+    reg  [    31:0] mvd_mem                                     [0:31];
+
+    // Element cursors
+    reg  [     3:0] blk_reg;
+    reg  [     3:0] pos_reg;
+    reg  [     1:0] sub_reg;
+    reg             comp_reg;
+    reg  [    16:0] mvd_value_reg;
+    reg             unary_reg;
+    reg  [     4:0] k_reg;
+    reg  [     4:0] fixed_left_reg;
+    reg  [     6:0] emit_reg;
+    reg  [    31:0] raw_hold_reg;
+
+    // Neighbors
+    reg  [NB_W-1:0] left_reg;
+    reg  [NB_W-1:0] above_reg;
+    reg  [NB_W-1:0] above_bypass_reg;
+    reg             above_bypass_valid_reg;
+    wire [NB_W-1:0] line_rd_data;
+
+    // ------------------------------------------------------------------------
+    // Derived values
+    // ------------------------------------------------------------------------
+    wire            is_islice = (slice_type_reg == `LV_SLICE_I);
+    wire            is_bslice = (slice_type_reg == `LV_SLICE_B);
+
+    wire [    16:0] mb_offset = mb_addr_reg - first_mb_reg;
+    assign avail_left  = (mb_x_reg != 9'd0) && (mb_addr_reg != first_mb_reg);
+    assign avail_above = (mb_offset >= {8'd0, width_reg});
+
+    wire [NB_W-1:0] above_now = (state_reg == S_MB_NBR) ?
+        (above_bypass_valid_reg ? above_bypass_reg : line_rd_data) : above_reg;
+    wire [NB_W-1:0] left_now = left_reg;
+
+    assign mb_cbp_luma = cbp_luma_reg;
+    assign mb_cbp_chroma = cbp_chroma_reg;
+    assign mb_i16 = i16_reg;
+    assign mb_t8x8 = t8_reg;
+    assign mb_intra = intra_reg;
+    assign left_luma_col = left_now[NB_LUMA+:4];
+    assign left_luma_dc = left_now[NB_LDC];
+    assign left_chroma_dc = left_now[NB_CDC+:2];
+    assign left_chroma_col = left_now[NB_CAC+:4];
+    assign above_luma_row = above_now[NB_LUMA+:4];
+    assign above_luma_dc = above_now[NB_LDC];
+    assign above_chroma_dc = above_now[NB_CDC+:2];
+    assign above_chroma_row = above_now[NB_CAC+:4];
+
+    assign init_start = init_start_reg;
+    assign init_table = is_islice ? 2'd0 : (init_idc_reg + 2'd1);
+    assign init_qp = slice_qp_reg;
+    assign engine_start = (state_reg == S_IDLE) && sd_start && advance;
+    assign fetch_enable = (state_reg != S_IDLE) && (state_reg != S_DONE) && (state_reg != S_ERR);
+
+    // Lists used by each partition, bit list*4+index
+    function [7:0] use_mask;
+        input [1:0] part;
+        input [1:0] pred0;
+        input [1:0] pred1;
+        input [15:0] subs;
+        integer j;
+        begin
+            for (j = 0; j < 8; j = j + 1) begin
+                if (part == `LV_PART_8X8) begin
+                    use_mask[j] = subs[4*(j%4)+(j/4)];
+                end else if (j % 4 == 0) begin
+                    use_mask[j] = pred0[j/4];
+                end else if ((j % 4 == 1) && (part != `LV_PART_16X16)) begin
+                    use_mask[j] = pred1[j/4];
+                end else begin
+                    use_mask[j] = 1'b0;
+                end
+            end
+        end
+    endfunction
+
+    wire [7:0] nref_mask = {{4{nref1_reg != 5'd0}}, {4{nref0_reg != 5'd0}}};
+
+    // No sub-partition below 8x8
+    reg no_small_parts;
+    integer q;
+    always @* begin
+        no_small_parts = 1'b1;
+        if (part_reg == `LV_PART_8X8) begin
+            for (q = 0; q < 4; q = q + 1) begin
+                if (subs_reg[4*q+:2] == `LV_PRED_DIRECT) begin
+                    if (!direct_8x8_reg) begin
+                        no_small_parts = 1'b0;
+                    end
+                end else if (subs_reg[4*q+2+:2] != `LV_SHAPE_8X8) begin
+                    no_small_parts = 1'b0;
+                end
+            end
+        end
+    end
+
+    // {x, y, width - 1, height - 1} of a partition in 4x4 units
+    function [7:0] part_loc;
+        input [1:0] part;
+        input [15:0] subs;
+        input [1:0] index;
+        input [1:0] sub;
+        reg [1:0] shape;
+        begin
+            shape = subs[4*index+2+:2];
+            case (part)
+                `LV_PART_16X16: part_loc = {2'd0, 2'd0, 2'd3, 2'd3};
+                `LV_PART_16X8:  part_loc = {2'd0, index[0], 1'b0, 2'd3, 2'd1};
+                `LV_PART_8X16:  part_loc = {index[0], 1'b0, 2'd0, 2'd1, 2'd3};
+                default: begin
+                    case (shape)
+                        `LV_SHAPE_8X8: part_loc = {index[0], 1'b0, index[1], 1'b0, 2'd1, 2'd1};
+                        `LV_SHAPE_8X4: part_loc = {index[0], 1'b0, index[1], sub[0], 2'd1, 2'd0};
+                        `LV_SHAPE_4X8: part_loc = {index[0], sub[0], index[1], 1'b0, 2'd0, 2'd1};
+                        default:       part_loc = {index[0], sub[0], index[1], sub[1], 2'd0, 2'd0};
+                    endcase
+                end
+            endcase
+        end
+    endfunction
+
+    function [2:0] sub_count;
+        input [1:0] part;
+        input [15:0] subs;
+        input [1:0] index;
+        begin
+            if (part != `LV_PART_8X8) begin
+                sub_count = 3'd1;
+            end else begin
+                case (subs[4*index+2+:2])
+                    `LV_SHAPE_8X8: sub_count = 3'd1;
+                    `LV_SHAPE_4X4: sub_count = 3'd4;
+                    default:       sub_count = 3'd2;
+                endcase
+            end
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Next state
+    // ------------------------------------------------------------------------
+    reg        [ST_W-1:0] state_next;
+    reg        [     5:0] bin_idx_next;
+    reg        [     5:0] value_next;
+    reg        [    16:0] mb_addr_next;
+    reg        [     8:0] mb_x_next;
+    reg        [     8:0] mb_y_next;
+    reg        [    16:0] div_rem_next;
+    reg        [     3:0] div_step_next;
+    reg        [     5:0] qp_next;
+    reg                   prev_qpd_nz_next;
+    reg        [    15:0] error_code_next;
+    reg                   error_next;
+    reg        [     3:0] kind_next;
+    reg        [     1:0] part_next;
+    reg        [     1:0] pred0_next;
+    reg        [     1:0] pred1_next;
+    reg                   skip_next;
+    reg                   intra_next;
+    reg                   inxn_next;
+    reg                   i16_next;
+    reg                   pcm_next;
+    reg                   bdir_next;
+    reg                   t8_next;
+    reg        [     3:0] cbp_luma_next;
+    reg        [     1:0] cbp_chroma_next;
+    reg        [     1:0] i16_mode_next;
+    reg        [     1:0] chroma_mode_next;
+    reg                   qpd_nz_next;
+    reg        [    15:0] subs_next;
+    reg        [    39:0] refs_next;
+    reg        [    63:0] modes_next;
+    reg        [   383:0] absmvd_next;
+    reg        [     7:0] refgt0_next;
+    reg        [     5:0] nmvd_next;
+    reg        [    15:0] mvd_x_next;
+    reg        [     3:0] blk_next;
+    reg        [     3:0] pos_next;
+    reg        [     1:0] sub_next;
+    reg                   comp_next;
+    reg        [    16:0] mvd_value_next;
+    reg                   unary_next;
+    reg        [     4:0] k_next;
+    reg        [     4:0] fixed_left_next;
+    reg        [     6:0] emit_next;
+    reg        [    31:0] raw_hold_next;
+    reg        [NB_W-1:0] left_next;
+    reg                   line_wr_en;
+    reg                   line_rd_en;
+    reg        [     8:0] line_rd_col;
+    reg                   resid_start_next;
+    reg                   mvd_write;
+    reg        [    31:0] mvd_write_data;
+    reg                   sd_done_next;
+    reg                   any_mb_next;
+    reg        [    16:0] last_mb_next;
+
+    // Work values
+    reg        [     4:0] mb_type_value;
+    reg        [     5:0] b_info;
+    reg        [     3:0] sub_value;
+    reg                   sub_finished;
+    reg        [     7:0] loc;
+    reg        [     3:0] next_pos;
+    reg        [     2:0] subs_in_part;
+    reg                   suffix_bin;
+    reg                   suffix_done;
+    reg        [     5:0] magnitude;
+    reg signed [     7:0] qp_sum;
+    reg        [     5:0] qpd_value;
+    reg                   need_resid;
+    reg        [NB_W-1:0] entry_bottom;
+    reg        [NB_W-1:0] entry_right;
+    // Only the bottom row and right column of the flags go to the neighbors.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg        [    15:0] cbf_luma_mb;
+    reg        [     7:0] cbf_cac_mb;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg                   cbf_dc_mb;
+    reg        [     1:0] cbf_cdc_mb;
+    reg                   resid_ran_reg;
+    reg                   resid_ran_next;
+    integer               e;
+    integer               c;
+    integer               l;
+    integer               bx;
+    integer               by;
+    integer               n;
+
+    // Neighbor entries of the current MB, bottom row and right column
+    always @* begin
+        if (pcm_reg) begin
+            cbf_luma_mb = 16'hFFFF;
+            cbf_dc_mb   = 1'b1;
+            cbf_cdc_mb  = 2'b11;
+            cbf_cac_mb  = 8'hFF;
+        end else if (resid_ran_reg) begin
+            cbf_luma_mb = resid_cbf_luma;
+            cbf_dc_mb   = resid_cbf_luma_dc;
+            cbf_cdc_mb  = resid_cbf_chroma_dc;
+            cbf_cac_mb  = resid_cbf_chroma_ac;
+        end else begin
+            cbf_luma_mb = 16'h0;
+            cbf_dc_mb   = 1'b0;
+            cbf_cdc_mb  = 2'b00;
+            cbf_cac_mb  = 8'h0;
+        end
+        entry_bottom = {NB_W{1'b0}};
+        entry_bottom[NB_SKIP] = skip_reg;
+        entry_bottom[NB_INXN] = inxn_reg;
+        entry_bottom[NB_BDIR] = bdir_reg;
+        entry_bottom[NB_T8] = t8_reg;
+        entry_bottom[NB_CNZ] = intra_reg && !pcm_reg && (chroma_mode_reg != 2'd0);
+        entry_bottom[NB_CBPL+:4] = pcm_reg ? 4'hF : cbp_luma_reg;
+        entry_bottom[NB_CBPC+:2] = pcm_reg ? 2'd2 : cbp_chroma_reg;
+        entry_bottom[NB_LDC] = cbf_dc_mb;
+        entry_bottom[NB_CDC+:2] = cbf_cdc_mb;
+        entry_right = entry_bottom;
+        entry_bottom[NB_LUMA+:4] = cbf_luma_mb[15:12];
+        entry_right[NB_LUMA+:4] = {
+            cbf_luma_mb[15], cbf_luma_mb[11], cbf_luma_mb[7], cbf_luma_mb[3]
+        };
+        entry_bottom[NB_CAC+:4] = {cbf_cac_mb[7], cbf_cac_mb[6], cbf_cac_mb[3], cbf_cac_mb[2]};
+        entry_right[NB_CAC+:4] = {cbf_cac_mb[7], cbf_cac_mb[5], cbf_cac_mb[3], cbf_cac_mb[1]};
+        for (l = 0; l < 2; l = l + 1) begin
+            for (e = 0; e < 4; e = e + 1) begin
+                for (c = 0; c < 2; c = c + 1) begin
+                    entry_bottom[NB_MVD+((l*4+e)*2+c)*6+:6] = absmvd_reg[((l*16+12+e)*2+c)*6+:6];
+                    entry_right[NB_MVD+((l*4+e)*2+c)*6+:6]  = absmvd_reg[((l*16+e*4+3)*2+c)*6+:6];
+                end
+            end
+            for (e = 0; e < 2; e = e + 1) begin
+                entry_bottom[NB_REF+l*2+e] = refgt0_reg[l*4+2+e];
+                entry_right[NB_REF+l*2+e]  = refgt0_reg[l*4+e*2+1];
+            end
+        end
+    end
+
+    // Byte order of PCM samples: the first sample in the low byte
+    function [31:0] byte_swap;
+        input [31:0] word;
+        begin
+            byte_swap = {word[7:0], word[15:8], word[23:16], word[31:24]};
+        end
+    endfunction
+
+    // Emission order: header, word 1, word 2, vector pairs, PCM block header
+    wire [ 5:0] mvd_words = {1'b0, nmvd_reg[5:1]} + {5'd0, nmvd_reg[0]};
+    wire [ 6:0] emit_pcm_index = 7'd3 + {1'b0, mvd_words};
+    wire [ 6:0] emit_last_index = 7'd2 + {1'b0, mvd_words} + {6'd0, pcm_reg};
+    wire [ 3:0] mvd_pair_offset = emit_reg[3:0] - 4'd3;
+    wire [ 4:0] mvd_pair_index = {mvd_pair_offset, 1'b0};
+
+    reg  [ 7:0] umask;
+    reg  [ 7:0] rmask;
+    reg         comp_done;
+    reg  [15:0] comp_value;
+    reg         types_done;
+    reg         begin_mb;
+    reg         raise_error;
+    reg  [15:0] raise_code;
+    reg  [63:0] header_word;
+    reg  [ 3:0] quad_mask;
+
+    always @* begin
+        state_next = state_reg;
+        bin_idx_next = bin_idx_reg;
+        value_next = value_reg;
+        mb_addr_next = mb_addr_reg;
+        mb_x_next = mb_x_reg;
+        mb_y_next = mb_y_reg;
+        div_rem_next = div_rem_reg;
+        div_step_next = div_step_reg;
+        qp_next = qp_reg;
+        prev_qpd_nz_next = prev_qpd_nz_reg;
+        error_code_next = error_code_reg;
+        error_next = error_reg;
+        kind_next = kind_reg;
+        part_next = part_reg;
+        pred0_next = pred0_reg;
+        pred1_next = pred1_reg;
+        skip_next = skip_reg;
+        intra_next = intra_reg;
+        inxn_next = inxn_reg;
+        i16_next = i16_reg;
+        pcm_next = pcm_reg;
+        bdir_next = bdir_reg;
+        t8_next = t8_reg;
+        cbp_luma_next = cbp_luma_reg;
+        cbp_chroma_next = cbp_chroma_reg;
+        i16_mode_next = i16_mode_reg;
+        chroma_mode_next = chroma_mode_reg;
+        qpd_nz_next = qpd_nz_reg;
+        subs_next = subs_reg;
+        refs_next = refs_reg;
+        modes_next = modes_reg;
+        absmvd_next = absmvd_reg;
+        refgt0_next = refgt0_reg;
+        nmvd_next = nmvd_reg;
+        mvd_x_next = mvd_x_reg;
+        blk_next = blk_reg;
+        pos_next = pos_reg;
+        sub_next = sub_reg;
+        comp_next = comp_reg;
+        mvd_value_next = mvd_value_reg;
+        unary_next = unary_reg;
+        k_next = k_reg;
+        fixed_left_next = fixed_left_reg;
+        emit_next = emit_reg;
+        raw_hold_next = raw_hold_reg;
+        left_next = left_reg;
+        resid_ran_next = resid_ran_reg;
+        any_mb_next = any_mb_reg;
+        last_mb_next = last_mb_reg;
+        line_wr_en = 1'b0;
+        line_rd_en = 1'b0;
+        line_rd_col = mb_x_reg;
+        resid_start_next = 1'b0;
+        mvd_write = 1'b0;
+        mvd_write_data = 32'h0;
+        sd_done_next = 1'b0;
+        push_valid = 1'b0;
+        push_data = 64'h0;
+        push_end = 1'b0;
+        mb_type_value = 5'd0;
+        b_info = 6'd0;
+        sub_value = 4'd0;
+        sub_finished = 1'b0;
+        loc = 8'd0;
+        next_pos = 4'd8;
+        subs_in_part = 3'd1;
+        suffix_bin = 1'b0;
+        suffix_done = 1'b0;
+        magnitude = 6'd0;
+        qp_sum = 8'sd0;
+        qpd_value = 6'd0;
+        need_resid = (cbp_luma_reg != 4'd0) || (cbp_chroma_reg != 2'd0) || i16_reg;
+        umask = 8'd0;
+        rmask = 8'd0;
+        comp_done = 1'b0;
+        comp_value = 16'd0;
+        types_done = 1'b0;
+        begin_mb = 1'b0;
+        raise_error = 1'b0;
+        raise_code = 16'd0;
+        quad_mask = 4'd0;
+
+        // MB header word
+        header_word = 64'h0;
+        header_word[`LV_REC_TYPE] = `LV_REC_MB;
+        header_word[`LV_MB_ADDR] = mb_addr_reg;
+        header_word[`LV_MB_KIND] = kind_reg;
+        header_word[`LV_MB_PART] = part_reg;
+        header_word[`LV_MB_PRED0] = pred0_reg;
+        header_word[`LV_MB_PRED1] = pred1_reg;
+        header_word[`LV_MB_T8X8] = t8_reg;
+        header_word[`LV_MB_CBP_CHROMA] = pcm_reg ? 2'd0 : cbp_chroma_reg;
+        header_word[`LV_MB_CBP_LUMA] = pcm_reg ? 4'd0 : cbp_luma_reg;
+        header_word[`LV_MB_QP] = pcm_reg ? 6'd0 : qp_reg;
+        header_word[`LV_MB_I16_MODE] = i16_mode_reg;
+        header_word[`LV_MB_CHROMA_MODE] = chroma_mode_reg;
+        header_word[`LV_MB_NMVD] = nmvd_reg;
+
+        if (advance) begin
+            case (state_reg)
+                S_IDLE: begin
+                    if (sd_start) begin
+                        state_next       = S_CTX_INIT;
+                        div_rem_next     = sd_first_mb;
+                        div_step_next    = 4'd9;
+                        mb_addr_next     = sd_first_mb;
+                        mb_y_next        = 9'd0;
+                        qp_next          = sd_slice_qp;
+                        prev_qpd_nz_next = 1'b0;
+                        error_next       = 1'b0;
+                        error_code_next  = 16'd0;
+                        any_mb_next      = 1'b0;
+                        last_mb_next     = sd_first_mb;
+                        begin_mb         = 1'b1;
+                    end
+                end
+                S_CTX_INIT: begin
+                    // Restoring division of first_mb_in_slice by the width
+                    if (div_step_reg != 4'd0) begin
+                        if (div_rem_reg >= ({8'd0, width_reg} << (div_step_reg - 4'd1))) begin
+                            div_rem_next = div_rem_reg - ({8'd0, width_reg} << (div_step_reg - 4'd1));
+                            mb_y_next = mb_y_reg | (9'd1 << (div_step_reg - 4'd1));
+                        end
+                        div_step_next = div_step_reg - 4'd1;
+                    end else if (!init_busy) begin
+                        mb_x_next  = div_rem_reg[8:0];
+                        state_next = S_ENG_INIT;
+                    end
+                end
+                S_ENG_INIT: begin
+                    if ((mb_y_reg >= height_reg) || (width_reg == 9'd0)) begin
+                        raise_error = 1'b1;
+                        raise_code  = 16'd1 << `LV_ERRF_MB_ORDER;
+                    end else begin
+                        line_rd_en  = 1'b1;
+                        line_rd_col = mb_x_reg;
+                        state_next  = S_MB_NBR;
+                    end
+                end
+                S_MB_NBR: begin
+                    state_next   = is_islice ? S_MBTYPE : S_SKIP;
+                    bin_idx_next = 6'd0;
+                    value_next   = 6'd0;
+                end
+                S_SKIP: begin
+                    if (bin0) begin
+                        skip_next  = 1'b1;
+                        kind_next  = is_bslice ? `LV_KIND_B_SKIP : `LV_KIND_P_SKIP;
+                        pred0_next = is_bslice ? `LV_PRED_DIRECT : `LV_PRED_L0;
+                        state_next = S_EMIT;
+                        emit_next  = 7'd0;
+                    end else begin
+                        state_next   = S_MBTYPE;
+                        bin_idx_next = 6'd0;
+                        value_next   = 6'd0;
+                    end
+                end
+                S_MBTYPE: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    if (is_islice) begin
+                        if (bin0) begin
+                            state_next = S_I_TERM;
+                        end else begin
+                            kind_next    = `LV_KIND_I_NXN;
+                            intra_next   = 1'b1;
+                            inxn_next    = 1'b1;
+                            state_next   = t8x8_mode_reg ? S_T8_PRE : S_PRED_FLAG;
+                            blk_next     = 4'd0;
+                            bin_idx_next = 6'd0;
+                        end
+                    end else if (!is_bslice) begin
+                        case (bin_idx_reg)
+                            6'd0: begin
+                                if (bin0) begin
+                                    state_next = S_ISUF;
+                                end
+                            end
+                            6'd1: begin
+                                value_next = {5'd0, bin0};
+                            end
+                            default: begin
+                                kind_next  = `LV_KIND_P;
+                                pred0_next = `LV_PRED_L0;
+                                pred1_next = `LV_PRED_L0;
+                                case ({
+                                    value_reg[0], bin0
+                                })
+                                    2'b00: begin
+                                        part_next  = `LV_PART_16X16;
+                                        pred1_next = `LV_PRED_DIRECT;
+                                    end
+                                    2'b01: begin
+                                        part_next  = `LV_PART_8X8;
+                                        pred0_next = `LV_PRED_DIRECT;
+                                        pred1_next = `LV_PRED_DIRECT;
+                                    end
+                                    2'b11:   part_next = `LV_PART_16X8;
+                                    default: part_next = `LV_PART_8X16;
+                                endcase
+                                types_done = 1'b1;
+                            end
+                        endcase
+                    end else begin
+                        case (bin_idx_reg)
+                            6'd0: begin
+                                if (!bin0) begin
+                                    kind_next = `LV_KIND_B_DIRECT;
+                                    bdir_next = 1'b1;
+                                    pred0_next = `LV_PRED_DIRECT;
+                                    state_next = S_CBP;
+                                    bin_idx_next = 6'd0;
+                                end
+                            end
+                            6'd1: begin
+                                value_next = {5'd0, bin0};
+                            end
+                            6'd2: begin
+                                if (!value_reg[0]) begin
+                                    mb_type_value = {4'd0, bin0} + 5'd1;
+                                    types_done    = 1'b1;
+                                end else begin
+                                    value_next = {5'd0, bin0};
+                                end
+                            end
+                            6'd3, 6'd4: begin
+                                value_next = {value_reg[4:0], bin0};
+                            end
+                            6'd5: begin
+                                mb_type_value = {1'b0, value_reg[2:0], bin0};
+                                if (mb_type_value < 5'd8) begin
+                                    mb_type_value = mb_type_value + 5'd3;
+                                    types_done    = 1'b1;
+                                end else if (mb_type_value == 5'd13) begin
+                                    state_next = S_ISUF;
+                                end else if (mb_type_value == 5'd14) begin
+                                    mb_type_value = 5'd11;
+                                    types_done    = 1'b1;
+                                end else if (mb_type_value == 5'd15) begin
+                                    mb_type_value = 5'd22;
+                                    types_done    = 1'b1;
+                                end else begin
+                                    value_next = {2'd0, value_reg[2:0], bin0};
+                                end
+                            end
+                            default: begin
+                                mb_type_value = {value_reg[3:0], bin0} - 5'd4;
+                                types_done    = 1'b1;
+                            end
+                        endcase
+                        if (types_done) begin
+                            b_info     = b_type_info(mb_type_value);
+                            kind_next  = `LV_KIND_B;
+                            part_next  = b_info[5:4];
+                            pred0_next = b_info[3:2];
+                            pred1_next = b_info[1:0];
+                        end
+                    end
+                end
+                S_ISUF: begin
+                    if (bin0) begin
+                        state_next = S_I_TERM;
+                    end else begin
+                        kind_next    = `LV_KIND_I_NXN;
+                        intra_next   = 1'b1;
+                        inxn_next    = 1'b1;
+                        state_next   = t8x8_mode_reg ? S_T8_PRE : S_PRED_FLAG;
+                        blk_next     = 4'd0;
+                        bin_idx_next = 6'd0;
+                    end
+                end
+                S_I_TERM: begin
+                    intra_next = 1'b1;
+                    if (bin0) begin
+                        kind_next  = `LV_KIND_I_PCM;
+                        pcm_next   = 1'b1;
+                        state_next = S_EMIT;
+                        emit_next  = 7'd0;
+                    end else begin
+                        kind_next    = `LV_KIND_I_16X16;
+                        i16_next     = 1'b1;
+                        state_next   = S_I16;
+                        bin_idx_next = 6'd0;
+                    end
+                end
+                S_I16: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    case (bin_idx_reg)
+                        6'd0: cbp_luma_next = {4{bin0}};
+                        6'd1: begin
+                            cbp_chroma_next = 2'd0;
+                            if (!bin0) begin
+                                bin_idx_next = 6'd3;
+                            end
+                        end
+                        6'd2: cbp_chroma_next = {1'b0, bin0} + 2'd1;
+                        6'd3: i16_mode_next = {bin0, 1'b0};
+                        default: begin
+                            i16_mode_next = {i16_mode_reg[1], bin0};
+                            state_next    = S_CHROMA;
+                            bin_idx_next  = 6'd0;
+                        end
+                    endcase
+                end
+                S_T8_PRE: begin
+                    t8_next    = bin0;
+                    state_next = S_PRED_FLAG;
+                end
+                S_PRED_FLAG, S_REM: begin
+                    sub_finished = 1'b0;
+                    if (state_reg == S_PRED_FLAG) begin
+                        if (bin0) begin
+                            modes_next[4*blk_reg+:4] = 4'b1000;
+                            sub_finished = 1'b1;
+                        end else begin
+                            state_next   = S_REM;
+                            bin_idx_next = 6'd0;
+                            value_next   = 6'd0;
+                        end
+                    end else begin
+                        value_next   = value_reg | ({5'd0, bin0} << bin_idx_reg);
+                        bin_idx_next = bin_idx_reg + 6'd1;
+                        if (bin_idx_reg == 6'd2) begin
+                            modes_next[4*blk_reg+:4] = {1'b0, value_next[2:0]};
+                            sub_finished = 1'b1;
+                        end
+                    end
+                    if (sub_finished) begin
+                        state_next = S_PRED_FLAG;
+                        blk_next   = blk_reg + 4'd1;
+                        if (blk_reg == (t8_reg ? 4'd3 : 4'd15)) begin
+                            state_next   = S_CHROMA;
+                            bin_idx_next = 6'd0;
+                        end
+                    end
+                end
+                S_CHROMA: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    if ((bin_idx_reg == 6'd0) && !bin0) begin
+                        chroma_mode_next = 2'd0;
+                        sub_finished     = 1'b1;
+                    end else if ((bin_idx_reg == 6'd1) && !bin0) begin
+                        chroma_mode_next = 2'd1;
+                        sub_finished     = 1'b1;
+                    end else if (bin_idx_reg == 6'd2) begin
+                        chroma_mode_next = {1'b1, bin0};
+                        sub_finished     = 1'b1;
+                    end
+                    if (sub_finished) begin
+                        state_next   = i16_reg ? S_QPD : S_CBP;
+                        bin_idx_next = 6'd0;
+                        value_next   = 6'd0;
+                    end
+                end
+                S_SUB: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    if (!is_bslice) begin
+                        case (bin_idx_reg)
+                            6'd0: begin
+                                if (bin0) begin
+                                    sub_value    = 4'd0;
+                                    sub_finished = 1'b1;
+                                end
+                            end
+                            6'd1: begin
+                                if (!bin0) begin
+                                    sub_value    = 4'd1;
+                                    sub_finished = 1'b1;
+                                end
+                            end
+                            default: begin
+                                sub_value    = bin0 ? 4'd2 : 4'd3;
+                                sub_finished = 1'b1;
+                            end
+                        endcase
+                        // P shapes follow the type number, always list 0
+                        subs_next[4*blk_reg+:4] = {sub_value[1:0], `LV_PRED_L0};
+                    end else begin
+                        case (bin_idx_reg)
+                            6'd0: begin
+                                if (!bin0) begin
+                                    sub_value    = 4'd0;
+                                    sub_finished = 1'b1;
+                                end
+                            end
+                            6'd1: value_next = {5'd0, bin0};
+                            6'd2: begin
+                                if (!value_reg[0]) begin
+                                    sub_value    = {3'd0, bin0} + 4'd1;
+                                    sub_finished = 1'b1;
+                                end else begin
+                                    value_next = {5'd0, bin0};
+                                end
+                            end
+                            6'd3: value_next = {4'd0, value_reg[0], bin0};
+                            6'd4: begin
+                                if (value_reg[1:0] == 2'b11) begin
+                                    sub_value    = {3'd0, bin0} + 4'd11;
+                                    sub_finished = 1'b1;
+                                end else if (value_reg[1:0] == 2'b10) begin
+                                    value_next = {3'd0, value_reg[1:0], bin0};
+                                end else begin
+                                    sub_value    = 4'd3 + {2'd0, value_reg[0], bin0};
+                                    sub_finished = 1'b1;
+                                end
+                            end
+                            default: begin
+                                sub_value    = 4'd7 + {2'd0, value_reg[0], bin0};
+                                sub_finished = 1'b1;
+                            end
+                        endcase
+                        subs_next[4*blk_reg+:4] = b_sub_info(sub_value);
+                    end
+                    if (sub_finished) begin
+                        bin_idx_next = 6'd0;
+                        value_next   = 6'd0;
+                        blk_next     = blk_reg + 4'd1;
+                        if (blk_reg == 4'd3) begin
+                            types_done = 1'b1;
+                        end
+                    end
+                end
+                S_REF: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    if (bin0) begin
+                        value_next = value_reg + 6'd1;
+                        if (value_next > {1'b0, (pos_reg < 4'd4) ? nref0_reg : nref1_reg}) begin
+                            raise_error = 1'b1;
+                            raise_code  = 16'd1 << `LV_ERRF_ENTROPY;
+                        end
+                    end else begin
+                        refs_next[20*pos_reg[2]+5*pos_reg[1:0]+:5] = value_reg[4:0];
+                        if (value_reg != 6'd0) begin
+                            case (part_reg)
+                                `LV_PART_16X16: quad_mask = 4'b1111;
+                                `LV_PART_16X8:  quad_mask = pos_reg[0] ? 4'b1100 : 4'b0011;
+                                `LV_PART_8X16:  quad_mask = pos_reg[0] ? 4'b1010 : 4'b0101;
+                                default:        quad_mask = 4'b0001 << pos_reg[1:0];
+                            endcase
+                            refgt0_next[4*pos_reg[2]+:4] = refgt0_reg[4*pos_reg[2]+:4] | quad_mask;
+                        end
+                        rmask = use_mask(part_reg, pred0_reg, pred1_reg, subs_reg) & nref_mask;
+                        next_pos = first_from(rmask, pos_reg + 4'd1);
+                        bin_idx_next = 6'd0;
+                        value_next = 6'd0;
+                        if (next_pos != 4'd8) begin
+                            pos_next = next_pos;
+                        end else begin
+                            umask    = use_mask(part_reg, pred0_reg, pred1_reg, subs_reg);
+                            pos_next = first_from(umask, 4'd0);
+                            sub_next  = 2'd0;
+                            comp_next = 1'b0;
+                            state_next = S_MVD;
+                        end
+                    end
+                end
+                S_MVD: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    if (!bin0) begin
+                        if (bin_idx_reg == 6'd0) begin
+                            comp_done  = 1'b1;
+                            comp_value = 16'd0;
+                        end else begin
+                            mvd_value_next = {11'd0, bin_idx_reg};
+                            state_next     = S_MVD_SIGN;
+                        end
+                    end else if (bin_idx_reg == 6'd8) begin
+                        mvd_value_next  = 17'd9;
+                        unary_next      = 1'b1;
+                        k_next          = 5'd3;
+                        fixed_left_next = 5'd0;
+                        state_next      = S_MVD_SUF;
+                    end
+                end
+                S_MVD_SUF: begin
+                    for (n = 0; n < 2; n = n + 1) begin
+                        suffix_bin = (n == 0) ? bin0 : bin1;
+                        if (!suffix_done && ((n == 0) || unary_reg || (fixed_left_reg >= 5'd2))) begin
+                            if (unary_next) begin
+                                if (suffix_bin) begin
+                                    mvd_value_next = mvd_value_next + (17'd1 << k_next);
+                                    if (k_next == 5'd15) begin
+                                        raise_error = 1'b1;
+                                        raise_code  = 16'd1 << `LV_ERRF_ENTROPY;
+                                    end
+                                    k_next = k_next + 5'd1;
+                                end else begin
+                                    unary_next      = 1'b0;
+                                    fixed_left_next = k_next;
+                                end
+                            end else begin
+                                fixed_left_next = fixed_left_next - 5'd1;
+                                if (suffix_bin) begin
+                                    mvd_value_next = mvd_value_next + (17'd1 << fixed_left_next);
+                                end
+                                suffix_done = (fixed_left_next == 5'd0);
+                            end
+                        end
+                    end
+                    if (suffix_done) begin
+                        state_next = S_MVD_SIGN;
+                        if (mvd_value_next > MVD_MAX) begin
+                            raise_error = 1'b1;
+                            raise_code  = 16'd1 << `LV_ERRF_ENTROPY;
+                        end
+                    end
+                end
+                S_MVD_SIGN: begin
+                    comp_done  = 1'b1;
+                    comp_value = bin0 ? (16'd0 - mvd_value_reg[15:0]) : mvd_value_reg[15:0];
+                end
+                S_CBP: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    if (bin_idx_reg < 6'd4) begin
+                        cbp_luma_next[bin_idx_reg[1:0]] = bin0;
+                    end else if (bin_idx_reg == 6'd4) begin
+                        cbp_chroma_next = {1'b0, bin0};
+                        sub_finished    = !bin0;
+                    end else begin
+                        cbp_chroma_next = {bin0, !bin0};
+                        sub_finished    = 1'b1;
+                    end
+                    if (sub_finished) begin
+                        bin_idx_next = 6'd0;
+                        value_next   = 6'd0;
+                        if ((cbp_luma_reg != 4'd0) && t8x8_mode_reg && !inxn_reg &&
+                            no_small_parts && (!bdir_reg || direct_8x8_reg)) begin
+                            state_next = S_T8_POST;
+                        end else if ((cbp_luma_reg != 4'd0) || (cbp_chroma_next != 2'd0)) begin
+                            state_next = S_QPD;
+                        end else begin
+                            state_next = S_EMIT;
+                            emit_next  = 7'd0;
+                        end
+                    end
+                end
+                S_T8_POST: begin
+                    t8_next      = bin0;
+                    state_next   = S_QPD;
+                    bin_idx_next = 6'd0;
+                    value_next   = 6'd0;
+                end
+                S_QPD: begin
+                    bin_idx_next = bin_idx_reg + 6'd1;
+                    if (bin0) begin
+                        value_next = value_reg + 6'd1;
+                        if (value_reg == 6'd52) begin
+                            raise_error = 1'b1;
+                            raise_code  = 16'd1 << `LV_ERRF_ENTROPY;
+                        end
+                    end else begin
+                        // mb_qp_delta = (-1)^(k+1) * Ceil(k / 2)
+                        qpd_value = (value_reg + 6'd1) >> 1;
+                        if (value_reg[0]) begin
+                            qp_sum = $signed({2'b00, qp_reg}) + $signed({2'b00, qpd_value});
+                        end else begin
+                            qp_sum = $signed({2'b00, qp_reg}) - $signed({2'b00, qpd_value});
+                        end
+                        if ((value_reg[0] && (qpd_value > 6'd25)) ||
+                            (!value_reg[0] && (qpd_value > 6'd26))) begin
+                            raise_error = 1'b1;
+                            raise_code  = 16'd1 << `LV_ERRF_ENTROPY;
+                        end
+                        if (qp_sum < 8'sd0) begin
+                            qp_sum = qp_sum + 8'sd52;
+                        end else if (qp_sum > 8'sd51) begin
+                            qp_sum = qp_sum - 8'sd52;
+                        end
+                        qp_next     = qp_sum[5:0];
+                        qpd_nz_next = (value_reg != 6'd0);
+                        state_next  = S_EMIT;
+                        emit_next   = 7'd0;
+                    end
+                end
+                S_EMIT: begin
+                    push_valid = 1'b1;
+                    emit_next  = emit_reg + 7'd1;
+                    if (emit_reg == 7'd0) begin
+                        push_data    = header_word;
+                        any_mb_next  = 1'b1;
+                        last_mb_next = mb_addr_reg;
+                    end else if (emit_reg == 7'd1) begin
+                        push_data = {subs_reg, 8'd0, refs_reg};
+                    end else if (emit_reg == 7'd2) begin
+                        push_data = modes_reg;
+                    end else if (emit_reg < emit_pcm_index) begin
+                        push_data[31:0] = mvd_mem[mvd_pair_index];
+                        if (({1'b0, mvd_pair_index} + 6'd1) < nmvd_reg) begin
+                            push_data[63:32] = mvd_mem[mvd_pair_index+5'd1];
+                        end
+                    end else begin
+                        push_data              = 64'h0;
+                        push_data[`LV_BLK_CAT] = `LV_CAT_PCM;
+                    end
+                    if (emit_reg == emit_last_index) begin
+                        if (pcm_reg) begin
+                            state_next = S_PCM_ALIGN;
+                        end else if (need_resid) begin
+                            state_next       = S_RESID;
+                            resid_start_next = 1'b1;
+                            resid_ran_next   = 1'b1;
+                        end else begin
+                            state_next = S_EOS;
+                        end
+                    end
+                end
+                S_RESID: begin
+                    if (resid_error) begin
+                        raise_error = 1'b1;
+                        raise_code  = 16'd1 << `LV_ERRF_ENTROPY;
+                    end else if (resid_done) begin
+                        state_next = S_EOS;
+                    end
+                end
+                S_EOS: begin
+                    push_end         = 1'b1;
+                    line_wr_en       = 1'b1;
+                    left_next        = entry_right;
+                    prev_qpd_nz_next = qpd_nz_reg;
+                    if (bin0) begin
+                        state_next = S_DONE;
+                    end else begin
+                        begin_mb     = 1'b1;
+                        mb_addr_next = mb_addr_reg + 17'd1;
+                        if (mb_x_reg == width_reg - 9'd1) begin
+                            mb_x_next = 9'd0;
+                            mb_y_next = mb_y_reg + 9'd1;
+                        end else begin
+                            mb_x_next = mb_x_reg + 9'd1;
+                        end
+                        if (mb_y_next >= height_reg) begin
+                            raise_error  = 1'b1;
+                            raise_code   = 16'd1 << `LV_ERRF_MB_ORDER;
+                            mb_addr_next = mb_addr_reg;
+                        end else begin
+                            line_rd_en  = 1'b1;
+                            line_rd_col = mb_x_next;
+                            state_next  = S_MB_NBR;
+                        end
+                    end
+                end
+                S_PCM_ALIGN: begin
+                    state_next = S_PCM_DATA;
+                    emit_next  = 7'd0;
+                end
+                S_PCM_DATA: begin
+                    emit_next = emit_reg + 7'd1;
+                    if (!emit_reg[0]) begin
+                        raw_hold_next = byte_swap(raw_bits);
+                    end else begin
+                        push_valid = 1'b1;
+                        push_data  = {byte_swap(raw_bits), raw_hold_reg};
+                    end
+                    if (emit_reg == 7'd95) begin
+                        state_next = S_PCM_INIT;
+                    end
+                end
+                S_PCM_INIT: begin
+                    state_next = S_EOS;
+                end
+                S_ERR: begin
+                    emit_next = emit_reg + 7'd1;
+                    if (emit_reg == 7'd1) begin
+                        push_valid                 = 1'b1;
+                        push_data                  = 64'h0;
+                        push_data[`LV_REC_TYPE]    = `LV_REC_ERR;
+                        push_data[`LV_REC_LEN]     = 9'd1;
+                        push_data[`LV_ERR_MB_ADDR] = mb_addr_reg;
+                        push_data[`LV_ERR_CODE]    = error_code_reg;
+                    end else begin
+                        push_end = 1'b1;
+                    end
+                    if (emit_reg == 7'd2) begin
+                        state_next = S_DONE;
+                    end
+                end
+                S_DONE: begin
+                    sd_done_next = 1'b1;
+                    state_next   = S_IDLE;
+                end
+                default: begin
+                    state_next = S_IDLE;
+                end
+            endcase
+
+            // Partitions known: reference indices, then vectors
+            if (types_done) begin
+                bin_idx_next = 6'd0;
+                value_next   = 6'd0;
+                if (part_next == `LV_PART_8X8 && (state_reg == S_MBTYPE)) begin
+                    state_next = S_SUB;
+                    blk_next   = 4'd0;
+                end else begin
+                    umask = use_mask(part_next, pred0_next, pred1_next, subs_next);
+                    rmask = umask & nref_mask;
+                    if (rmask != 8'd0) begin
+                        state_next = S_REF;
+                        pos_next   = first_from(rmask, 4'd0);
+                    end else if (umask != 8'd0) begin
+                        state_next = S_MVD;
+                        pos_next   = first_from(umask, 4'd0);
+                        sub_next   = 2'd0;
+                        comp_next  = 1'b0;
+                    end else begin
+                        state_next = S_CBP;
+                    end
+                end
+            end
+
+            // One vector component finished
+            if (comp_done) begin
+                loc          = part_loc(part_reg, subs_reg, pos_reg[1:0], sub_reg);
+                magnitude    = mvd_mag({1'b0, comp_value[15] ? (16'd0 - comp_value) : comp_value});
+                bin_idx_next = 6'd0;
+                state_next   = S_MVD;
+                for (by = 0; by < 4; by = by + 1) begin
+                    for (bx = 0; bx < 4; bx = bx + 1) begin
+                        if ((bx >= {30'd0, loc[7:6]}) &&
+                            (bx <= {30'd0, loc[7:6]} + {30'd0, loc[3:2]}) &&
+                            (by >= {30'd0, loc[5:4]}) &&
+                            (by <= {30'd0, loc[5:4]} + {30'd0, loc[1:0]})) begin
+                            absmvd_next[((pos_reg[2]*16+by*4+bx)*2+comp_reg)*6+:6] = magnitude;
+                        end
+                    end
+                end
+                if (!comp_reg) begin
+                    mvd_x_next = comp_value;
+                    comp_next  = 1'b1;
+                end else begin
+                    mvd_write      = 1'b1;
+                    mvd_write_data = {comp_value, mvd_x_reg};
+                    nmvd_next      = nmvd_reg + 6'd1;
+                    comp_next      = 1'b0;
+                    subs_in_part   = sub_count(part_reg, subs_reg, pos_reg[1:0]);
+                    if ({1'b0, sub_reg} + 3'd1 < subs_in_part) begin
+                        sub_next = sub_reg + 2'd1;
+                    end else begin
+                        sub_next = 2'd0;
+                        umask    = use_mask(part_reg, pred0_reg, pred1_reg, subs_reg);
+                        next_pos = first_from(umask, pos_reg + 4'd1);
+                        if (next_pos != 4'd8) begin
+                            pos_next = next_pos;
+                        end else begin
+                            state_next = S_CBP;
+                            value_next = 6'd0;
+                        end
+                    end
+                end
+            end
+
+            // Errors end the slice
+            if ((state_reg != S_IDLE) && (state_reg != S_ERR) && (state_reg != S_DONE) &&
+                !error_reg) begin
+                if (engine_overrun || bw_overrun) begin
+                    raise_error = 1'b1;
+                    raise_code  = 16'd1 << `LV_ERRF_OVERRUN;
+                end
+                if (raise_error) begin
+                    state_next       = S_ERR;
+                    emit_next        = 7'd0;
+                    error_next       = 1'b1;
+                    error_code_next  = raise_code;
+                    resid_start_next = 1'b0;
+                    push_valid       = 1'b0;
+                    push_end         = 1'b0;
+                    line_wr_en       = 1'b0;
+                    begin_mb         = 1'b0;
+                end
+            end
+
+            // Fresh MB
+            if (begin_mb) begin
+                kind_next        = `LV_KIND_I_NXN;
+                part_next        = `LV_PART_16X16;
+                pred0_next       = `LV_PRED_DIRECT;
+                pred1_next       = `LV_PRED_DIRECT;
+                skip_next        = 1'b0;
+                intra_next       = 1'b0;
+                inxn_next        = 1'b0;
+                i16_next         = 1'b0;
+                pcm_next         = 1'b0;
+                bdir_next        = 1'b0;
+                t8_next          = 1'b0;
+                cbp_luma_next    = 4'd0;
+                cbp_chroma_next  = 2'd0;
+                i16_mode_next    = 2'd0;
+                chroma_mode_next = 2'd0;
+                qpd_nz_next      = 1'b0;
+                subs_next        = 16'h0;
+                refs_next        = 40'h0;
+                modes_next       = 64'h0;
+                absmvd_next      = 384'h0;
+                refgt0_next      = 8'h0;
+                nmvd_next        = 6'd0;
+                resid_ran_next   = 1'b0;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Operation and context of the next bin
+    // ------------------------------------------------------------------------
+    wire [NB_W-1:0] above_ctx = (state_next == S_MB_NBR) ? above_now :
+        ((state_reg == S_MB_NBR) ? above_now : above_reg);
+
+    // The partition size bits of the location are not needed for contexts.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [7:0] next_loc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [1:0] loc_x;
+    reg [1:0] loc_y;
+    reg [5:0] mvd_left;
+    reg [5:0] mvd_above;
+    reg [6:0] mvd_sum;
+    reg cond_left;
+    reg cond_above;
+    reg [9:0] i_base;
+    reg [1:0] b8;
+    integer list_next;
+
+    always @* begin
+        op_mode_next = `LV_OP_NONE;
+        ctx_next     = 10'd0;
+        next_loc     = part_loc(part_next, subs_next, pos_next[1:0], sub_next);
+        loc_x        = next_loc[7:6];
+        loc_y        = next_loc[5:4];
+        list_next    = {31'd0, pos_next[2]};
+        mvd_left     = 6'd0;
+        mvd_above    = 6'd0;
+        mvd_sum      = 7'd0;
+        cond_left    = 1'b0;
+        cond_above   = 1'b0;
+        b8           = bin_idx_next[1:0];
+        i_base       = is_islice ? 10'd5 : (is_bslice ? 10'd32 : 10'd17);
+
+        case (state_next)
+            S_ENG_INIT, S_PCM_INIT: op_mode_next = `LV_OP_INIT;
+            S_PCM_ALIGN:            op_mode_next = `LV_OP_ALIGN;
+            S_PCM_DATA:             op_mode_next = `LV_OP_RAW32;
+            S_I_TERM, S_EOS:        op_mode_next = `LV_OP_TERM;
+            S_MVD_SIGN:             op_mode_next = `LV_OP_BYP1;
+            S_MVD_SUF: begin
+                op_mode_next = (unary_next || (fixed_left_next >= 5'd2)) ? `LV_OP_BYP2 :
+                    `LV_OP_BYP1;
+            end
+            S_SKIP: begin
+                op_mode_next = `LV_OP_REG;
+                cond_left = avail_left && !left_reg[NB_SKIP];
+                cond_above = avail_above && !above_ctx[NB_SKIP];
+                ctx_next = (is_bslice ? 10'd24 : 10'd11) + {9'd0, cond_left} + {9'd0, cond_above};
+            end
+            S_MBTYPE: begin
+                op_mode_next = `LV_OP_REG;
+                if (is_islice) begin
+                    cond_left  = avail_left && !left_reg[NB_INXN];
+                    cond_above = avail_above && !above_ctx[NB_INXN];
+                    ctx_next   = 10'd3 + {9'd0, cond_left} + {9'd0, cond_above};
+                end else if (!is_bslice) begin
+                    case (bin_idx_next)
+                        6'd0:    ctx_next = 10'd14;
+                        6'd1:    ctx_next = 10'd15;
+                        default: ctx_next = value_next[0] ? 10'd17 : 10'd16;
+                    endcase
+                end else begin
+                    cond_left  = avail_left && !left_reg[NB_SKIP] && !left_reg[NB_BDIR];
+                    cond_above = avail_above && !above_ctx[NB_SKIP] && !above_ctx[NB_BDIR];
+                    case (bin_idx_next)
+                        6'd0:    ctx_next = 10'd27 + {9'd0, cond_left} + {9'd0, cond_above};
+                        6'd1:    ctx_next = 10'd30;
+                        6'd2:    ctx_next = value_next[0] ? 10'd31 : 10'd32;
+                        default: ctx_next = 10'd32;
+                    endcase
+                end
+            end
+            S_ISUF: begin
+                op_mode_next = `LV_OP_REG;
+                ctx_next     = is_bslice ? 10'd32 : 10'd17;
+            end
+            S_I16: begin
+                op_mode_next = `LV_OP_REG;
+                case (bin_idx_next)
+                    6'd0:    ctx_next = i_base + 10'd1;
+                    6'd1:    ctx_next = i_base + 10'd2;
+                    6'd2:    ctx_next = i_base + 10'd2 + {9'd0, is_islice};
+                    6'd3:    ctx_next = i_base + 10'd3 + {9'd0, is_islice};
+                    default: ctx_next = i_base + 10'd3 + {8'd0, is_islice, 1'b0};
+                endcase
+            end
+            S_T8_PRE, S_T8_POST: begin
+                op_mode_next = `LV_OP_REG;
+                cond_left    = avail_left && left_reg[NB_T8];
+                cond_above   = avail_above && above_ctx[NB_T8];
+                ctx_next     = 10'd399 + {9'd0, cond_left} + {9'd0, cond_above};
+            end
+            S_PRED_FLAG: begin
+                op_mode_next = `LV_OP_REG;
+                ctx_next     = 10'd68;
+            end
+            S_REM: begin
+                op_mode_next = `LV_OP_REG;
+                ctx_next     = 10'd69;
+            end
+            S_CHROMA: begin
+                op_mode_next = `LV_OP_REG;
+                cond_left = avail_left && left_reg[NB_CNZ];
+                cond_above = avail_above && above_ctx[NB_CNZ];
+                ctx_next     = (bin_idx_next == 6'd0) ?
+                    (10'd64 + {9'd0, cond_left} + {9'd0, cond_above}) : 10'd67;
+            end
+            S_SUB: begin
+                op_mode_next = `LV_OP_REG;
+                if (!is_bslice) begin
+                    ctx_next = 10'd21 + {4'd0, bin_idx_next};
+                end else begin
+                    case (bin_idx_next)
+                        6'd0:    ctx_next = 10'd36;
+                        6'd1:    ctx_next = 10'd37;
+                        6'd2:    ctx_next = value_next[0] ? 10'd38 : 10'd39;
+                        default: ctx_next = 10'd39;
+                    endcase
+                end
+            end
+            S_REF: begin
+                op_mode_next = `LV_OP_REG;
+                if (loc_x != 2'd0) begin
+                    cond_left = refgt0_next[4*list_next+{30'd0, loc_y[1], 1'b0}];
+                end else begin
+                    cond_left = avail_left && left_reg[NB_REF+2*list_next+{31'd0, loc_y[1]}];
+                end
+                if (loc_y != 2'd0) begin
+                    cond_above = refgt0_next[4*list_next+{31'd0, loc_x[1]}];
+                end else begin
+                    cond_above = avail_above && above_ctx[NB_REF+2*list_next+{31'd0, loc_x[1]}];
+                end
+                case (bin_idx_next)
+                    6'd0:    ctx_next = 10'd54 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
+                    6'd1:    ctx_next = 10'd58;
+                    default: ctx_next = 10'd59;
+                endcase
+            end
+            S_MVD: begin
+                op_mode_next = `LV_OP_REG;
+                if (loc_x != 2'd0) begin
+                    mvd_left = absmvd_next[((list_next*16+{30'd0, loc_y}*4+{30'd0, loc_x}-1)*2+
+                        {31'd0, comp_next})*6+:6];
+                end else if (avail_left) begin
+                    mvd_left = left_reg[NB_MVD+((list_next*4+{30'd0, loc_y})*2+{31'd0, comp_next})*6+:6];
+                end
+                if (loc_y != 2'd0) begin
+                    mvd_above = absmvd_next[((list_next*16+({30'd0, loc_y}-1)*4+{30'd0, loc_x})*2+
+                        {31'd0, comp_next})*6+:6];
+                end else if (avail_above) begin
+                    mvd_above = above_ctx[NB_MVD+((list_next*4+{30'd0, loc_x})*2+{31'd0, comp_next})*6+:6];
+                end
+                mvd_sum = {1'b0, mvd_left} + {1'b0, mvd_above};
+                case (bin_idx_next)
+                    6'd0: begin
+                        ctx_next = (comp_next ? 10'd47 : 10'd40) +
+                            ((mvd_sum < 7'd3) ? 10'd0 : ((mvd_sum > 7'd32) ? 10'd2 : 10'd1));
+                    end
+                    6'd1:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd3;
+                    6'd2:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd4;
+                    6'd3:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd5;
+                    default: ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd6;
+                endcase
+            end
+            S_CBP: begin
+                op_mode_next = `LV_OP_REG;
+                if (bin_idx_next < 6'd4) begin
+                    if (b8[0]) begin
+                        cond_left = !cbp_luma_next[{b8[1], 1'b0}];
+                    end else begin
+                        cond_left = avail_left && !left_reg[NB_CBPL+{b8[1], 1'b1}];
+                    end
+                    if (b8[1]) begin
+                        cond_above = !cbp_luma_next[{1'b0, b8[0]}];
+                    end else begin
+                        cond_above = avail_above && !above_ctx[NB_CBPL+{1'b1, b8[0]}];
+                    end
+                    ctx_next = 10'd73 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
+                end else if (bin_idx_next == 6'd4) begin
+                    cond_left  = avail_left && (left_reg[NB_CBPC+:2] != 2'd0);
+                    cond_above = avail_above && (above_ctx[NB_CBPC+:2] != 2'd0);
+                    ctx_next   = 10'd77 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
+                end else begin
+                    cond_left  = avail_left && (left_reg[NB_CBPC+:2] == 2'd2);
+                    cond_above = avail_above && (above_ctx[NB_CBPC+:2] == 2'd2);
+                    ctx_next   = 10'd81 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
+                end
+            end
+            S_QPD: begin
+                op_mode_next = `LV_OP_REG;
+                case (bin_idx_next)
+                    6'd0:    ctx_next = 10'd60 + {9'd0, prev_qpd_nz_next};
+                    6'd1:    ctx_next = 10'd62;
+                    default: ctx_next = 10'd63;
+                endcase
+            end
+            default: begin
+                op_mode_next = `LV_OP_NONE;
+            end
+        endcase
+    end
+
+    assign resid_start    = resid_start_next;
+    assign resid_selected = (state_next == S_RESID);
+    assign resid_running  = (state_reg == S_RESID);
+
+    // ------------------------------------------------------------------------
+    // Line buffer, one entry per MB column
+    // ------------------------------------------------------------------------
+    lv_ram_tp #(
+        .WIDTH(NB_W),
+        .DEPTH(MAX_WIDTH_MBS)
+    ) u_line (
+        .clk    (clk),
+        .wr_en  (line_wr_en && advance),
+        .wr_addr(mb_x_reg[ADDR_W-1:0]),
+        .wr_data(entry_bottom),
+        .rd_en  (line_rd_en && advance),
+        .rd_addr(line_rd_col[ADDR_W-1:0]),
+        .rd_data(line_rd_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (mvd_write && advance) begin
+            mvd_mem[nmvd_reg[4:0]] <= mvd_write_data;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg              <= S_IDLE;
+            bin_idx_reg            <= 6'd0;
+            value_reg              <= 6'd0;
+            slice_type_reg         <= `LV_SLICE_I;
+            first_mb_reg           <= 17'd0;
+            init_idc_reg           <= 2'd0;
+            slice_qp_reg           <= 6'd0;
+            nref0_reg              <= 5'd0;
+            nref1_reg              <= 5'd0;
+            width_reg              <= 9'd0;
+            height_reg             <= 9'd0;
+            t8x8_mode_reg          <= 1'b0;
+            direct_8x8_reg         <= 1'b0;
+            init_start_reg         <= 1'b0;
+            mb_addr_reg            <= 17'd0;
+            mb_x_reg               <= 9'd0;
+            mb_y_reg               <= 9'd0;
+            div_rem_reg            <= 17'd0;
+            div_step_reg           <= 4'd0;
+            qp_reg                 <= 6'd0;
+            prev_qpd_nz_reg        <= 1'b0;
+            error_code_reg         <= 16'd0;
+            error_reg              <= 1'b0;
+            last_mb_reg            <= 17'd0;
+            any_mb_reg             <= 1'b0;
+            kind_reg               <= `LV_KIND_I_NXN;
+            part_reg               <= `LV_PART_16X16;
+            pred0_reg              <= `LV_PRED_DIRECT;
+            pred1_reg              <= `LV_PRED_DIRECT;
+            skip_reg               <= 1'b0;
+            intra_reg              <= 1'b0;
+            inxn_reg               <= 1'b0;
+            i16_reg                <= 1'b0;
+            pcm_reg                <= 1'b0;
+            bdir_reg               <= 1'b0;
+            t8_reg                 <= 1'b0;
+            cbp_luma_reg           <= 4'd0;
+            cbp_chroma_reg         <= 2'd0;
+            i16_mode_reg           <= 2'd0;
+            chroma_mode_reg        <= 2'd0;
+            qpd_nz_reg             <= 1'b0;
+            subs_reg               <= 16'h0;
+            refs_reg               <= 40'h0;
+            modes_reg              <= 64'h0;
+            absmvd_reg             <= 384'h0;
+            refgt0_reg             <= 8'h0;
+            nmvd_reg               <= 6'd0;
+            mvd_x_reg              <= 16'h0;
+            blk_reg                <= 4'd0;
+            pos_reg                <= 4'd0;
+            sub_reg                <= 2'd0;
+            comp_reg               <= 1'b0;
+            mvd_value_reg          <= 17'd0;
+            unary_reg              <= 1'b0;
+            k_reg                  <= 5'd0;
+            fixed_left_reg         <= 5'd0;
+            emit_reg               <= 7'd0;
+            raw_hold_reg           <= 32'h0;
+            left_reg               <= {NB_W{1'b0}};
+            above_reg              <= {NB_W{1'b0}};
+            above_bypass_reg       <= {NB_W{1'b0}};
+            above_bypass_valid_reg <= 1'b0;
+            resid_ran_reg          <= 1'b0;
+            sd_done                <= 1'b0;
+            sd_done_error          <= 1'b0;
+            sd_done_code           <= 16'd0;
+            sd_done_last_mb        <= 17'd0;
+        end else begin
+            init_start_reg <= (state_reg == S_IDLE) && sd_start && advance;
+            sd_done        <= sd_done_next;
+            if (sd_done_next) begin
+                sd_done_error   <= error_reg;
+                sd_done_code    <= error_code_reg;
+                sd_done_last_mb <= last_mb_reg;
+            end
+            if ((state_reg == S_IDLE) && sd_start && advance) begin
+                slice_type_reg <= sd_slice_type;
+                first_mb_reg   <= sd_first_mb;
+                init_idc_reg   <= sd_cabac_init_idc;
+                slice_qp_reg   <= sd_slice_qp;
+                nref0_reg      <= sd_nref0;
+                nref1_reg      <= sd_nref1;
+                width_reg      <= sd_width_mbs;
+                height_reg     <= sd_height_mbs;
+                t8x8_mode_reg  <= sd_t8x8_mode;
+                direct_8x8_reg <= sd_direct_8x8;
+                left_reg       <= {NB_W{1'b0}};
+            end
+            if (advance) begin
+                state_reg       <= state_next;
+                bin_idx_reg     <= bin_idx_next;
+                value_reg       <= value_next;
+                mb_addr_reg     <= mb_addr_next;
+                mb_x_reg        <= mb_x_next;
+                mb_y_reg        <= mb_y_next;
+                div_rem_reg     <= div_rem_next;
+                div_step_reg    <= div_step_next;
+                qp_reg          <= qp_next;
+                prev_qpd_nz_reg <= prev_qpd_nz_next;
+                error_code_reg  <= error_code_next;
+                error_reg       <= error_next;
+                last_mb_reg     <= last_mb_next;
+                any_mb_reg      <= any_mb_next;
+                kind_reg        <= kind_next;
+                part_reg        <= part_next;
+                pred0_reg       <= pred0_next;
+                pred1_reg       <= pred1_next;
+                skip_reg        <= skip_next;
+                intra_reg       <= intra_next;
+                inxn_reg        <= inxn_next;
+                i16_reg         <= i16_next;
+                pcm_reg         <= pcm_next;
+                bdir_reg        <= bdir_next;
+                t8_reg          <= t8_next;
+                cbp_luma_reg    <= cbp_luma_next;
+                cbp_chroma_reg  <= cbp_chroma_next;
+                i16_mode_reg    <= i16_mode_next;
+                chroma_mode_reg <= chroma_mode_next;
+                qpd_nz_reg      <= qpd_nz_next;
+                subs_reg        <= subs_next;
+                refs_reg        <= refs_next;
+                modes_reg       <= modes_next;
+                absmvd_reg      <= absmvd_next;
+                refgt0_reg      <= refgt0_next;
+                nmvd_reg        <= nmvd_next;
+                mvd_x_reg       <= mvd_x_next;
+                blk_reg         <= blk_next;
+                pos_reg         <= pos_next;
+                sub_reg         <= sub_next;
+                comp_reg        <= comp_next;
+                mvd_value_reg   <= mvd_value_next;
+                unary_reg       <= unary_next;
+                k_reg           <= k_next;
+                fixed_left_reg  <= fixed_left_next;
+                emit_reg        <= emit_next;
+                raw_hold_reg    <= raw_hold_next;
+                resid_ran_reg   <= resid_ran_next;
+                if (!((state_reg == S_IDLE) && sd_start)) begin
+                    left_reg <= left_next;
+                end
+                if (state_reg == S_MB_NBR) begin
+                    above_reg <= above_now;
+                end
+                if (line_rd_en) begin
+                    above_bypass_valid_reg <= (line_rd_col == mb_x_reg) && line_wr_en;
+                    above_bypass_reg       <= entry_bottom;
+                end
+            end
+        end
+    end
+
+endmodule

@@ -1,0 +1,743 @@
+// ============================================================================
+// lv_cabac_resid.v : CABAC residual block parser
+// ============================================================================
+`include "lv_defs.vh"
+`include "lv_cabac_ops.vh"
+
+module lv_cabac_resid (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     advance,
+    input  wire                     enable,
+    input  wire                     start,
+    input  wire                     bin0,
+    input  wire                     bin1,
+    input  wire [              3:0] cbp_luma,
+    input  wire [              1:0] cbp_chroma,
+    input  wire                     mb_i16,
+    input  wire                     mb_t8x8,
+    input  wire                     mb_intra,
+    input  wire                     avail_left,
+    input  wire                     avail_above,
+    input  wire [              3:0] left_luma_col,
+    input  wire                     left_luma_dc,
+    input  wire [              1:0] left_chroma_dc,
+    input  wire [              3:0] left_chroma_col,
+    input  wire [              3:0] above_luma_row,
+    input  wire                     above_luma_dc,
+    input  wire [              1:0] above_chroma_dc,
+    input  wire [              3:0] above_chroma_row,
+    output wire                     active,
+    output reg                      done,
+    output reg                      error,
+    output reg  [     `LV_OP_W-1:0] op_mode_next,
+    output reg  [`LV_CTX_IDX_W-1:0] ctx_next,
+    output reg                      push_valid,
+    output reg  [             63:0] push_data,
+    output wire [             15:0] cbf_luma,
+    output wire                     cbf_luma_dc,
+    output wire [              1:0] cbf_chroma_dc,
+    output wire [              7:0] cbf_chroma_ac
+);
+
+    // ------------------------------------------------------------------------
+    // Block sequence and phases
+    // ------------------------------------------------------------------------
+    localparam SEQ_LUMA_DC = 5'd0;
+    localparam SEQ_LUMA0 = 5'd1;
+    localparam SEQ_CB_DC = 5'd17;
+    localparam SEQ_CR_DC = 5'd18;
+    localparam SEQ_CB_AC0 = 5'd19;
+    localparam SEQ_CR_AC0 = 5'd23;
+    localparam SEQ_COUNT = 27;
+
+    localparam PH_CBF = 3'd0;
+    localparam PH_SIG = 3'd1;
+    localparam PH_LAST = 3'd2;
+    localparam PH_ABS = 3'd3;
+    localparam PH_SUFFIX = 3'd4;
+    localparam PH_SIGN = 3'd5;
+
+    localparam LEVEL_MAX = 17'd32767;
+    localparam SUFFIX_K_MAX = 5'd14;
+
+    // ------------------------------------------------------------------------
+    // Tables
+    // ------------------------------------------------------------------------
+    function [3:0] sig_8x8_inc;
+        input [5:0] index;
+        begin
+            case (index)
+                6'd0: sig_8x8_inc = 4'd0;
+                6'd1: sig_8x8_inc = 4'd1;
+                6'd2: sig_8x8_inc = 4'd2;
+                6'd3: sig_8x8_inc = 4'd3;
+                6'd4: sig_8x8_inc = 4'd4;
+                6'd5: sig_8x8_inc = 4'd5;
+                6'd6: sig_8x8_inc = 4'd5;
+                6'd7: sig_8x8_inc = 4'd4;
+                6'd8: sig_8x8_inc = 4'd4;
+                6'd9: sig_8x8_inc = 4'd3;
+                6'd10: sig_8x8_inc = 4'd3;
+                6'd11: sig_8x8_inc = 4'd4;
+                6'd12: sig_8x8_inc = 4'd4;
+                6'd13: sig_8x8_inc = 4'd4;
+                6'd14: sig_8x8_inc = 4'd5;
+                6'd15: sig_8x8_inc = 4'd5;
+                6'd16: sig_8x8_inc = 4'd4;
+                6'd17: sig_8x8_inc = 4'd4;
+                6'd18: sig_8x8_inc = 4'd4;
+                6'd19: sig_8x8_inc = 4'd4;
+                6'd20: sig_8x8_inc = 4'd3;
+                6'd21: sig_8x8_inc = 4'd3;
+                6'd22: sig_8x8_inc = 4'd6;
+                6'd23: sig_8x8_inc = 4'd7;
+                6'd24: sig_8x8_inc = 4'd7;
+                6'd25: sig_8x8_inc = 4'd7;
+                6'd26: sig_8x8_inc = 4'd8;
+                6'd27: sig_8x8_inc = 4'd9;
+                6'd28: sig_8x8_inc = 4'd10;
+                6'd29: sig_8x8_inc = 4'd9;
+                6'd30: sig_8x8_inc = 4'd8;
+                6'd31: sig_8x8_inc = 4'd7;
+                6'd32: sig_8x8_inc = 4'd7;
+                6'd33: sig_8x8_inc = 4'd6;
+                6'd34: sig_8x8_inc = 4'd11;
+                6'd35: sig_8x8_inc = 4'd12;
+                6'd36: sig_8x8_inc = 4'd13;
+                6'd37: sig_8x8_inc = 4'd11;
+                6'd38: sig_8x8_inc = 4'd6;
+                6'd39: sig_8x8_inc = 4'd7;
+                6'd40: sig_8x8_inc = 4'd8;
+                6'd41: sig_8x8_inc = 4'd9;
+                6'd42: sig_8x8_inc = 4'd14;
+                6'd43: sig_8x8_inc = 4'd10;
+                6'd44: sig_8x8_inc = 4'd9;
+                6'd45: sig_8x8_inc = 4'd8;
+                6'd46: sig_8x8_inc = 4'd6;
+                6'd47: sig_8x8_inc = 4'd11;
+                6'd48: sig_8x8_inc = 4'd12;
+                6'd49: sig_8x8_inc = 4'd13;
+                6'd50: sig_8x8_inc = 4'd11;
+                6'd51: sig_8x8_inc = 4'd6;
+                6'd52: sig_8x8_inc = 4'd9;
+                6'd53: sig_8x8_inc = 4'd14;
+                6'd54: sig_8x8_inc = 4'd10;
+                6'd55: sig_8x8_inc = 4'd9;
+                6'd56: sig_8x8_inc = 4'd11;
+                6'd57: sig_8x8_inc = 4'd12;
+                6'd58: sig_8x8_inc = 4'd13;
+                6'd59: sig_8x8_inc = 4'd11;
+                6'd60: sig_8x8_inc = 4'd14;
+                6'd61: sig_8x8_inc = 4'd10;
+                6'd62: sig_8x8_inc = 4'd12;
+                default: sig_8x8_inc = 4'd0;
+            endcase
+        end
+    endfunction
+
+    function [3:0] last_8x8_inc;
+        input [5:0] index;
+        begin
+            case (index)
+                6'd0: last_8x8_inc = 4'd0;
+                6'd1: last_8x8_inc = 4'd1;
+                6'd2: last_8x8_inc = 4'd1;
+                6'd3: last_8x8_inc = 4'd1;
+                6'd4: last_8x8_inc = 4'd1;
+                6'd5: last_8x8_inc = 4'd1;
+                6'd6: last_8x8_inc = 4'd1;
+                6'd7: last_8x8_inc = 4'd1;
+                6'd8: last_8x8_inc = 4'd1;
+                6'd9: last_8x8_inc = 4'd1;
+                6'd10: last_8x8_inc = 4'd1;
+                6'd11: last_8x8_inc = 4'd1;
+                6'd12: last_8x8_inc = 4'd1;
+                6'd13: last_8x8_inc = 4'd1;
+                6'd14: last_8x8_inc = 4'd1;
+                6'd15: last_8x8_inc = 4'd1;
+                6'd16: last_8x8_inc = 4'd2;
+                6'd17: last_8x8_inc = 4'd2;
+                6'd18: last_8x8_inc = 4'd2;
+                6'd19: last_8x8_inc = 4'd2;
+                6'd20: last_8x8_inc = 4'd2;
+                6'd21: last_8x8_inc = 4'd2;
+                6'd22: last_8x8_inc = 4'd2;
+                6'd23: last_8x8_inc = 4'd2;
+                6'd24: last_8x8_inc = 4'd2;
+                6'd25: last_8x8_inc = 4'd2;
+                6'd26: last_8x8_inc = 4'd2;
+                6'd27: last_8x8_inc = 4'd2;
+                6'd28: last_8x8_inc = 4'd2;
+                6'd29: last_8x8_inc = 4'd2;
+                6'd30: last_8x8_inc = 4'd2;
+                6'd31: last_8x8_inc = 4'd2;
+                6'd32: last_8x8_inc = 4'd3;
+                6'd33: last_8x8_inc = 4'd3;
+                6'd34: last_8x8_inc = 4'd3;
+                6'd35: last_8x8_inc = 4'd3;
+                6'd36: last_8x8_inc = 4'd3;
+                6'd37: last_8x8_inc = 4'd3;
+                6'd38: last_8x8_inc = 4'd3;
+                6'd39: last_8x8_inc = 4'd3;
+                6'd40: last_8x8_inc = 4'd4;
+                6'd41: last_8x8_inc = 4'd4;
+                6'd42: last_8x8_inc = 4'd4;
+                6'd43: last_8x8_inc = 4'd4;
+                6'd44: last_8x8_inc = 4'd4;
+                6'd45: last_8x8_inc = 4'd4;
+                6'd46: last_8x8_inc = 4'd4;
+                6'd47: last_8x8_inc = 4'd4;
+                6'd48: last_8x8_inc = 4'd5;
+                6'd49: last_8x8_inc = 4'd5;
+                6'd50: last_8x8_inc = 4'd5;
+                6'd51: last_8x8_inc = 4'd5;
+                6'd52: last_8x8_inc = 4'd6;
+                6'd53: last_8x8_inc = 4'd6;
+                6'd54: last_8x8_inc = 4'd6;
+                6'd55: last_8x8_inc = 4'd6;
+                6'd56: last_8x8_inc = 4'd7;
+                6'd57: last_8x8_inc = 4'd7;
+                6'd58: last_8x8_inc = 4'd7;
+                6'd59: last_8x8_inc = 4'd7;
+                6'd60: last_8x8_inc = 4'd8;
+                6'd61: last_8x8_inc = 4'd8;
+                6'd62: last_8x8_inc = 4'd8;
+                default: last_8x8_inc = 4'd0;
+            endcase
+        end
+    endfunction
+
+    // Standard ctxBlockCat of a sequence slot
+    function [2:0] block_cat;
+        input [4:0] seq;
+        input t8x8;
+        input i16;
+        begin
+            if (seq == SEQ_LUMA_DC) begin
+                block_cat = 3'd0;
+            end else if (seq < SEQ_CB_DC) begin
+                block_cat = t8x8 ? 3'd5 : (i16 ? 3'd1 : 3'd2);
+            end else if (seq < SEQ_CB_AC0) begin
+                block_cat = 3'd3;
+            end else begin
+                block_cat = 3'd4;
+            end
+        end
+    endfunction
+
+    // Last scan index, maxNumCoeff minus one
+    function [5:0] last_index;
+        input [2:0] cat;
+        begin
+            case (cat)
+                3'd1, 3'd4: last_index = 6'd14;
+                3'd3:       last_index = 6'd3;
+                3'd5:       last_index = 6'd63;
+                default:    last_index = 6'd15;
+            endcase
+        end
+    endfunction
+
+    function [4:0] first_at_or_above;
+        input [SEQ_COUNT-1:0] mask;
+        input [4:0] from;
+        integer j;
+        reg found;
+        begin
+            first_at_or_above = SEQ_COUNT[4:0];
+            found = 1'b0;
+            for (j = 0; j < SEQ_COUNT; j = j + 1) begin
+                if (!found && mask[j] && (j >= from)) begin
+                    first_at_or_above = j[4:0];
+                    found = 1'b1;
+                end
+            end
+        end
+    endfunction
+
+    // Raster position of a luma 4x4 block index
+    function [3:0] luma_raster;
+        input [3:0] blk;
+        begin
+            luma_raster = {blk[3], blk[1], blk[2], blk[0]};
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    reg                 active_reg;
+    reg [SEQ_COUNT-1:0] coded_reg;
+    reg [          4:0] seq_reg;
+    reg [          2:0] phase_reg;
+    reg [          5:0] coef_reg;
+    reg [          6:0] count_reg;
+    reg [          3:0] abs_bin_reg;
+    reg [         16:0] abs_value_reg;
+    reg                 unary_reg;
+    reg [          4:0] k_reg;
+    reg [          4:0] fixed_left_reg;
+    reg [          2:0] gt1_reg;
+    reg [          2:0] eq1_reg;
+    reg                 pair_valid_reg;
+    reg [         31:0] pair_entry_reg;
+    reg [         15:0] cbf_luma_reg;
+    reg                 cbf_dc_reg;
+    reg [          1:0] cbf_chroma_dc_reg;
+    reg [          7:0] cbf_chroma_ac_reg;
+    reg [          5:0] stack_mem          [0:63];
+
+    reg                 active_next;
+    reg [          4:0] seq_next;
+    reg [          2:0] phase_next;
+    reg [          5:0] coef_next;
+    reg [          6:0] count_next;
+    reg [          3:0] abs_bin_next;
+    reg [         16:0] abs_value_next;
+    reg                 unary_next;
+    reg [          4:0] k_next;
+    reg [          4:0] fixed_left_next;
+    reg [          2:0] gt1_next;
+    reg [          2:0] eq1_next;
+    reg                 pair_valid_next;
+    reg [         31:0] pair_entry_next;
+    reg [         15:0] cbf_luma_next;
+    reg                 cbf_dc_next;
+    reg [          1:0] cbf_chroma_dc_next;
+    reg [          7:0] cbf_chroma_ac_next;
+    reg                 stack_push;
+    reg [          5:0] stack_push_pos;
+
+    assign active        = active_reg;
+    assign cbf_luma      = cbf_luma_reg;
+    assign cbf_luma_dc   = cbf_dc_reg;
+    assign cbf_chroma_dc = cbf_chroma_dc_reg;
+    assign cbf_chroma_ac = cbf_chroma_ac_reg;
+
+    // ------------------------------------------------------------------------
+    // Current block
+    // ------------------------------------------------------------------------
+    wire [2:0] cur_cat = block_cat(seq_reg, mb_t8x8, mb_i16);
+    wire [5:0] cur_last_index = last_index(cur_cat);
+    wire [5:0] cur_pos_offset = ((cur_cat == 3'd1) || (cur_cat == 3'd4)) ? 6'd1 : 6'd0;
+    wire [5:0] stack_top = stack_mem[count_reg[5:0]-6'd1];
+    wire [4:0] seq_after = first_at_or_above(coded_reg, seq_reg + 5'd1);
+
+    reg  [3:0] cur_cat_code;
+    reg  [3:0] cur_blk_idx;
+    always @* begin
+        case (cur_cat)
+            3'd0:    cur_cat_code = `LV_CAT_LUMA_DC;
+            3'd1:    cur_cat_code = `LV_CAT_LUMA_AC;
+            3'd2:    cur_cat_code = `LV_CAT_LUMA_4X4;
+            3'd5:    cur_cat_code = `LV_CAT_LUMA_8X8;
+            3'd3:    cur_cat_code = (seq_reg == SEQ_CR_DC) ? `LV_CAT_CR_DC : `LV_CAT_CB_DC;
+            default: cur_cat_code = (seq_reg >= SEQ_CR_AC0) ? `LV_CAT_CR_AC : `LV_CAT_CB_AC;
+        endcase
+        if ((seq_reg >= SEQ_LUMA0) && (seq_reg < SEQ_CB_DC)) begin
+            cur_blk_idx = mb_t8x8 ? {2'b00, seq_reg[3:2] - 2'd0} : (seq_reg[3:0] - 4'd1);
+        end else if (seq_reg >= SEQ_CB_AC0) begin
+            cur_blk_idx = {2'b00, seq_reg[1:0] - 2'd3};
+        end else begin
+            cur_blk_idx = 4'd0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Coded blocks of the MB
+    // ------------------------------------------------------------------------
+    reg [SEQ_COUNT-1:0] start_mask;
+    integer b;
+    always @* begin
+        start_mask    = {SEQ_COUNT{1'b0}};
+        start_mask[0] = mb_i16;
+        for (b = 0; b < 16; b = b + 1) begin
+            start_mask[1+b] = cbp_luma[b/4] && (!mb_t8x8 || (b % 4 == 0));
+        end
+        start_mask[SEQ_CB_DC] = (cbp_chroma != 2'd0);
+        start_mask[SEQ_CR_DC] = (cbp_chroma != 2'd0);
+        for (b = 0; b < 8; b = b + 1) begin
+            start_mask[19+b] = (cbp_chroma == 2'd2);
+        end
+    end
+    wire    [ 4:0] start_seq = first_at_or_above(start_mask, 5'd0);
+
+    // ------------------------------------------------------------------------
+    // Next state
+    // ------------------------------------------------------------------------
+    reg     [31:0] entry;
+    reg     [15:0] level_abs;
+    reg            suffix_bin;
+    reg            suffix_done;
+    reg            block_end;
+    integer        n;
+
+    always @* begin
+        active_next        = active_reg;
+        seq_next           = seq_reg;
+        phase_next         = phase_reg;
+        coef_next          = coef_reg;
+        count_next         = count_reg;
+        abs_bin_next       = abs_bin_reg;
+        abs_value_next     = abs_value_reg;
+        unary_next         = unary_reg;
+        k_next             = k_reg;
+        fixed_left_next    = fixed_left_reg;
+        gt1_next           = gt1_reg;
+        eq1_next           = eq1_reg;
+        pair_valid_next    = pair_valid_reg;
+        pair_entry_next    = pair_entry_reg;
+        cbf_luma_next      = cbf_luma_reg;
+        cbf_dc_next        = cbf_dc_reg;
+        cbf_chroma_dc_next = cbf_chroma_dc_reg;
+        cbf_chroma_ac_next = cbf_chroma_ac_reg;
+        stack_push         = 1'b0;
+        stack_push_pos     = coef_reg;
+        push_valid         = 1'b0;
+        push_data          = 64'h0;
+        done               = 1'b0;
+        error              = 1'b0;
+        entry              = 32'h0;
+        level_abs          = abs_value_reg[15:0] + 16'd1;
+        suffix_bin         = 1'b0;
+        suffix_done        = 1'b0;
+        block_end          = 1'b0;
+
+        if (active_reg && advance && enable) begin
+            case (phase_reg)
+                PH_CBF: begin
+                    if (bin0) begin
+                        phase_next = PH_SIG;
+                        coef_next  = 6'd0;
+                        count_next = 7'd0;
+                        if (seq_reg == SEQ_LUMA_DC) begin
+                            cbf_dc_next = 1'b1;
+                        end else if (seq_reg < SEQ_CB_DC) begin
+                            cbf_luma_next[luma_raster(seq_reg[3:0]-4'd1)] = 1'b1;
+                        end else if (seq_reg < SEQ_CB_AC0) begin
+                            cbf_chroma_dc_next[seq_reg[0]?1'b0 : 1'b1] = 1'b1;
+                        end else begin
+                            cbf_chroma_ac_next[seq_reg[2:0]-3'd3] = 1'b1;
+                        end
+                    end else begin
+                        block_end = 1'b1;
+                    end
+                end
+                PH_SIG: begin
+                    if (bin0) begin
+                        stack_push     = 1'b1;
+                        stack_push_pos = coef_reg;
+                        count_next     = count_reg + 7'd1;
+                        phase_next     = PH_LAST;
+                    end else if (coef_reg == cur_last_index - 6'd1) begin
+                        stack_push     = 1'b1;
+                        stack_push_pos = cur_last_index;
+                        count_next     = count_reg + 7'd1;
+                        phase_next     = PH_ABS;
+                    end else begin
+                        coef_next = coef_reg + 6'd1;
+                    end
+                end
+                PH_LAST: begin
+                    if (bin0) begin
+                        phase_next = PH_ABS;
+                    end else if (coef_reg == cur_last_index - 6'd1) begin
+                        stack_push     = 1'b1;
+                        stack_push_pos = cur_last_index;
+                        count_next     = count_reg + 7'd1;
+                        phase_next     = PH_ABS;
+                    end else begin
+                        coef_next  = coef_reg + 6'd1;
+                        phase_next = PH_SIG;
+                    end
+                end
+                PH_ABS: begin
+                    if (!bin0) begin
+                        abs_value_next = {13'd0, abs_bin_reg};
+                        phase_next     = PH_SIGN;
+                    end else if (abs_bin_reg == 4'd13) begin
+                        abs_value_next  = 17'd14;
+                        unary_next      = 1'b1;
+                        k_next          = 5'd0;
+                        fixed_left_next = 5'd0;
+                        phase_next      = PH_SUFFIX;
+                    end else begin
+                        abs_bin_next = abs_bin_reg + 4'd1;
+                    end
+                end
+                PH_SUFFIX: begin
+                    // Exp-Golomb suffix, one or two bypass bins
+                    for (n = 0; n < 2; n = n + 1) begin
+                        suffix_bin = (n == 0) ? bin0 : bin1;
+                        if (!suffix_done && ((n == 0) || (unary_reg && (k_reg != 5'd0)) ||
+                                             (!unary_reg && (fixed_left_reg >= 5'd2)))) begin
+                            if (unary_next) begin
+                                if (suffix_bin) begin
+                                    abs_value_next = abs_value_next + (17'd1 << k_next);
+                                    if (k_next == SUFFIX_K_MAX) begin
+                                        error = 1'b1;
+                                    end
+                                    k_next = k_next + 5'd1;
+                                end else begin
+                                    unary_next      = 1'b0;
+                                    fixed_left_next = k_next;
+                                    suffix_done     = (k_next == 5'd0);
+                                end
+                            end else begin
+                                fixed_left_next = fixed_left_next - 5'd1;
+                                if (suffix_bin) begin
+                                    abs_value_next = abs_value_next + (17'd1 << fixed_left_next);
+                                end
+                                suffix_done = (fixed_left_next == 5'd0);
+                            end
+                        end
+                    end
+                    if (suffix_done) begin
+                        phase_next = PH_SIGN;
+                        if (abs_value_next >= LEVEL_MAX) begin
+                            error = 1'b1;
+                        end
+                    end
+                end
+                default: begin
+                    // Sign, then the entry goes out
+                    entry[`LV_COEF_POS]   = stack_top + cur_pos_offset;
+                    entry[`LV_COEF_LEVEL] = bin0 ? (16'd0 - level_abs) : level_abs;
+                    if (pair_valid_reg) begin
+                        push_valid      = 1'b1;
+                        push_data       = {entry, pair_entry_reg};
+                        pair_valid_next = 1'b0;
+                    end else if (count_reg == 7'd1) begin
+                        push_valid = 1'b1;
+                        push_data  = {32'h0, entry};
+                    end else begin
+                        pair_valid_next = 1'b1;
+                        pair_entry_next = entry;
+                    end
+                    if (abs_value_reg == 17'd0) begin
+                        eq1_next = (eq1_reg == 3'd4) ? eq1_reg : eq1_reg + 3'd1;
+                    end else begin
+                        gt1_next = (gt1_reg == 3'd4) ? gt1_reg : gt1_reg + 3'd1;
+                    end
+                    count_next   = count_reg - 7'd1;
+                    abs_bin_next = 4'd0;
+                    if (count_reg == 7'd1) begin
+                        block_end = 1'b1;
+                    end else begin
+                        phase_next = PH_ABS;
+                    end
+                end
+            endcase
+
+            // Block header once the significance map is complete
+            if (((phase_reg == PH_SIG) || (phase_reg == PH_LAST)) && (phase_next == PH_ABS)) begin
+                push_valid               = 1'b1;
+                push_data                = 64'h0;
+                push_data[`LV_BLK_CAT]   = cur_cat_code;
+                push_data[`LV_BLK_IDX]   = cur_blk_idx;
+                push_data[`LV_BLK_NCOEF] = count_next;
+                abs_bin_next             = 4'd0;
+                gt1_next                 = 3'd0;
+                eq1_next                 = 3'd0;
+            end
+
+            if (block_end) begin
+                coef_next  = 6'd0;
+                count_next = 7'd0;
+                seq_next   = seq_after;
+                if (seq_after == SEQ_COUNT[4:0]) begin
+                    active_next = 1'b0;
+                    done        = 1'b1;
+                end else if (mb_t8x8 && (seq_after < SEQ_CB_DC)) begin
+                    phase_next = PH_SIG;
+                end else begin
+                    phase_next = PH_CBF;
+                end
+            end
+        end
+
+        // A new MB takes over the state
+        if (start && advance) begin
+            active_next = 1'b1;
+            seq_next = start_seq;
+            phase_next         = (mb_t8x8 && (start_seq != SEQ_LUMA_DC) && (start_seq < SEQ_CB_DC)) ?
+                PH_SIG : PH_CBF;
+            coef_next = 6'd0;
+            count_next = 7'd0;
+            gt1_next = 3'd0;
+            eq1_next = 3'd0;
+            pair_valid_next = 1'b0;
+            cbf_luma_next = 16'h0;
+            cbf_dc_next = 1'b0;
+            cbf_chroma_dc_next = 2'b00;
+            cbf_chroma_ac_next = 8'h0;
+            if (mb_t8x8) begin
+                for (n = 0; n < 16; n = n + 1) begin
+                    cbf_luma_next[n] = cbp_luma[{n[3], n[1]}];
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Context of the next bin
+    // ------------------------------------------------------------------------
+    wire [2:0] next_cat = block_cat(seq_next, mb_t8x8, mb_i16);
+    wire [3:0] next_luma = luma_raster(seq_next[3:0] - 4'd1);
+    wire [1:0] next_chroma = seq_next[1:0] - 2'd3;
+    wire       next_is_cr = (seq_next >= SEQ_CR_AC0);
+
+    reg        cond_left;
+    reg        cond_above;
+    reg  [9:0] cat_base;
+    reg  [9:0] abs_base;
+    reg  [2:0] gt1_limit;
+    always @* begin
+        cond_left  = 1'b0;
+        cond_above = 1'b0;
+        if (seq_next == SEQ_LUMA_DC) begin
+            cond_left  = avail_left ? left_luma_dc : mb_intra;
+            cond_above = avail_above ? above_luma_dc : mb_intra;
+        end else if (seq_next < SEQ_CB_DC) begin
+            if (next_luma[1:0] != 2'd0) begin
+                cond_left = cbf_luma_next[next_luma-4'd1];
+            end else begin
+                cond_left = avail_left ? left_luma_col[next_luma[3:2]] : mb_intra;
+            end
+            if (next_luma[3:2] != 2'd0) begin
+                cond_above = cbf_luma_next[next_luma-4'd4];
+            end else begin
+                cond_above = avail_above ? above_luma_row[next_luma[1:0]] : mb_intra;
+            end
+        end else if (seq_next < SEQ_CB_AC0) begin
+            cond_left  = avail_left ? left_chroma_dc[seq_next[0]?1'b0 : 1'b1] : mb_intra;
+            cond_above = avail_above ? above_chroma_dc[seq_next[0]?1'b0 : 1'b1] : mb_intra;
+        end else begin
+            if (next_chroma[0]) begin
+                cond_left = cbf_chroma_ac_next[{next_is_cr, next_chroma[1], 1'b0}];
+            end else begin
+                cond_left = avail_left ? left_chroma_col[{next_is_cr, next_chroma[1]}] : mb_intra;
+            end
+            if (next_chroma[1]) begin
+                cond_above = cbf_chroma_ac_next[{next_is_cr, 1'b0, next_chroma[0]}];
+            end else begin
+                cond_above = avail_above ? above_chroma_row[{next_is_cr, next_chroma[0]}] :
+                    mb_intra;
+            end
+        end
+
+        case (next_cat)
+            3'd0:    cat_base = 10'd0;
+            3'd1:    cat_base = 10'd15;
+            3'd2:    cat_base = 10'd29;
+            3'd3:    cat_base = 10'd44;
+            default: cat_base = 10'd47;
+        endcase
+        case (next_cat)
+            3'd0:    abs_base = 10'd227;
+            3'd1:    abs_base = 10'd237;
+            3'd2:    abs_base = 10'd247;
+            3'd3:    abs_base = 10'd257;
+            3'd4:    abs_base = 10'd266;
+            default: abs_base = 10'd426;
+        endcase
+        gt1_limit    = (next_cat == 3'd3) ? 3'd3 : 3'd4;
+
+        op_mode_next = `LV_OP_NONE;
+        ctx_next     = 10'd0;
+        if (active_next) begin
+            case (phase_next)
+                PH_CBF: begin
+                    op_mode_next = `LV_OP_REG;
+                    ctx_next     = 10'd85 + {5'd0, next_cat, 2'b00} + {9'd0, cond_left} +
+                        {8'd0, cond_above, 1'b0};
+                end
+                PH_SIG: begin
+                    op_mode_next = `LV_OP_REG;
+                    ctx_next = (next_cat == 3'd5) ? (10'd402 + {6'd0, sig_8x8_inc(coef_next)}) :
+                        (10'd105 + cat_base + {4'd0, coef_next});
+                end
+                PH_LAST: begin
+                    op_mode_next = `LV_OP_REG;
+                    ctx_next = (next_cat == 3'd5) ? (10'd417 + {6'd0, last_8x8_inc(coef_next)}) :
+                        (10'd166 + cat_base + {4'd0, coef_next});
+                end
+                PH_ABS: begin
+                    op_mode_next = `LV_OP_REG;
+                    if (abs_bin_next == 4'd0) begin
+                        ctx_next = abs_base + ((gt1_next != 3'd0) ? 10'd0 :
+                            ((eq1_next >= 3'd3) ? 10'd4 : {7'd0, eq1_next} + 10'd1));
+                    end else begin
+                        ctx_next = abs_base + 10'd5 +
+                            {7'd0, (gt1_next > gt1_limit) ? gt1_limit : gt1_next};
+                    end
+                end
+                PH_SUFFIX: begin
+                    op_mode_next = ((unary_next && (k_next != 5'd0)) ||
+                                    (!unary_next && (fixed_left_next >= 5'd2))) ?
+                        `LV_OP_BYP2 : `LV_OP_BYP1;
+                end
+                default: begin
+                    op_mode_next = `LV_OP_BYP1;
+                end
+            endcase
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // State update
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (stack_push && advance && enable) begin
+            stack_mem[count_reg[5:0]] <= stack_push_pos;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            active_reg        <= 1'b0;
+            coded_reg         <= {SEQ_COUNT{1'b0}};
+            seq_reg           <= 5'd0;
+            phase_reg         <= PH_CBF;
+            coef_reg          <= 6'd0;
+            count_reg         <= 7'd0;
+            abs_bin_reg       <= 4'd0;
+            abs_value_reg     <= 17'd0;
+            unary_reg         <= 1'b0;
+            k_reg             <= 5'd0;
+            fixed_left_reg    <= 5'd0;
+            gt1_reg           <= 3'd0;
+            eq1_reg           <= 3'd0;
+            pair_valid_reg    <= 1'b0;
+            pair_entry_reg    <= 32'h0;
+            cbf_luma_reg      <= 16'h0;
+            cbf_dc_reg        <= 1'b0;
+            cbf_chroma_dc_reg <= 2'b00;
+            cbf_chroma_ac_reg <= 8'h0;
+        end else if (advance && (enable || start)) begin
+            if (start) begin
+                coded_reg <= start_mask;
+            end
+            active_reg        <= active_next && !error;
+            seq_reg           <= seq_next;
+            phase_reg         <= phase_next;
+            coef_reg          <= coef_next;
+            count_reg         <= count_next;
+            abs_bin_reg       <= abs_bin_next;
+            abs_value_reg     <= abs_value_next;
+            unary_reg         <= unary_next;
+            k_reg             <= k_next;
+            fixed_left_reg    <= fixed_left_next;
+            gt1_reg           <= gt1_next;
+            eq1_reg           <= eq1_next;
+            pair_valid_reg    <= pair_valid_next;
+            pair_entry_reg    <= pair_entry_next;
+            cbf_luma_reg      <= cbf_luma_next;
+            cbf_dc_reg        <= cbf_dc_next;
+            cbf_chroma_dc_reg <= cbf_chroma_dc_next;
+            cbf_chroma_ac_reg <= cbf_chroma_ac_next;
+        end
+    end
+
+endmodule
