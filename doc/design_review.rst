@@ -11,15 +11,16 @@ Lobby-VDEC Design Review
 
 The architecture was reviewed against the requirements before design work
 started. The reviewers worked concrete cases through the plan and recomputed
-its budgets. A second review of the plan found six further cases. Every fix
-below is part of the architecture and of the interface specification.
+its budgets. A second review of the plan found six further cases, and the
+protocol models of the interface specification (section 8.8) found four more.
+Every fix below is part of the interface specification.
 
 The test column names the test, run or proof of the test plan (Lobby-VDEC
 Test Plan) that is to cover each case. None of these exists yet, so no
 finding is covered at present.
 
-The table below lists the findings. Rows 1 to 12 come from the first review
-and rows 13 to 18 from the second.
+The table below lists the findings. Rows 1 to 12 come from the first review,
+rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
 
 .. list-table:: Design review findings
    :header-rows: 1
@@ -120,6 +121,26 @@ and rows 13 to 18 from the second.
      - Critical
      - At admission each reference's base, size and compressed-copy flag are copied into the picture's own state and used at RE start. Error flags are kept per decode tag until every reader has finished.
      - None yet. Planned: top_slot_reuse.
+   * - 19
+     - Protocol model: two consecutive pictures with one output slot were assigned to the two REs, and the buffer rule held each of them for the other. Both engines hung.
+     - Critical
+     - The buffer rule holds a picture only for an earlier picture on the other RE.
+     - make model (lv_fp) finds no deadlock after the fix. Planned: top_same_output_pair.
+   * - 20
+     - Protocol model: P1 reads slot 0 and P2, assigned to the other RE and held, writes slot 0. P1 was fenced on P2 at its start and waited for P2, which waited for P1.
+     - Critical
+     - Fences name only an earlier picture on the other RE.
+     - make model (lv_fp). Planned: top_held_writer_fence.
+   * - 21
+     - Protocol model: P2 was fenced on P1 while P1 was still in its buffer hold, and read P0's rows of the shared slot through the progress that P0 had left published.
+     - Critical
+     - An RE's progress returns to zero when it is assigned its next picture, before the hold and the invalidation.
+     - make model (lv_fp). Planned: top_hold_progress.
+   * - 22
+     - L2 pipeline model: two back-to-back misses to one line, without forwarding of the first compare's tag write to the second compare, issued two bursts for the same sectors.
+     - Major
+     - The compare stage sees the tag write of the request ahead of it and every fill written since its own tag read.
+     - make model (lv_l2pipe), and the same case with the forwarding removed fails. Planned: back-to-back miss case of the l2 testbench.
 
 2 Severity
 ==========

@@ -914,7 +914,10 @@ miss on one tile of a segment also brings in its neighbours. Valid sectors
 inside that range are read again and their data dropped. A later miss to
 a sector already being fetched waits for that burst rather than issuing
 another, so each of the 48 outstanding reads can serve up to four tiles. A
-burst that receives an error response allocates nothing.
+burst that receives an error response allocates nothing. Each bank's compare
+stage sees the tag write of the request ahead of it and every fill written
+since its own tag read, so two back-to-back misses to one line issue one burst
+(section 8.8).
 
 7 Record rings
 ==============
@@ -1254,17 +1257,23 @@ current picture for which the raw, compressed, size header and motion writes
 have all been acknowledged, as defined in the unit interfaces document
 (Lobby-VDEC Unit Interfaces), section 3.5. A luma read of tile row ``r``
 needs ``p > r``, a chroma read of tile row ``c`` needs ``p > 2c+1`` and a
-co-located read of MB row ``y`` needs ``p > 4y+3``. Progress starts at zero
-at each picture start and reaches 4H when the picture ends, whatever its
-result, and only after every row of its buffer has been written.
+co-located read of MB row ``y`` needs ``p > 4y+3``. Progress returns to zero
+when the scheduler assigns the RE its next picture, before the buffer hold and
+the invalidation of section 8.4, and not at the picture start. Otherwise a
+fence resolved by the other RE during the hold would compare against the rows
+of the previous picture. Progress reaches 4H when the picture ends, whatever
+its result, and only after every row of its buffer has been written.
 
 8.3 Fences
 ----------
 
 Fences are resolved once, when an RE starts a picture. A used DPB entry, or
 the concealment reference, whose buffer (context and slot) is the current
-output of the other RE is marked fenced, and the RE's fence-active flag is set
-if any entry is fenced. The flag is cleared when the other RE's picture
+output of the other RE is marked fenced, provided the other RE's picture is
+earlier in decode order, and the RE's fence-active flag is set if any entry is
+fenced. A later picture assigned to the other RE and held there may already
+own a slot that this picture still reads, and fencing on it would wait on a
+picture that itself waits for this one. The flag is cleared when the other RE's picture
 completes. Every other entry was written by a finished picture.
 
 While the flag is set, every tile request on a fenced entry, hit or miss, and
@@ -1283,7 +1292,9 @@ that names its previous picture has been cleared.
 
 Before an RE starts a picture, the scheduler holds it while its output buffer
 is a used DPB entry or the concealment reference of the picture on the other
-RE, or is that picture's own output. When the hold ends, the L2 invalidates
+RE, or is that picture's own output, provided that picture is earlier in
+decode order. A later picture never holds an earlier one, because two
+consecutive pictures with one output buffer would otherwise hold each other. When the hold ends, the L2 invalidates
 every line inside the output buffer's address range, whatever CTRL_L2_EN, and
 the RE starts only after the invalidation has completed. The invalidation
 waits until every L2 fill outstanding when it was requested has completed,
@@ -1342,6 +1353,51 @@ a buffer of S_j bytes (section 5.1). C is the fixed cost of a picture start:
 the L2 invalidation of section 8.4 and the reference table write. The bound
 assumes that the memory answers every transaction in finite time. A fence or
 RWS wait of X ends within T(X).
+
+8.8 Protocol models
+-------------------
+
+The progress, fence, hold, invalidation and RWS protocol and the L2 bank
+pipeline are model-checked in Murphi by ``make model`` (outside CI). The
+message model (``dv/murphi/lv_fp.m``) has two REs, three pictures in decode
+order with nondeterministic output slots and reference sets over three slots,
+two tile rows per picture, asynchronous and synchronous dispatch, RWS with a
+threshold of zero rows, one record-ring stall and one watchdog abort per
+picture, write acceptance and write responses as separate steps, and an L2
+that fills on a miss and drops a buffer's lines on invalidation. It checks one
+writer per buffer, no write into a buffer that the partner reads, fences that
+wait only on earlier pictures, progress that never passes acknowledged rows,
+that every reference read returns the picture named at admission, and
+deadlock. It leaves out the entropy decoders and rings, rejection, flush,
+more than two rows and contexts. With four pictures it was run once, 42
+million states without error.
+
+The pipeline model (``dv/murphi/lv_l2pipe.m``) is one set of one way with two
+line addresses and two sectors, two miss entries and two requests from each of
+two REs, cycle by cycle through the tag read, compare and tag write stages,
+with fills that take the one-port tag RAM only when the write stage leaves it
+free and invalidations of lines that no request touches. It checks that a hit
+returns current data, that no two misses are outstanding for one sector, that
+a pending line is never evicted, that every request is answered exactly once,
+and deadlock.
+
+The models found the faults below, each now a rule of this section and a
+listed test.
+
+.. table:: Model findings
+
+   ==================================================== ============================
+   Counterexample                                       Rule
+   ==================================================== ============================
+   Two consecutive pictures with one output slot, on    8.4: a later picture never
+   the two REs, each held for the other (deadlock).      holds an earlier one.
+   P1 reads slot 0; P2, held on the other RE, writes    8.3: fences name only an
+   slot 0. P1 fenced on P2 while P2 waits for P1.       earlier picture.
+   P2 fenced on P1 during P1's hold read P0's rows      8.2: progress returns to
+   through the progress P0 left behind.                 zero at assignment.
+   Two back-to-back misses to one line without the      Compare sees the tag write
+   write-to-compare bypass issued the line twice.       of the previous compare.
+   ==================================================== ============================
 
 9 Errors, concealment and watchdog
 ==================================

@@ -161,6 +161,18 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - A reference slot reassigned or invalidated between a picture's admission and its RE start, and a writer's error flag reported by a reader that finishes after the slot has been rewritten
      - make test-top_slot_reuse
      - Planned
+   * - top_same_output_pair
+     - Two consecutive pictures with one output slot on two REs in asynchronous mode (protocol-model counterexample)
+     - make test-top_same_output_pair
+     - Planned
+   * - top_held_writer_fence
+     - A picture reading a slot that the next picture, held on the other RE, writes (protocol-model counterexample)
+     - make test-top_held_writer_fence
+     - Planned
+   * - top_hold_progress
+     - A picture fenced on a partner that is still in its buffer hold after a full previous picture (protocol-model counterexample)
+     - make test-top_hold_progress
+     - Planned
    * - top_ring_order
      - Small pictures on minimum-size (4,096-byte) record rings, so that two REs hold consecutive pictures of one ring
      - make test-top_ring_order
