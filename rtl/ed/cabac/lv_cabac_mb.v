@@ -139,7 +139,7 @@ module lv_cabac_mb #(
                 b_type_info = {`LV_PART_16X16, mb_type[1:0], `LV_PRED_DIRECT};
             end else begin
                 pair = (mb_type - 5'd4) >> 1;
-                b_type_info[5:4] = mb_type[0] ? `LV_PART_16X8 : `LV_PART_8X16;
+                b_type_info[5:4] = mb_type[0] ? `LV_PART_8X16 : `LV_PART_16X8;
                 case (pair)
                     5'd0:    b_type_info[3:0] = {`LV_PRED_L0, `LV_PRED_L0};
                     5'd1:    b_type_info[3:0] = {`LV_PRED_L1, `LV_PRED_L1};
