@@ -3,7 +3,8 @@
 # ============================================================================
 SIM          ?= poppy sim
 SIM_RANDOM   ?= --two-state=random:%s --two-state-module %s
+SIM_BUILD_ERROR ?= ^[^ ]+:[0-9]+: error:
 VERILATOR    ?= verilator
 SLANG        ?= slang
 ELAB_LINT    ?= gatesyn lint --rules chip --no-latches
-export SIM SIM_RANDOM
+export SIM SIM_RANDOM SIM_BUILD_ERROR
