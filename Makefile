@@ -10,7 +10,7 @@ TESTS      ?=
 
 export BUILD
 
-.PHONY: all lint test elab model clean format
+.PHONY: all lint test elab model mutants clean format
 
 FORMAT     := verible-verilog-format --indentation_spaces=4 --column_limit=100 --inplace
 
@@ -56,6 +56,12 @@ test:
 
 test-%:
 	bash dv/run_tests.sh $*
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run on a copy against its test
+# ----------------------------------------------------------------------------
+mutants:
+	python3 dv/mutants/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

@@ -41,7 +41,11 @@ for t in "${tests[@]}"; do
             "${extra[@]+"${extra[@]}"}" "+out_dir=$out" "${args[@]+"${args[@]}"}" > "$log" 2>&1
         rc=$?
         checks=$(sed -n 's/^TEST PASSED checks=\([0-9]*\).*/\1/p' "$log" | tail -1)
-        if [ $rc -ne 0 ] || [ -z "$checks" ] || [ "$checks" -eq 0 ]; then
+        if [ $rc -eq 124 ]; then
+            echo "FAIL $t seed $s: timed out (see $log)"; ok=0
+        elif [ -n "${SIM_BUILD_ERROR:-}" ] && grep -Eq "$SIM_BUILD_ERROR" "$log"; then
+            echo "FAIL $t seed $s: did not build (see $log)"; ok=0
+        elif [ $rc -ne 0 ] || [ -z "$checks" ] || [ "$checks" -eq 0 ]; then
             echo "FAIL $t seed $s (exit $rc, checks ${checks:-none}; see $log)"; ok=0
         else
             echo "PASS $t seed $s ($checks checks)"

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw, apply and run one-line RTL faults
+# ============================================================================
+"""Deliberate test bugs.
+
+draw:  add rows to mutants.tsv from lines drawn with shuf across the units
+run:   apply each row whose test is active to a copy of the tree and run it
+"""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
+TOTAL = 30
+
+# Fixed list of operators: name, pattern, replacement
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state\w*|\w*_valid\w*|\w*_ready\w*|\w*valid|\w*ready|\w*done\w*|"
+    r"\w*start\w*|\w*count\w*|\w*ptr\w*|\w*stall\w*|\w*busy\w*|\w*last\w*)\b")
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|module\b|endmodule|input\b|output\b|inout\b|wire\b|reg\b|"
+    r"localparam\b|parameter\b|integer\b|genvar\b|function\b|endfunction|"
+    r"begin\s*$|end\b|else\s*(begin)?\s*$|default\s*:|\)|$)")
+
+# Units with a testbench of their own; the rest wait for the top-level tests.
+UNIT_TESTS = [
+    ("rtl/common/", "common"),
+    ("rtl/ed/cabac/", "cabac"),
+    ("rtl/ed/cavlc/", "cavlc"),
+    ("rtl/re/motion/lv_inter", "inter"),
+    ("rtl/re/pixel/lv_deblock", "deblock"),
+]
+TOP_TEST = "top_i_cabac"
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for text in handle:
+                if text.startswith("#") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if fields[0] == "id":
+                    continue
+                rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("# Deliberate test bugs. Each row is applied to a copy of the tree by\n")
+        handle.write("# dv/mutants/mutants.py and never to the product. Drawn lines only add rows.\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def test_for(path):
+    for prefix, test in UNIT_TESTS:
+        if path.startswith(prefix):
+            return test
+    return TOP_TEST
+
+
+def shuffled(items, seed):
+    # The draw itself is made by shuf with a fixed random source.
+    source = os.path.join(ROOT, "build", "mutants", "random-source")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 65536).encode()[:1 << 20])
+    result = subprocess.run(["shuf", "--random-source=" + source],
+                            input="\n".join(items) + "\n", capture_output=True,
+                            text=True, check=True)
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def candidates():
+    found = []
+    for base, _, files in os.walk(os.path.join(ROOT, "rtl")):
+        for name in sorted(files):
+            if not name.endswith(".v"):
+                continue
+            path = os.path.relpath(os.path.join(base, name), ROOT)
+            with open(os.path.join(ROOT, path)) as handle:
+                lines = handle.read().split("\n")
+            if any("generated" in line.lower() for line in lines[:4]):
+                continue
+            for number, text in enumerate(lines, 1):
+                code = text.split("//")[0]
+                if SKIP_LINE.match(code) or not code.strip():
+                    continue
+                if any(re.search(p, code) for _, p, _ in OPERATORS):
+                    kind = "control" if CONTROL_WORDS.search(code) else "data"
+                    found.append("%s:%d:%s" % (path, number, kind))
+    return found
+
+
+def draw(seed):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    need = {"control": TOTAL // 2 - sum(r["class"] == "control" for r in rows),
+            "data": TOTAL - TOTAL // 2 - sum(r["class"] == "data" for r in rows)}
+    next_id = 1 + max([int(r["id"]) for r in rows] or [0])
+    for entry in shuffled(candidates(), seed):
+        path, number, kind = entry.rsplit(":", 2)
+        if need[kind] <= 0 or (path, number) in taken:
+            continue
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read().split("\n")[int(number) - 1]
+        code = text.split("//")[0]
+        usable = [op for op in OPERATORS if re.search(op[1], code)]
+        name, pattern, replacement = usable[int(shuffled(
+            [str(i) for i in range(len(usable))], seed + next_id)[0])]
+        new_code = re.sub(pattern, replacement, code, count=1)
+        rows.append({"id": next_id, "file": path, "line": number, "class": kind,
+                     "operator": name, "old": code.strip(), "new": new_code.strip(),
+                     "test": test_for(path)})
+        next_id += 1
+        need[kind] -= 1
+        taken.add((path, number))
+    write_table(rows)
+    print("table holds %d rows" % len(rows))
+
+
+def active_tests():
+    active = set()
+    for name in os.listdir(os.path.join(ROOT, "dv", "tb")):
+        folder = os.path.join(ROOT, "dv", "tb", name)
+        if os.path.exists(os.path.join(folder, "files.f")) and \
+                not os.path.exists(os.path.join(folder, "KNOWN_ISSUE")):
+            active.add(name)
+    return active
+
+
+def run(selected):
+    rows = read_table()
+    active = active_tests()
+    work = os.path.join(ROOT, "build", "mutants")
+    results = []
+    for row in rows:
+        if selected and row["id"] not in selected:
+            continue
+        if row["test"] not in active:
+            results.append((row, "waiting (its test is not in the suite yet)"))
+            continue
+        copy = os.path.join(work, "m%s" % row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+        for part in ("rtl", "dv", "tools", "Makefile"):
+            source = os.path.join(ROOT, part)
+            if os.path.isdir(source):
+                shutil.copytree(source, os.path.join(copy, part),
+                                ignore=shutil.ignore_patterns("build"))
+            else:
+                shutil.copy(source, copy)
+        target = os.path.join(copy, row["file"])
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        index = int(row["line"]) - 1
+        if index >= len(lines) or row["old"] not in lines[index]:
+            results.append((row, "line gone"))
+            continue
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
+        env = dict(os.environ, BUILD=os.path.join(copy, "build"))
+        proc = subprocess.run(["bash", os.path.join(copy, "dv", "run_tests.sh"), row["test"]],
+                              env=env, capture_output=True, text=True)
+        log = proc.stdout + proc.stderr
+        if proc.returncode == 0:
+            results.append((row, "SURVIVED"))
+        elif "elaboration failed" in log or "did not build" in log:
+            results.append((row, "does not build"))
+        elif "timed out" in log:
+            results.append((row, "wall-clock time-out (not a kill)"))
+        else:
+            results.append((row, "killed"))
+    survivors = 0
+    for row, outcome in results:
+        print("%3s %-40s %-8s %s" % (row["id"], "%s:%s" % (row["file"], row["line"]),
+                                     row["test"], outcome))
+        if outcome in ("SURVIVED", "does not build", "line gone") or "time-out" in outcome:
+            survivors += 1
+    ran = sum(1 for _, o in results if not o.startswith("waiting"))
+    print("%d passed, %d failed" % (ran - survivors, survivors))
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--seed", type=int, default=20261220)
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.seed)
+        return 0
+    return run(args.ids)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
