@@ -1,0 +1,114 @@
+// ============================================================================
+// lv_cabac_chk.sv : bound checkers of the CABAC parser
+// ============================================================================
+`include "lv_cabac_ops.vh"
+
+module lv_cabac_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        bw_valid,
+    input wire [ 5:0] bw_consume,
+    input wire        sd_start,
+    input wire        sd_done,
+    input wire        sd_done_error,
+    input wire [15:0] sd_done_code,
+    input wire        m_rw_valid,
+    input wire        m_rw_ready,
+    input wire [63:0] m_rw_data,
+    input wire        m_rw_last,
+    input wire [ 1:0] bins_count,
+    input wire        advance,
+    input wire [ 2:0] op_mode_reg,
+    input wire [ 9:0] ctx_idx_reg,
+    input wire [ 6:0] ctx_state,
+    input wire        mb_push_valid,
+    input wire        mb_push_end,
+    input wire        resid_push_valid,
+    input wire        fifo_push,
+    input wire        fifo_ready,
+    input wire        start_pending_reg,
+    input wire        init_busy,
+    input wire        resid_selected,
+    input wire        resid_running
+);
+
+    // Bit window
+    a_consume_max: assert property (@(posedge clk) disable iff (!rst_n)
+        bw_consume <= 6'd32);
+    a_consume_valid: assert property (@(posedge clk) disable iff (!rst_n)
+        (bw_consume != 6'd0) |-> bw_valid);
+
+    // Slice handshake
+    a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+        sd_done |=> !sd_done);
+    a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        sd_start |-> !start_pending_reg);
+    a_error_code: assert property (@(posedge clk) disable iff (!rst_n)
+        (sd_done && sd_done_error) |-> $onehot(sd_done_code));
+    a_clean_code: assert property (@(posedge clk) disable iff (!rst_n)
+        (sd_done && !sd_done_error) |-> (sd_done_code == 16'd0));
+
+    // Record words hold until taken
+    a_rw_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_rw_valid && !m_rw_ready) |=> (m_rw_valid && $stable(m_rw_data) && $stable(m_rw_last)));
+    a_push_one_source: assert property (@(posedge clk) disable iff (!rst_n)
+        !(mb_push_valid && resid_push_valid));
+    a_push_or_end: assert property (@(posedge clk) disable iff (!rst_n)
+        !((mb_push_valid || resid_push_valid) && mb_push_end));
+    a_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
+        fifo_push |-> fifo_ready);
+
+    // Engine operations
+    a_bins_advance: assert property (@(posedge clk) disable iff (!rst_n)
+        (bins_count != 2'd0) |-> advance);
+    a_regular_ctx: assert property (@(posedge clk) disable iff (!rst_n)
+        (advance && (op_mode_reg == `LV_OP_REG)) |->
+            ((ctx_idx_reg != 10'd276) && (ctx_state[5:0] != 6'd63)));
+    a_no_bins_in_init: assert property (@(posedge clk) disable iff (!rst_n)
+        init_busy |-> (op_mode_reg == `LV_OP_NONE));
+    a_resid_owns_ops: assert property (@(posedge clk) disable iff (!rst_n)
+        (advance && resid_running && resid_selected) |-> !mb_push_valid);
+
+    c_two_bypass: cover property (@(posedge clk) disable iff (!rst_n)
+        bins_count == 2'd2);
+    c_error_done: cover property (@(posedge clk) disable iff (!rst_n)
+        sd_done && sd_done_error);
+
+endmodule
+
+module lv_cabac_engine_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [8:0] range_reg,
+    input wire [6:0] fill_reg,
+    input wire       op_valid,
+    input wire       op_ready
+);
+
+    a_range_norm: assert property (@(posedge clk) disable iff (!rst_n)
+        range_reg[8]);
+    a_fill_max: assert property (@(posedge clk) disable iff (!rst_n)
+        fill_reg <= 7'd64);
+    a_valid_ready: assert property (@(posedge clk) disable iff (!rst_n)
+        op_valid |-> op_ready);
+
+endmodule
+
+module lv_cabac_resid_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [6:0] count_reg,
+    input wire [4:0] seq_reg,
+    input wire       active_reg
+);
+
+    a_count_max: assert property (@(posedge clk) disable iff (!rst_n)
+        count_reg <= 7'd64);
+    a_seq_range: assert property (@(posedge clk) disable iff (!rst_n)
+        active_reg |-> (seq_reg < 5'd27));
+
+endmodule
+
+bind lv_cabac lv_cabac_chk u_lv_cabac_chk (.*);
+bind lv_cabac_engine lv_cabac_engine_chk u_lv_cabac_engine_chk (.*);
+bind lv_cabac_resid lv_cabac_resid_chk u_lv_cabac_resid_chk (.*);
