@@ -7,4 +7,5 @@ lv_iqit.v
 lv_intra_pred4.v
 lv_intra.v
 lv_deblock.v
+lv_buf_layout.v
 lv_writeback.v
