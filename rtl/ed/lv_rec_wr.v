@@ -68,7 +68,7 @@ module lv_rec_wr (
     localparam LEN_W = `LV_REC_LEN_W;
 
     localparam [LEN_W-1:0] MAX_PIC = `LV_PIC_WORDS;
-    localparam [LEN_W-1:0] MAX_SLICE = `LV_SLC_LIST_WORDS + 2 * `LV_MAX_REFIDX;
+    localparam [LEN_W-1:0] MAX_SLICE = `LV_SLC_LIST_WORDS + 2 * `LV_MAX_DPB;
     localparam [LEN_W-1:0] MAX_MB = `LV_REC_MAX_MB_WORDS;
     localparam [LEN_W-1:0] MIN_MB = `LV_MB_FIXED_WORDS;
     localparam [LEN_W-1:0] MIN_SLICE = `LV_SLC_LIST_WORDS;

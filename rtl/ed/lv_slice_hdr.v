@@ -1,0 +1,1066 @@
+// ============================================================================
+// lv_slice_hdr.v : slice header parser and slice record
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_slice_hdr (
+    input wire clk,
+    input wire rst_n,
+
+    // Picture parameters from the descriptor
+    input wire [ `LV_MBADDR_W-1:0] pic_mbs,
+    // Whole descriptor words come in, and only the header fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `LV_FLAGS_W-1:0] pic_flags,
+    input wire [             31:0] pic_sps,
+    input wire [             31:0] pic_pps,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [    `LV_POC_W-1:0] pic_poc,
+    input wire [             15:0] pic_frame_num,
+    input wire [`LV_DPB_CNT_W-1:0] pic_num_dpb,
+    input wire                     desc_beat_valid,
+    input wire [              4:0] desc_beat_index,
+    input wire [   `LV_MEM_DW-1:0] desc_beat_data,
+    input wire                     list_init,
+
+    // Slice control
+    input  wire                    hdr_start,
+    input  wire [`LV_MBADDR_W-1:0] min_first_mb,
+    output wire                    hdr_done,
+    output wire                    hdr_error,
+    output wire [ `LV_FLAGS_W-1:0] hdr_code,
+
+    // Bit window
+    input  wire        bw_valid,
+    // Every field is at most 32 bits, so the lower half is never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [63:0] bw_bits,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire        bw_overrun,
+    input  wire [ 2:0] bw_bit_phase,
+    input  wire [ 4:0] bw_nal_type,
+    input  wire [ 1:0] bw_nal_ref_idc,
+    output wire [ 5:0] bw_consume,
+
+    // Slice and error records
+    output wire                      m_rw_valid,
+    input  wire                      m_rw_ready,
+    output wire [`LV_REC_WORD_W-1:0] m_rw_data,
+    output wire                      m_rw_last,
+
+    // Slice-data parser start
+    output wire                    sd_start,
+    output wire [             1:0] sd_slice_type,
+    output wire [`LV_MBADDR_W-1:0] sd_first_mb,
+    output wire [    `LV_QP_W-1:0] sd_slice_qp,
+    output wire [             1:0] sd_cabac_init_idc,
+    output wire [`LV_REFIDX_W-1:0] sd_nref0,
+    output wire [`LV_REFIDX_W-1:0] sd_nref1,
+    output wire                    sd_direct_spatial
+);
+
+    // ------------------------------------------------------------------------
+    // States
+    // ------------------------------------------------------------------------
+    localparam [5:0] S_IDLE = 6'd0;
+    localparam [5:0] S_FIRST_MB = 6'd1;
+    localparam [5:0] S_SLICE_TYPE = 6'd2;
+    localparam [5:0] S_PPS_ID = 6'd3;
+    localparam [5:0] S_FRAME_NUM = 6'd4;
+    localparam [5:0] S_FIELD_PIC = 6'd5;
+    localparam [5:0] S_IDR_ID = 6'd6;
+    localparam [5:0] S_POC_LSB = 6'd7;
+    localparam [5:0] S_DPOC_BOTTOM = 6'd8;
+    localparam [5:0] S_DPOC0 = 6'd9;
+    localparam [5:0] S_DPOC1 = 6'd10;
+    localparam [5:0] S_REDUNDANT = 6'd11;
+    localparam [5:0] S_DIRECT = 6'd12;
+    localparam [5:0] S_OVERRIDE = 6'd13;
+    localparam [5:0] S_NREF0 = 6'd14;
+    localparam [5:0] S_NREF1 = 6'd15;
+    localparam [5:0] S_LIST_WAIT = 6'd16;
+    localparam [5:0] S_MOD_FLAG = 6'd17;
+    localparam [5:0] S_MOD_IDC = 6'd18;
+    localparam [5:0] S_MOD_VALUE = 6'd19;
+    localparam [5:0] S_MOD_WAIT = 6'd20;
+    localparam [5:0] S_WT_LDENOM = 6'd21;
+    localparam [5:0] S_WT_CDENOM = 6'd22;
+    localparam [5:0] S_WT_LFLAG = 6'd23;
+    localparam [5:0] S_WT_LW = 6'd24;
+    localparam [5:0] S_WT_LO = 6'd25;
+    localparam [5:0] S_WT_CFLAG = 6'd26;
+    localparam [5:0] S_WT_CW = 6'd27;
+    localparam [5:0] S_WT_CO = 6'd28;
+    localparam [5:0] S_WT_STORE = 6'd29;
+    localparam [5:0] S_MARK_IDR = 6'd30;
+    localparam [5:0] S_MARK_ADAPT = 6'd31;
+    localparam [5:0] S_MMCO = 6'd32;
+    localparam [5:0] S_MMCO_A = 6'd33;
+    localparam [5:0] S_MMCO_B = 6'd34;
+    localparam [5:0] S_CABAC_INIT = 6'd35;
+    localparam [5:0] S_QP = 6'd36;
+    localparam [5:0] S_DBK_IDC = 6'd37;
+    localparam [5:0] S_ALPHA = 6'd38;
+    localparam [5:0] S_BETA = 6'd39;
+    localparam [5:0] S_ALIGN = 6'd40;
+    localparam [5:0] S_CHECK = 6'd41;
+    localparam [5:0] S_REC_HDR = 6'd42;
+    localparam [5:0] S_REC_LIST = 6'd43;
+    localparam [5:0] S_REC_WT = 6'd44;
+    localparam [5:0] S_START = 6'd45;
+    localparam [5:0] S_ERR = 6'd46;
+    localparam [5:0] S_SKIP = 6'd47;
+
+    localparam [1:0] F_UE = 2'd0;
+    localparam [1:0] F_SE = 2'd1;
+    localparam [1:0] F_U = 2'd2;
+    localparam [1:0] F_NONE = 2'd3;
+
+    localparam [4:0] NAL_IDR = 5'd5;
+
+    // ------------------------------------------------------------------------
+    // Picture parameters
+    // ------------------------------------------------------------------------
+    wire pic_cabac = pic_flags[`LV_DF_CABAC];
+    wire dbk_ctrl = pic_flags[`LV_DF_DBK_CTRL];
+    wire red_present = pic_flags[`LV_DF_REDUNDANT_CNT];
+    wire wp_flag = pic_flags[`LV_DF_WP_FLAG];
+    wire [1:0] wbipred = pic_flags[`LV_DF_WBIPRED];
+    wire bottom_present = pic_flags[`LV_DF_BOTTOM_POC];
+    wire delta_zero = pic_flags[`LV_DF_DELTA_POC_ZERO];
+    wire frame_mbs_only = pic_flags[`LV_DF_FRAME_MBS_ONLY];
+    // Both log2 fields hold the syntax value minus 4
+    wire [4:0] log2_fn = {1'b0, pic_sps[`LV_DS_LOG2_FN]} + 5'd4;
+    wire [4:0] log2_poc = {1'b0, pic_sps[`LV_DS_LOG2_POC]} + 5'd4;
+    wire [1:0] poc_type = pic_sps[`LV_DS_POC_TYPE];
+    wire [4:0] nal_type = pic_sps[`LV_DS_NAL_TYPE];
+    wire [7:0] pps_id = pic_pps[`LV_DP_PPS_ID];
+    wire [4:0] pps_nref0 = pic_pps[`LV_DP_NREF0];
+    wire [4:0] pps_nref1 = pic_pps[`LV_DP_NREF1];
+    wire [5:0] init_qp = pic_pps[`LV_DP_INIT_QP];
+
+    // ------------------------------------------------------------------------
+    // Slice registers
+    // ------------------------------------------------------------------------
+    reg [5:0] state_reg;
+    reg act_reg;
+    reg long_reg;
+    reg [4:0] lead_reg;
+    reg [31:0] value_reg;
+    reg [2:0] align_count_reg;
+    reg [`LV_MBADDR_W-1:0] first_mb_reg;
+    reg [1:0] slice_type_reg;
+    reg direct_reg;
+    reg [4:0] nref0_reg;
+    reg [4:0] nref1_reg;
+    reg mod_list_reg;
+    reg [1:0] mod_idc_reg;
+    reg [2:0] luma_denom_reg;
+    reg [2:0] chroma_denom_reg;
+    reg wt_list_reg;
+    reg [4:0] wt_index_reg;
+    reg wt_cr_reg;
+    reg [50:0] wt_word_reg;
+    reg [2:0] mmco_reg;
+    reg [1:0] cabac_init_reg;
+    reg [5:0] qp_reg;
+    reg [1:0] dbk_idc_reg;
+    reg [3:0] alpha_reg;
+    reg [3:0] beta_reg;
+    reg [`LV_FLAGS_W-1:0] code_reg;
+    reg [1:0] word_reg;
+    reg wt_read_reg;
+    reg wt_data_reg;
+    reg [5:0] wt_addr_reg;
+
+    wire is_p = (slice_type_reg == `LV_SLICE_P);
+    wire is_b = (slice_type_reg == `LV_SLICE_B);
+    wire is_i = (slice_type_reg == `LV_SLICE_I);
+    wire explicit = (is_p && wp_flag) || (is_b && wbipred == 2'd1);
+    wire implicit = is_b && (wbipred == 2'd2);
+    wire [ 1:0] wmode = explicit ? `LV_WMODE_EXPLICIT : implicit ? `LV_WMODE_IMPLICIT :
+        `LV_WMODE_DEFAULT;
+
+    // ------------------------------------------------------------------------
+    // Field of the current state
+    // ------------------------------------------------------------------------
+    reg [1:0] field_kind;
+    reg [4:0] field_bits;
+    wire [2:0] align_bits = 3'd0 - bw_bit_phase;
+    always @(*) begin
+        field_bits = 5'd1;
+        case (state_reg)
+            S_FIRST_MB, S_SLICE_TYPE, S_PPS_ID, S_IDR_ID, S_REDUNDANT, S_NREF0, S_NREF1,
+            S_MOD_IDC, S_MOD_VALUE, S_WT_LDENOM, S_WT_CDENOM, S_MMCO, S_MMCO_A, S_MMCO_B,
+            S_CABAC_INIT, S_DBK_IDC:
+            field_kind = F_UE;
+            S_DPOC_BOTTOM, S_DPOC0, S_DPOC1, S_WT_LW, S_WT_LO, S_WT_CW, S_WT_CO, S_QP, S_ALPHA,
+            S_BETA:
+            field_kind = F_SE;
+            S_FRAME_NUM: begin
+                field_kind = F_U;
+                field_bits = log2_fn;
+            end
+            S_POC_LSB: begin
+                field_kind = F_U;
+                field_bits = log2_poc;
+            end
+            S_MARK_IDR: begin
+                field_kind = F_U;
+                field_bits = 5'd2;
+            end
+            S_FIELD_PIC, S_DIRECT, S_OVERRIDE, S_MOD_FLAG, S_WT_LFLAG, S_WT_CFLAG, S_MARK_ADAPT:
+            field_kind = F_U;
+            S_ALIGN: begin
+                field_kind = F_U;
+                field_bits = {2'd0, align_bits};
+            end
+            default: field_kind = F_NONE;
+        endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Field decode from the window head
+    // ------------------------------------------------------------------------
+    wire [31:0] head = bw_bits[63:32];
+    reg [5:0] lead;
+    integer i;
+    always @(*) begin
+        lead = 6'd32;
+        for (i = 0; i < 32; i = i + 1) begin
+            if (head[i]) begin
+                lead = 6'd31 - i[5:0];
+            end
+        end
+    end
+
+    wire [31:0] short_code = head >> (5'd31 - {lead[3:0], 1'b0});
+    wire [31:0] long_code = head >> (5'd31 - lead_reg);
+    wire [31:0] fixed_bits = (field_bits == 5'd0) ? 32'd0 : (head >> (6'd32 - {1'b0, field_bits}));
+
+    wire        decode = !act_reg && (field_kind != F_NONE) && bw_valid;
+    reg  [ 5:0] consume;
+    reg         decode_done;
+    reg         decode_long;
+    reg         decode_bad;
+    reg  [31:0] decode_value;
+    always @(*) begin
+        consume      = 6'd0;
+        decode_done  = 1'b0;
+        decode_long  = 1'b0;
+        decode_bad   = 1'b0;
+        decode_value = 32'd0;
+        if (decode) begin
+            if (field_kind == F_U) begin
+                consume      = {1'b0, field_bits};
+                decode_done  = 1'b1;
+                decode_value = fixed_bits;
+            end else if (long_reg) begin
+                consume      = {1'b0, lead_reg} + 6'd1;
+                decode_done  = 1'b1;
+                decode_value = long_code - 32'd1;
+            end else if (lead[5]) begin
+                decode_bad = 1'b1;
+            end else if (lead[4]) begin
+                // Codes over 31 bits take two cycles
+                consume     = lead;
+                decode_long = 1'b1;
+            end else begin
+                consume      = {lead[4:0], 1'b1};
+                decode_done  = 1'b1;
+                decode_value = short_code - 32'd1;
+            end
+        end
+    end
+
+    assign bw_consume = consume;
+
+    // Signed value of the registered code number
+    wire [31:0] half = {1'b0, value_reg[31:1]};
+    wire signed [32:0] se_value = value_reg[0] ? $signed(
+        {1'b0, half + 32'd1}
+    ) : -$signed(
+        {1'b0, half}
+    );
+    wire se_byte = (se_value >= -33'sd128) && (se_value <= 33'sd127);
+    wire se_dbk = (se_value >= -33'sd6) && (se_value <= 33'sd6);
+    wire signed [33:0] qp_sum = $signed({28'd0, init_qp}) + se_value;
+    wire ue_small = (value_reg[31:16] == 16'd0);
+
+    // ------------------------------------------------------------------------
+    // Reference lists
+    // ------------------------------------------------------------------------
+    wire lists_ready;
+    reg list_load;
+    reg mod_list_start;
+    reg mod_req;
+    wire mod_done;
+    wire mod_error;
+    wire list0_empty;
+    wire list1_empty;
+    wire [127:0] list0;
+    wire [127:0] list1;
+
+    lv_ref_list u_ref_list (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .desc_beat_valid   (desc_beat_valid),
+        .desc_beat_index   (desc_beat_index),
+        .desc_beat_data    (desc_beat_data),
+        .num_dpb           (pic_num_dpb),
+        .cur_poc           (pic_poc),
+        .cur_frame_num     (pic_frame_num),
+        .log2_max_frame_num(log2_fn),
+        .init_start        (list_init),
+        .init_done         (lists_ready),
+        .load              (list_load),
+        .load_b            (is_b),
+        .nref0             (nref0_reg),
+        .nref1             (nref1_reg),
+        .mod_list_start    (mod_list_start),
+        .mod_list          (mod_list_reg),
+        .mod_req           (mod_req),
+        .mod_idc           (mod_idc_reg),
+        .mod_value         (value_reg),
+        .mod_done          (mod_done),
+        .mod_error         (mod_error),
+        .list0_empty       (list0_empty),
+        .list1_empty       (list1_empty),
+        .list0             (list0),
+        .list1             (list1)
+    );
+
+    // ------------------------------------------------------------------------
+    // Weight words, one per reference, read back for the record
+    // ------------------------------------------------------------------------
+    wire [50:0] wt_read_data;
+    wire wt_store = (state_reg == S_WT_STORE);
+    wire [ 5:0] wt_count = explicit ? ({1'b0, nref0_reg} + 6'd1 +
+        (is_b ? {1'b0, nref1_reg} + 6'd1 : 6'd0)) : 6'd0;
+    wire wt_last_read = (wt_addr_reg == (is_b ? {1'b1, nref1_reg} : {1'b0, nref0_reg}));
+
+    lv_ram_tp #(
+        .WIDTH(51),
+        .DEPTH(64)
+    ) u_weights (
+        .clk    (clk),
+        .wr_en  (wt_store),
+        .wr_addr({wt_list_reg, wt_index_reg}),
+        .wr_data(wt_word_reg),
+        .rd_en  (wt_read_reg),
+        .rd_addr(wt_addr_reg),
+        .rd_data(wt_read_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Next states shared by several fields
+    // ------------------------------------------------------------------------
+    wire [5:0] st_after_dbk = pic_cabac ? S_ALIGN : S_CHECK;
+    wire [5:0] st_after_marking = (pic_cabac && !is_i) ? S_CABAC_INIT : S_QP;
+    wire [5:0] st_marking = (bw_nal_ref_idc == 2'd0) ? st_after_marking :
+        (bw_nal_type == NAL_IDR) ? S_MARK_IDR : S_MARK_ADAPT;
+    wire [5:0] st_after_lists = explicit ? S_WT_LDENOM : st_marking;
+    wire [5:0] st_after_red = is_b ? S_DIRECT : is_p ? S_OVERRIDE : st_marking;
+    wire [5:0] st_after_poc = red_present ? S_REDUNDANT : is_b ? S_DIRECT : is_p ? S_OVERRIDE :
+        st_marking;
+    wire [5:0] st_after_idr = (poc_type == 2'd0) ? S_POC_LSB :
+        (poc_type == 2'd1 && !delta_zero) ? S_DPOC0 : st_after_poc;
+    wire [5:0] st_after_field = (bw_nal_type == NAL_IDR) ? S_IDR_ID : st_after_idr;
+
+    // Default weights of a new entry
+    wire [50:0] wt_default;
+    assign wt_default[`LV_WT_LUMA_W] = 9'd1 << luma_denom_reg;
+    assign wt_default[`LV_WT_LUMA_O] = 8'd0;
+    assign wt_default[`LV_WT_CB_W]   = 9'd1 << chroma_denom_reg;
+    assign wt_default[`LV_WT_CB_O]   = 8'd0;
+    assign wt_default[`LV_WT_CR_W]   = 9'd1 << chroma_denom_reg;
+    assign wt_default[`LV_WT_CR_O]   = 8'd0;
+
+    wire [ 4:0] wt_index_last = wt_list_reg ? nref1_reg : nref0_reg;
+
+    // ------------------------------------------------------------------------
+    // Record words
+    // ------------------------------------------------------------------------
+    wire [63:0] slice_word;
+    assign slice_word[`LV_REC_TYPE]           = `LV_REC_SLICE;
+    assign slice_word[`LV_REC_LEN]            = `LV_SLC_LIST_WORDS + {3'd0, wt_count};
+    assign slice_word[`LV_SLC_FIRST_MB]       = first_mb_reg;
+    assign slice_word[`LV_SLC_TYPE]           = slice_type_reg;
+    assign slice_word[`LV_SLC_DBK_IDC]        = dbk_idc_reg;
+    assign slice_word[`LV_SLC_ALPHA]          = alpha_reg;
+    assign slice_word[`LV_SLC_BETA]           = beta_reg;
+    assign slice_word[`LV_SLC_DIRECT_SPATIAL] = direct_reg;
+    assign slice_word[`LV_SLC_NREF0]          = is_i ? 5'd0 : nref0_reg;
+    assign slice_word[`LV_SLC_NREF1]          = is_b ? nref1_reg : 5'd0;
+    assign slice_word[`LV_SLC_WMODE]          = wmode;
+    assign slice_word[`LV_SLC_LUMA_DENOM]     = explicit ? luma_denom_reg : 3'd0;
+    assign slice_word[`LV_SLC_CHROMA_DENOM]   = explicit ? chroma_denom_reg : 3'd0;
+    assign slice_word[2:0]                    = 3'd0;
+
+    wire [63:0] error_word;
+    assign error_word[`LV_REC_TYPE]    = `LV_REC_ERR;
+    assign error_word[`LV_REC_LEN]     = 9'd1;
+    assign error_word[`LV_ERR_MB_ADDR] = first_mb_reg;
+    assign error_word[33:16]           = 18'd0;
+    assign error_word[`LV_ERR_CODE]    = code_reg;
+
+    wire [127:0] list0_out = is_i ? 128'd0 : list0;
+    wire [127:0] list1_out = is_b ? list1 : 128'd0;
+    reg  [ 63:0] list_word;
+    always @(*) begin
+        case (word_reg)
+            2'd0: list_word = list0_out[63:0];
+            2'd1: list_word = list0_out[127:64];
+            2'd2: list_word = list1_out[63:0];
+            default: list_word = list1_out[127:64];
+        endcase
+    end
+
+    assign m_rw_valid = (state_reg == S_REC_HDR) || (state_reg == S_REC_LIST) ||
+        (state_reg == S_ERR) || (state_reg == S_REC_WT && wt_data_reg);
+    assign m_rw_data = (state_reg == S_REC_HDR) ? slice_word : (state_reg == S_REC_LIST) ?
+        list_word : (state_reg == S_ERR) ? error_word : {13'd0, wt_read_data};
+    assign m_rw_last = (state_reg == S_ERR) || (state_reg == S_REC_WT && wt_last_read) ||
+        (state_reg == S_REC_LIST && word_reg == 2'd3 && !explicit);
+
+    // ------------------------------------------------------------------------
+    // Parser state machine
+    // ------------------------------------------------------------------------
+    reg  [            5:0] state_next;
+    reg  [`LV_FLAGS_W-1:0] fail_code;
+    reg                    fail;
+
+    wire [`LV_FLAGS_W-1:0] hdr_fail = `LV_FLAGS_W'd1 << `LV_ERRF_SLICE_HDR;
+    wire [            2:0] type_mod = (value_reg >= 32'd5) ? value_reg[2:0] - 3'd5 : value_reg[2:0];
+    wire                   field_act = act_reg;
+
+    always @(*) begin
+        state_next     = state_reg;
+        fail           = 1'b0;
+        fail_code      = hdr_fail;
+        list_load      = 1'b0;
+        mod_list_start = 1'b0;
+        mod_req        = 1'b0;
+
+        if (decode_bad) begin
+            fail = 1'b1;
+        end else begin
+            case (state_reg)
+                S_IDLE: begin
+                    if (hdr_start) begin
+                        state_next = S_FIRST_MB;
+                    end
+                end
+
+                S_FIRST_MB: begin
+                    if (field_act) begin
+                        if (value_reg >= {15'd0, pic_mbs}) begin
+                            fail = 1'b1;
+                        end else if (value_reg < {15'd0, min_first_mb}) begin
+                            fail      = 1'b1;
+                            fail_code = `LV_FLAGS_W'd1 << `LV_ERRF_MB_ORDER;
+                        end else begin
+                            state_next = S_SLICE_TYPE;
+                        end
+                    end
+                end
+
+                S_SLICE_TYPE: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd9 || type_mod > 3'd2 ||
+                            ((bw_nal_type == NAL_IDR) && type_mod != 3'd2) ||
+                            (bw_nal_type != nal_type)) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_PPS_ID;
+                        end
+                    end
+                end
+
+                S_PPS_ID: begin
+                    if (field_act) begin
+                        if (value_reg != {24'd0, pps_id}) begin
+                            fail      = 1'b1;
+                            fail_code = hdr_fail | (`LV_FLAGS_W'd1 << `LV_ERRF_PPS_ID);
+                        end else begin
+                            state_next = S_FRAME_NUM;
+                        end
+                    end
+                end
+
+                S_FRAME_NUM: begin
+                    if (field_act) begin
+                        if (value_reg[15:0] != pic_frame_num) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = frame_mbs_only ? st_after_field : S_FIELD_PIC;
+                        end
+                    end
+                end
+
+                S_FIELD_PIC: begin
+                    if (field_act) begin
+                        // Field pictures are outside the progressive subset
+                        if (value_reg[0]) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = st_after_field;
+                        end
+                    end
+                end
+
+                S_IDR_ID: begin
+                    if (field_act) begin
+                        if (!ue_small) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = st_after_idr;
+                        end
+                    end
+                end
+
+                S_POC_LSB: begin
+                    if (field_act) begin
+                        state_next = bottom_present ? S_DPOC_BOTTOM : st_after_poc;
+                    end
+                end
+
+                S_DPOC_BOTTOM, S_DPOC1: begin
+                    if (field_act) begin
+                        state_next = st_after_poc;
+                    end
+                end
+
+                S_DPOC0: begin
+                    if (field_act) begin
+                        state_next = bottom_present ? S_DPOC1 : st_after_poc;
+                    end
+                end
+
+                S_REDUNDANT: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd127) begin
+                            fail = 1'b1;
+                        end else if (value_reg != 32'd0) begin
+                            // Redundant coded slices are not decoded
+                            state_next = S_SKIP;
+                        end else begin
+                            state_next = st_after_red;
+                        end
+                    end
+                end
+
+                S_DIRECT: begin
+                    if (field_act) begin
+                        state_next = S_OVERRIDE;
+                    end
+                end
+
+                S_OVERRIDE: begin
+                    if (field_act) begin
+                        state_next = value_reg[0] ? S_NREF0 : S_LIST_WAIT;
+                    end
+                end
+
+                S_NREF0: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd15) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = is_b ? S_NREF1 : S_LIST_WAIT;
+                        end
+                    end
+                end
+
+                S_NREF1: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd15) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_LIST_WAIT;
+                        end
+                    end
+                end
+
+                S_LIST_WAIT: begin
+                    if (lists_ready) begin
+                        list_load      = 1'b1;
+                        mod_list_start = 1'b1;
+                        state_next     = S_MOD_FLAG;
+                    end
+                end
+
+                S_MOD_FLAG: begin
+                    if (field_act) begin
+                        if (value_reg[0]) begin
+                            state_next = S_MOD_IDC;
+                        end else if (is_b && !mod_list_reg) begin
+                            mod_list_start = 1'b1;
+                            state_next     = S_MOD_FLAG;
+                        end else begin
+                            state_next = st_after_lists;
+                        end
+                    end
+                end
+
+                S_MOD_IDC: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd3) begin
+                            fail = 1'b1;
+                        end else if (value_reg == 32'd3) begin
+                            if (is_b && !mod_list_reg) begin
+                                mod_list_start = 1'b1;
+                                state_next     = S_MOD_FLAG;
+                            end else begin
+                                state_next = st_after_lists;
+                            end
+                        end else begin
+                            state_next = S_MOD_VALUE;
+                        end
+                    end
+                end
+
+                S_MOD_VALUE: begin
+                    if (field_act) begin
+                        mod_req    = 1'b1;
+                        state_next = S_MOD_WAIT;
+                    end
+                end
+
+                S_MOD_WAIT: begin
+                    if (mod_done) begin
+                        if (mod_error) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_MOD_IDC;
+                        end
+                    end
+                end
+
+                S_WT_LDENOM: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd7) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_WT_CDENOM;
+                        end
+                    end
+                end
+
+                S_WT_CDENOM: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd7) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_WT_LFLAG;
+                        end
+                    end
+                end
+
+                S_WT_LFLAG: begin
+                    if (field_act) begin
+                        state_next = value_reg[0] ? S_WT_LW : S_WT_CFLAG;
+                    end
+                end
+
+                S_WT_LW: begin
+                    if (field_act) begin
+                        if (!se_byte) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_WT_LO;
+                        end
+                    end
+                end
+
+                S_WT_LO: begin
+                    if (field_act) begin
+                        if (!se_byte) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_WT_CFLAG;
+                        end
+                    end
+                end
+
+                S_WT_CFLAG: begin
+                    if (field_act) begin
+                        state_next = value_reg[0] ? S_WT_CW : S_WT_STORE;
+                    end
+                end
+
+                S_WT_CW: begin
+                    if (field_act) begin
+                        if (!se_byte) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_WT_CO;
+                        end
+                    end
+                end
+
+                S_WT_CO: begin
+                    if (field_act) begin
+                        if (!se_byte) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = wt_cr_reg ? S_WT_STORE : S_WT_CW;
+                        end
+                    end
+                end
+
+                S_WT_STORE: begin
+                    if (wt_index_reg != wt_index_last) begin
+                        state_next = S_WT_LFLAG;
+                    end else if (is_b && !wt_list_reg) begin
+                        state_next = S_WT_LFLAG;
+                    end else begin
+                        state_next = st_marking;
+                    end
+                end
+
+                S_MARK_IDR: begin
+                    if (field_act) begin
+                        state_next = st_after_marking;
+                    end
+                end
+
+                S_MARK_ADAPT: begin
+                    if (field_act) begin
+                        state_next = value_reg[0] ? S_MMCO : st_after_marking;
+                    end
+                end
+
+                S_MMCO: begin
+                    if (field_act) begin
+                        case (value_reg)
+                            32'd0: state_next = st_after_marking;
+                            32'd1, 32'd2, 32'd3, 32'd4, 32'd6: state_next = S_MMCO_A;
+                            32'd5: state_next = S_MMCO;
+                            default: fail = 1'b1;
+                        endcase
+                    end
+                end
+
+                S_MMCO_A: begin
+                    if (field_act) begin
+                        state_next = (mmco_reg == 3'd3) ? S_MMCO_B : S_MMCO;
+                    end
+                end
+
+                S_MMCO_B: begin
+                    if (field_act) begin
+                        state_next = S_MMCO;
+                    end
+                end
+
+                S_CABAC_INIT: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd2) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_QP;
+                        end
+                    end
+                end
+
+                S_QP: begin
+                    if (field_act) begin
+                        if (qp_sum < 34'sd0 || qp_sum > 34'sd51) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = dbk_ctrl ? S_DBK_IDC : st_after_dbk;
+                        end
+                    end
+                end
+
+                S_DBK_IDC: begin
+                    if (field_act) begin
+                        if (value_reg > 32'd2) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = (value_reg == 32'd1) ? st_after_dbk : S_ALPHA;
+                        end
+                    end
+                end
+
+                S_ALPHA: begin
+                    if (field_act) begin
+                        if (!se_dbk) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_BETA;
+                        end
+                    end
+                end
+
+                S_BETA: begin
+                    if (field_act) begin
+                        if (!se_dbk) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = st_after_dbk;
+                        end
+                    end
+                end
+
+                S_ALIGN: begin
+                    if (field_act) begin
+                        // cabac_alignment_one_bit must all be one
+                        if (value_reg != ((32'd1 << align_count_reg) - 32'd1)) begin
+                            fail = 1'b1;
+                        end else begin
+                            state_next = S_CHECK;
+                        end
+                    end
+                end
+
+                S_CHECK: begin
+                    if (bw_overrun || (!is_i && list0_empty) || (is_b && list1_empty)) begin
+                        fail = 1'b1;
+                    end else begin
+                        state_next = S_REC_HDR;
+                    end
+                end
+
+                S_REC_HDR: begin
+                    if (m_rw_ready) begin
+                        state_next = S_REC_LIST;
+                    end
+                end
+
+                S_REC_LIST: begin
+                    if (m_rw_ready && word_reg == 2'd3) begin
+                        state_next = explicit ? S_REC_WT : S_START;
+                    end
+                end
+
+                S_REC_WT: begin
+                    if (m_rw_ready && wt_data_reg && wt_last_read) begin
+                        state_next = S_START;
+                    end
+                end
+
+                S_START, S_SKIP: begin
+                    state_next = S_IDLE;
+                end
+
+                S_ERR: begin
+                    if (m_rw_ready) begin
+                        state_next = S_IDLE;
+                    end
+                end
+
+                default: state_next = S_IDLE;
+            endcase
+        end
+
+        if (fail) begin
+            state_next = S_ERR;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Registers
+    // ------------------------------------------------------------------------
+    reg hdr_done_reg;
+    reg hdr_error_reg;
+    reg sd_start_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg        <= S_IDLE;
+            act_reg          <= 1'b0;
+            long_reg         <= 1'b0;
+            lead_reg         <= 5'd0;
+            value_reg        <= 32'd0;
+            align_count_reg  <= 3'd0;
+            first_mb_reg     <= {`LV_MBADDR_W{1'b0}};
+            slice_type_reg   <= `LV_SLICE_I;
+            direct_reg       <= 1'b0;
+            nref0_reg        <= 5'd0;
+            nref1_reg        <= 5'd0;
+            mod_list_reg     <= 1'b0;
+            mod_idc_reg      <= 2'd0;
+            luma_denom_reg   <= 3'd0;
+            chroma_denom_reg <= 3'd0;
+            wt_list_reg      <= 1'b0;
+            wt_index_reg     <= 5'd0;
+            wt_cr_reg        <= 1'b0;
+            wt_word_reg      <= 51'd0;
+            mmco_reg         <= 3'd0;
+            cabac_init_reg   <= 2'd0;
+            qp_reg           <= 6'd0;
+            dbk_idc_reg      <= 2'd0;
+            alpha_reg        <= 4'd0;
+            beta_reg         <= 4'd0;
+            code_reg         <= {`LV_FLAGS_W{1'b0}};
+            word_reg         <= 2'd0;
+            wt_read_reg      <= 1'b0;
+            wt_data_reg      <= 1'b0;
+            wt_addr_reg      <= 6'd0;
+            hdr_done_reg     <= 1'b0;
+            hdr_error_reg    <= 1'b0;
+            sd_start_reg     <= 1'b0;
+        end else begin
+            state_reg    <= state_next;
+            hdr_done_reg <= 1'b0;
+            sd_start_reg <= 1'b0;
+
+            // Field sequencing
+            if (decode_done) begin
+                align_count_reg <= align_bits;
+                act_reg <= 1'b1;
+                long_reg <= 1'b0;
+                value_reg <= decode_value;
+            end else if (decode_long) begin
+                long_reg <= 1'b1;
+                lead_reg <= lead[4:0];
+            end else begin
+                act_reg <= 1'b0;
+            end
+
+            if (fail) begin
+                code_reg <= fail_code;
+                act_reg  <= 1'b0;
+                long_reg <= 1'b0;
+            end
+
+            if (state_reg == S_IDLE && hdr_start) begin
+                first_mb_reg <= min_first_mb;
+            end
+
+            // Field values
+            if (field_act) begin
+                case (state_reg)
+                    S_FIRST_MB: begin
+                        if (!fail) begin
+                            first_mb_reg <= value_reg[`LV_MBADDR_W-1:0];
+                        end
+                    end
+                    S_SLICE_TYPE: begin
+                        slice_type_reg <= (type_mod == 3'd0) ? `LV_SLICE_P :
+                            (type_mod == 3'd1) ? `LV_SLICE_B : `LV_SLICE_I;
+                        nref0_reg <= pps_nref0;
+                        nref1_reg <= pps_nref1;
+                        direct_reg <= 1'b0;
+                        cabac_init_reg <= 2'd0;
+                        dbk_idc_reg <= 2'd0;
+                        alpha_reg <= 4'd0;
+                        beta_reg <= 4'd0;
+                        luma_denom_reg <= 3'd0;
+                        chroma_denom_reg <= 3'd0;
+                    end
+                    S_DIRECT:     direct_reg <= value_reg[0];
+                    S_NREF0:      nref0_reg <= value_reg[4:0];
+                    S_NREF1:      nref1_reg <= value_reg[4:0];
+                    S_MOD_IDC:    mod_idc_reg <= value_reg[1:0];
+                    S_WT_LDENOM:  luma_denom_reg <= value_reg[2:0];
+                    S_WT_CDENOM: begin
+                        chroma_denom_reg <= value_reg[2:0];
+                        wt_list_reg      <= 1'b0;
+                        wt_index_reg     <= 5'd0;
+                    end
+                    S_WT_LFLAG: begin
+                        wt_word_reg <= wt_default;
+                        wt_cr_reg   <= 1'b0;
+                    end
+                    S_WT_LW:      wt_word_reg[`LV_WT_LUMA_W] <= se_value[8:0];
+                    S_WT_LO:      wt_word_reg[`LV_WT_LUMA_O] <= se_value[7:0];
+                    S_WT_CW: begin
+                        if (wt_cr_reg) begin
+                            wt_word_reg[`LV_WT_CR_W] <= se_value[8:0];
+                        end else begin
+                            wt_word_reg[`LV_WT_CB_W] <= se_value[8:0];
+                        end
+                    end
+                    S_WT_CO: begin
+                        if (wt_cr_reg) begin
+                            wt_word_reg[`LV_WT_CR_O] <= se_value[7:0];
+                        end else begin
+                            wt_word_reg[`LV_WT_CB_O] <= se_value[7:0];
+                        end
+                        wt_cr_reg <= 1'b1;
+                    end
+                    S_MMCO:       mmco_reg <= value_reg[2:0];
+                    S_CABAC_INIT: cabac_init_reg <= value_reg[1:0];
+                    S_QP:         qp_reg <= qp_sum[5:0];
+                    S_DBK_IDC:    dbk_idc_reg <= value_reg[1:0];
+                    S_ALPHA:      alpha_reg <= se_value[3:0];
+                    S_BETA:       beta_reg <= se_value[3:0];
+                    default: begin
+                    end
+                endcase
+            end
+
+            // List being modified
+            if (state_reg == S_LIST_WAIT) begin
+                mod_list_reg <= 1'b0;
+            end else if (mod_list_start) begin
+                mod_list_reg <= 1'b1;
+            end
+
+            // Next weight entry
+            if (wt_store) begin
+                if (wt_index_reg != wt_index_last) begin
+                    wt_index_reg <= wt_index_reg + 1'b1;
+                end else begin
+                    wt_list_reg  <= 1'b1;
+                    wt_index_reg <= 5'd0;
+                end
+            end
+
+            // Record output
+            if (state_reg == S_REC_HDR) begin
+                word_reg    <= 2'd0;
+                wt_addr_reg <= 6'd0;
+                wt_read_reg <= 1'b0;
+                wt_data_reg <= 1'b0;
+            end
+            if (state_reg == S_REC_LIST && m_rw_ready) begin
+                word_reg <= word_reg + 1'b1;
+            end
+            if (state_reg == S_REC_WT) begin
+                wt_read_reg <= 1'b0;
+                if (!wt_data_reg && !wt_read_reg) begin
+                    wt_read_reg <= 1'b1;
+                end
+                if (wt_read_reg) begin
+                    wt_data_reg <= 1'b1;
+                end
+                if (wt_data_reg && m_rw_ready) begin
+                    wt_data_reg <= 1'b0;
+                    wt_addr_reg <= (wt_addr_reg == {1'b0, nref0_reg}) ? 6'd32 : wt_addr_reg + 1'b1;
+                end
+            end
+
+            // Completion
+            if (state_reg == S_START) begin
+                hdr_done_reg  <= 1'b1;
+                hdr_error_reg <= 1'b0;
+                sd_start_reg  <= 1'b1;
+            end
+            if (state_reg == S_SKIP) begin
+                hdr_done_reg  <= 1'b1;
+                hdr_error_reg <= 1'b0;
+            end
+            if (state_reg == S_ERR && m_rw_ready) begin
+                hdr_done_reg  <= 1'b1;
+                hdr_error_reg <= 1'b1;
+            end
+        end
+    end
+
+    assign hdr_done          = hdr_done_reg;
+    assign hdr_error         = hdr_error_reg;
+    assign hdr_code          = code_reg;
+    assign sd_start          = sd_start_reg;
+    assign sd_slice_type     = slice_type_reg;
+    assign sd_first_mb       = first_mb_reg;
+    assign sd_slice_qp       = qp_reg;
+    assign sd_cabac_init_idc = cabac_init_reg;
+    assign sd_nref0          = is_i ? 5'd0 : nref0_reg;
+    assign sd_nref1          = is_b ? nref1_reg : 5'd0;
+    assign sd_direct_spatial = direct_reg;
+
+endmodule
