@@ -1,0 +1,817 @@
+// ============================================================================
+// lv_regs.v : register map, AXI4-Lite slave and interrupt
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_regs #(
+    parameter NUM_ED         = 4,
+    parameter NUM_RE         = 2,
+    parameter NUM_CTX        = 32,
+    parameter HAS_L2         = 1,
+    parameter AXI_DW         = 256,
+    parameter MAX_WIDTH_MBS  = 480,
+    parameter MAX_HEIGHT_MBS = 270
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-Lite slave
+    input  wire                     s_axil_awvalid,
+    output wire                     s_axil_awready,
+    input  wire [  `LV_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [              2:0] s_axil_awprot,
+    input  wire                     s_axil_wvalid,
+    output wire                     s_axil_wready,
+    input  wire [  `LV_AXIL_DW-1:0] s_axil_wdata,
+    input  wire [`LV_AXIL_DW/8-1:0] s_axil_wstrb,
+    output wire                     s_axil_bvalid,
+    input  wire                     s_axil_bready,
+    output wire [   `LV_RESP_W-1:0] s_axil_bresp,
+    input  wire                     s_axil_arvalid,
+    output wire                     s_axil_arready,
+    input  wire [  `LV_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [              2:0] s_axil_arprot,
+    output wire                     s_axil_rvalid,
+    input  wire                     s_axil_rready,
+    output wire [  `LV_AXIL_DW-1:0] s_axil_rdata,
+    output wire [   `LV_RESP_W-1:0] s_axil_rresp,
+    output wire                     irq,
+
+    // Global settings
+    output wire                         ctrl_enable,
+    output wire                         ctrl_l2_en,
+    output wire                         ctrl_rc_en,
+    output wire                         ctrl_rws_en,
+    output wire [                 31:0] rws_thresh,
+    output wire [                 31:0] wd_limit,
+    output wire [NUM_ED*`LV_ADDR_W-1:0] ring_base,
+    output wire [         NUM_ED*5-1:0] ring_size_log2,
+
+    // Context settings
+    output wire [                 NUM_CTX-1:0] ctx_enable,
+    output wire [                 NUM_CTX-1:0] ctx_flush,
+    output wire [                 NUM_CTX-1:0] ctx_sync,
+    output wire [                 NUM_CTX-1:0] ctx_rws_en,
+    output wire [      NUM_CTX*`LV_ADDR_W-1:0] ctx_desc_base,
+    output wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_size,
+    output wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_prod,
+    output wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_cons,
+    output wire [      NUM_CTX*`LV_ADDR_W-1:0] ctx_stat_base,
+    output wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_size,
+    output wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_wr,
+    output wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_rd,
+
+    // Scheduler events
+    input wire                 cons_adv_valid,
+    input wire [`LV_CTX_W-1:0] cons_adv_ctx,
+    input wire                 stat_adv_valid,
+    input wire [`LV_CTX_W-1:0] stat_adv_ctx,
+    input wire [  NUM_CTX-1:0] flush_done,
+    input wire [  NUM_CTX-1:0] ctx_active,
+    input wire                 err_desc_axi,
+    input wire                 err_status_axi,
+    input wire                 sched_idle,
+
+    // Performance events of this cycle
+    input wire [2:0] perf_mbs,
+    input wire       perf_pic,
+    input wire [3:0] perf_bins,
+    input wire [2:0] perf_ref_beats,
+    input wire [1:0] perf_stall_rec,
+    input wire [1:0] perf_stall_fence,
+    input wire [1:0] perf_stall_rws,
+    input wire [1:0] perf_stall_write,
+    input wire [1:0] perf_stall_read,
+    input wire [1:0] perf_re_busy
+);
+
+    // ------------------------------------------------------------------------
+    // Widths and constants
+    // ------------------------------------------------------------------------
+    localparam AW = `LV_AXIL_AW;
+    localparam DW = `LV_AXIL_DW;
+    localparam IW = `LV_RING_INDEX_W;
+    localparam ADDR_W = `LV_ADDR_W;
+    localparam HI_W = ADDR_W - DW;
+    localparam CTX_W = `LV_CTX_W;
+    localparam CI_W = (NUM_CTX <= 2) ? 1 : $clog2(NUM_CTX);
+    localparam [3:0] CTRL_MASK = (HAS_L2 != 0) ? 4'hF : 4'h1;
+    localparam CC_MASK_RWS = (HAS_L2 != 0);
+    localparam [15:0] RING_BASE_LO = `LV_R_RING0_BASE_LO;
+    localparam [15:0] RING_BASE_HI = `LV_R_RING0_BASE_HI;
+    localparam [15:0] RING_SIZE = `LV_R_RING0_SIZE;
+
+    localparam [DW-1:0] BUILD_VALUE = {
+        3'd0, HAS_L2[0], AXI_DW[11:0], NUM_CTX[7:0], NUM_RE[3:0], NUM_ED[3:0]
+    };
+    localparam [DW-1:0] MAX_SIZE_VALUE = {MAX_HEIGHT_MBS[15:0], MAX_WIDTH_MBS[15:0]};
+
+    integer          ce1;
+    integer          ce2;
+    integer          ce3;
+    integer          c;
+    integer          e;
+
+    // ------------------------------------------------------------------------
+    // Write channel holding registers
+    // ------------------------------------------------------------------------
+    reg              live_reg;
+    reg              aw_held_reg;
+    reg     [AW-1:0] aw_addr_reg;
+    reg              w_held_reg;
+    reg     [DW-1:0] w_data_reg;
+    reg     [   3:0] w_strb_reg;
+    reg              b_valid_reg;
+    reg              b_error_reg;
+
+    wire             aw_take = s_axil_awvalid && s_axil_awready;
+    wire             w_take = s_axil_wvalid && s_axil_wready;
+    wire             wr_exec = aw_held_reg && w_held_reg && !b_valid_reg;
+
+    assign s_axil_awready = live_reg && !aw_held_reg;
+    assign s_axil_wready  = live_reg && !w_held_reg;
+    assign s_axil_bvalid  = b_valid_reg;
+    assign s_axil_bresp   = b_error_reg ? `LV_RESP_SLVERR : `LV_RESP_OKAY;
+
+    always @(posedge clk) begin
+        if (aw_take) begin
+            aw_addr_reg <= s_axil_awaddr;
+        end
+        if (w_take) begin
+            w_data_reg <= s_axil_wdata;
+            w_strb_reg <= s_axil_wstrb;
+        end
+    end
+
+    // Strobed write data
+    wire [DW-1:0] strb_mask = {
+        {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
+    };
+
+    function [DW-1:0] merge;
+        input [DW-1:0] old_value;
+        input [DW-1:0] new_value;
+        input [DW-1:0] mask;
+        begin
+            merge = (old_value & ~mask) | (new_value & mask);
+        end
+    endfunction
+
+    function [15:0] merge16;
+        input [15:0] old_value;
+        input [15:0] new_value;
+        input [15:0] mask;
+        begin
+            merge16 = (old_value & ~mask) | (new_value & mask);
+        end
+    endfunction
+
+    function [15:0] ring_off;
+        input [3:0] idx;
+        input [15:0] first;
+        begin
+            ring_off = first + {12'd0, idx} * `LV_R_RING_STRIDE;
+        end
+    endfunction
+
+    function is_pow2;
+        input [DW-1:0] value;
+        begin
+            is_pow2 = (value != {DW{1'b0}}) && ((value & (value - 1'b1)) == {DW{1'b0}});
+        end
+    endfunction
+
+    function [4:0] log2_of;
+        input [DW-1:0] value;
+        integer b;
+        begin
+            log2_of = 5'd0;
+            for (b = 0; b < DW; b = b + 1) begin
+                if (value[b]) begin
+                    log2_of = b[4:0];
+                end
+            end
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Write decode
+    // ------------------------------------------------------------------------
+    wire wr_global = (aw_addr_reg[AW-1:8] == 8'd0);
+    wire wr_ctx_area = (aw_addr_reg[AW-1:12] == 4'd1) && ({1'b0, aw_addr_reg[11:6]} < NUM_CTX[6:0]);
+    wire [CTX_W-1:0] wr_ctx = aw_addr_reg[6+:CTX_W];
+    wire [CI_W-1:0] wr_ci = aw_addr_reg[6+:CI_W];
+    wire [15:0] wr_goff = {8'd0, aw_addr_reg[7:2], 2'b00};
+    wire [5:0] wr_coff = {aw_addr_reg[5:2], 2'b00};
+
+    wire wr_gexec = wr_exec && wr_global;
+
+    // ------------------------------------------------------------------------
+    // Global registers
+    // ------------------------------------------------------------------------
+    reg [3:0] ctrl_reg;
+    reg [DW-1:0] rws_thresh_reg;
+    reg [DW-1:0] wd_limit_reg;
+    reg [1:0] irq_enable_reg;
+    reg [NUM_CTX-1:0] pending_reg;
+    reg [NUM_CTX-1:0] pending_en_reg;
+    reg [2:0] gerr_reg;
+    reg perf_run_reg;
+    reg [NUM_ED*ADDR_W-1:0] ring_base_reg;
+    reg [NUM_ED*DW-1:0] ring_size_reg;
+    reg [NUM_ED*5-1:0] ring_log2_reg;
+
+    wire [DW-1:0] rws_thresh_merged = merge(rws_thresh_reg, w_data_reg, strb_mask);
+    wire [DW-1:0] pending_en_merged = merge(
+        {{(DW - NUM_CTX) {1'b0}}, pending_en_reg}, w_data_reg, strb_mask
+    );
+
+    // Ring check at the enable edge
+    reg rings_ok;
+
+    always @(*) begin
+        rings_ok = 1'b1;
+        for (ce1 = 0; ce1 < NUM_ED; ce1 = ce1 + 1) begin
+            if (!is_pow2(
+                    ring_size_reg[ce1*DW+:DW]
+                ) || (ring_size_reg[ce1*DW+:DW] < `LV_RING_MIN_BYTES) ||
+                    (ring_size_reg[ce1*DW+:DW] > (32'd1 << `LV_RING_MAX_LOG2)) ||
+                    ((ring_base_reg[ce1*ADDR_W+:DW] & (ring_size_reg[ce1*DW+:DW] - 1'b1)) !=
+                     0)) begin
+                rings_ok = 1'b0;
+            end
+        end
+    end
+
+    wire ctrl_write = (wr_gexec && (wr_goff == `LV_R_CTRL)) && w_strb_reg[0];
+    wire enable_rise = ctrl_write && w_data_reg[`LV_CTRL_ENABLE] && !ctrl_reg[`LV_CTRL_ENABLE];
+    wire enable_refused = enable_rise && !rings_ok;
+    wire ring_open = !ctrl_reg[`LV_CTRL_ENABLE] && sched_idle;
+    reg  ring_write;
+
+    always @(*) begin
+        ring_write = 1'b0;
+        for (ce2 = 0; ce2 < NUM_ED; ce2 = ce2 + 1) begin
+            if ((wr_gexec && (wr_goff == ring_off(
+                    ce2[3:0], RING_BASE_LO
+                ))) || (wr_gexec && (wr_goff == ring_off(
+                    ce2[3:0], RING_BASE_HI
+                ))) || (wr_gexec && (wr_goff == ring_off(
+                    ce2[3:0], RING_SIZE
+                )))) begin
+                ring_write = 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ctrl_reg       <= 4'd0;
+            rws_thresh_reg <= `LV_RWS_THRESH_RESET;
+            wd_limit_reg   <= `LV_WD_LIMIT_RESET;
+            irq_enable_reg <= 2'd0;
+            pending_reg    <= {NUM_CTX{1'b0}};
+            pending_en_reg <= {NUM_CTX{1'b0}};
+            gerr_reg       <= 3'd0;
+            perf_run_reg   <= 1'b1;
+            ring_base_reg  <= {(NUM_ED * ADDR_W) {1'b0}};
+            ring_size_reg  <= {(NUM_ED * DW) {1'b0}};
+            ring_log2_reg  <= {(NUM_ED * 5) {1'b0}};
+        end else begin
+            if (ctrl_write) begin
+                ctrl_reg[3:1] <= w_data_reg[3:1] & CTRL_MASK[3:1];
+                if (!enable_refused) begin
+                    ctrl_reg[`LV_CTRL_ENABLE] <= w_data_reg[`LV_CTRL_ENABLE];
+                end
+            end
+            if ((wr_gexec && (wr_goff == `LV_R_RWS_THRESH))) begin
+                rws_thresh_reg[`LV_RWS_THRESH_MBS] <= rws_thresh_merged[`LV_RWS_THRESH_MBS];
+            end
+            if ((wr_gexec && (wr_goff == `LV_R_WD_LIMIT))) begin
+                wd_limit_reg <= merge(wd_limit_reg, w_data_reg, strb_mask);
+            end
+            if ((wr_gexec && (wr_goff == `LV_R_IRQ_ENABLE)) && w_strb_reg[0]) begin
+                irq_enable_reg <= w_data_reg[1:0];
+            end
+            if ((wr_gexec && (wr_goff == `LV_R_CTX_PENDING_EN))) begin
+                pending_en_reg <= pending_en_merged[NUM_CTX-1:0];
+            end
+            if ((wr_gexec && (wr_goff == `LV_R_PERF_CTRL)) && w_strb_reg[0]) begin
+                perf_run_reg <= w_data_reg[`LV_PC_ENABLE];
+            end
+
+            // Sticky bits, write one to clear, a set in the same cycle wins
+            for (e = 0; e < 3; e = e + 1) begin
+                if ((wr_gexec && (wr_goff == `LV_R_ERROR)) && w_strb_reg[0] && w_data_reg[e]) begin
+                    gerr_reg[e] <= 1'b0;
+                end
+            end
+            for (c = 0; c < NUM_CTX; c = c + 1) begin
+                if ((wr_gexec && (wr_goff == `LV_R_CTX_PENDING)) && w_strb_reg[c/8] && w_data_reg[c]) begin
+                    pending_reg[c] <= 1'b0;
+                end
+                if (stat_adv_valid && (stat_adv_ctx == c[CTX_W-1:0])) begin
+                    pending_reg[c] <= 1'b1;
+                end
+            end
+            if (err_status_axi) begin
+                gerr_reg[`LV_GERR_STATUS_AXI] <= 1'b1;
+            end
+            if (err_desc_axi) begin
+                gerr_reg[`LV_GERR_DESC_AXI] <= 1'b1;
+            end
+            if (enable_refused || (ring_write && !ring_open)) begin
+                gerr_reg[`LV_GERR_RING_CFG] <= 1'b1;
+            end
+
+            // Record rings
+            for (e = 0; e < NUM_ED; e = e + 1) begin
+                if (ring_open) begin
+                    if ((wr_gexec && (wr_goff == ring_off(e[3:0], RING_BASE_LO)))) begin
+                        ring_base_reg[e*ADDR_W+:DW] <=
+                            merge(ring_base_reg[e*ADDR_W+:DW], w_data_reg, strb_mask);
+                    end
+                    if ((wr_gexec && (wr_goff == ring_off(
+                            e[3:0], RING_BASE_HI
+                        ))) && w_strb_reg[0]) begin
+                        ring_base_reg[e*ADDR_W+DW+:HI_W] <= w_data_reg[HI_W-1:0];
+                    end
+                    if ((wr_gexec && (wr_goff == ring_off(e[3:0], RING_SIZE)))) begin
+                        ring_size_reg[e*DW+:DW] <=
+                            merge(ring_size_reg[e*DW+:DW], w_data_reg, strb_mask);
+                    end
+                end
+                ring_log2_reg[e*5+:5] <= log2_of(ring_size_reg[e*DW+:DW]);
+            end
+        end
+    end
+
+    assign ctrl_enable    = ctrl_reg[`LV_CTRL_ENABLE];
+    assign ctrl_l2_en     = ctrl_reg[`LV_CTRL_L2_EN];
+    assign ctrl_rc_en     = ctrl_reg[`LV_CTRL_RC_EN];
+    assign ctrl_rws_en    = ctrl_reg[`LV_CTRL_RWS_EN];
+    assign rws_thresh     = rws_thresh_reg;
+    assign wd_limit       = wd_limit_reg;
+    assign ring_base      = ring_base_reg;
+    assign ring_size_log2 = ring_log2_reg;
+
+    // ------------------------------------------------------------------------
+    // Context registers
+    // ------------------------------------------------------------------------
+    reg [NUM_CTX-1:0] cc_enable_reg;
+    reg [NUM_CTX-1:0] cc_flush_reg;
+    reg [NUM_CTX-1:0] cc_sync_reg;
+    reg [NUM_CTX-1:0] cc_rws_reg;
+    reg [NUM_CTX-1:0] cfg_error_reg;
+    reg [NUM_CTX*ADDR_W-1:0] desc_base_reg;
+    reg [NUM_CTX*ADDR_W-1:0] stat_base_reg;
+    reg [NUM_CTX*DW-1:0] desc_size_reg;
+    reg [NUM_CTX*DW-1:0] stat_size_reg;
+    reg [NUM_CTX*IW-1:0] prod_reg;
+    reg [NUM_CTX*IW-1:0] cons_reg;
+    reg [NUM_CTX*IW-1:0] stat_wr_reg;
+    reg [NUM_CTX*IW-1:0] stat_rd_reg;
+
+    // Addressed context
+    wire wc_enabled = cc_enable_reg[wr_ci];
+    wire wc_active = ctx_active[wr_ci];
+    wire [DW-1:0] wc_desc_size = desc_size_reg[wr_ci*DW+:DW];
+    wire [DW-1:0] wc_stat_size = stat_size_reg[wr_ci*DW+:DW];
+    wire [IW-1:0] wc_prod = prod_reg[wr_ci*IW+:IW];
+    wire [IW-1:0] wc_cons = cons_reg[wr_ci*IW+:IW];
+    wire [IW-1:0] wc_stat_wr = stat_wr_reg[wr_ci*IW+:IW];
+    wire [IW-1:0] wc_stat_rd = stat_rd_reg[wr_ci*IW+:IW];
+    wire [IW-1:0] wc_prod_new = merge16(wc_prod, w_data_reg[15:0], strb_mask[15:0]);
+    wire [IW-1:0] wc_rd_new = merge16(wc_stat_rd, w_data_reg[15:0], strb_mask[15:0]);
+    wire [IW-1:0] wc_prod_ahead = wc_prod_new - wc_cons;
+    wire [IW-1:0] wc_prod_queued = wc_prod - wc_cons;
+    wire [IW-1:0] wc_rd_step = wc_rd_new - wc_stat_rd;
+    wire [IW-1:0] wc_rd_room = wc_stat_wr - wc_stat_rd;
+    wire [DW-1:0] wc_desc_base_lo = merge(desc_base_reg[wr_ci*ADDR_W+:DW], w_data_reg, strb_mask);
+    wire [DW-1:0] wc_stat_base_lo = merge(stat_base_reg[wr_ci*ADDR_W+:DW], w_data_reg, strb_mask);
+    wire [DW-1:0] wc_desc_size_new = merge(wc_desc_size, w_data_reg, strb_mask);
+    wire [DW-1:0] wc_stat_size_new = merge(wc_stat_size, w_data_reg, strb_mask);
+
+    function size_ok;
+        input [DW-1:0] size;
+        begin
+            size_ok = is_pow2(size) && (size <= `LV_CTX_RING_MAX);
+        end
+    endfunction
+
+    wire wc_rings_ok = size_ok(
+        wc_desc_size
+    ) && size_ok(
+        wc_stat_size
+    ) && (desc_base_reg[wr_ci*ADDR_W+:10] == 10'd0) && (stat_base_reg[wr_ci*ADDR_W+:6] == 6'd0);
+
+    wire wc_write = wr_exec && wr_ctx_area;
+    wire wc_ctrl = wc_write && (wr_coff == `LV_RC_CTRL) && w_strb_reg[0];
+    wire wc_enable_rise = wc_ctrl && w_data_reg[`LV_CC_ENABLE] && !wc_enabled;
+    wire wc_enable_refused = wc_enable_rise && !wc_rings_ok;
+    wire wc_flush_refused = wc_ctrl && w_data_reg[`LV_CC_FLUSH] && !wc_enabled &&
+        !w_data_reg[`LV_CC_ENABLE];
+    wire wc_config = (wr_coff == `LV_RC_DESC_BASE_LO) || (wr_coff == `LV_RC_DESC_BASE_HI) ||
+        (wr_coff == `LV_RC_DESC_SIZE) || (wr_coff == `LV_RC_STAT_BASE_LO) ||
+        (wr_coff == `LV_RC_STAT_BASE_HI) || (wr_coff == `LV_RC_STAT_SIZE);
+    wire wc_config_ok = wc_write && wc_config && !wc_enabled && !wc_active;
+    wire wc_config_refused = wc_write && wc_config && (wc_enabled || wc_active);
+    wire wc_prod_write = wc_write && (wr_coff == `LV_RC_DESC_PROD);
+    wire wc_prod_ok = ({16'd0, wc_prod_ahead} <= wc_desc_size) && (wc_prod_ahead >= wc_prod_queued);
+    wire wc_rd_write = wc_write && (wr_coff == `LV_RC_STAT_RD);
+    wire wc_rd_ok = (wc_rd_step <= wc_rd_room);
+    wire wc_refused = wc_enable_refused || wc_flush_refused || wc_config_refused ||
+        (wc_prod_write && !wc_prod_ok) || (wc_rd_write && !wc_rd_ok);
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cc_enable_reg <= {NUM_CTX{1'b0}};
+            cc_flush_reg  <= {NUM_CTX{1'b0}};
+            cc_sync_reg   <= {NUM_CTX{1'b0}};
+            cc_rws_reg    <= {NUM_CTX{1'b0}};
+            cfg_error_reg <= {NUM_CTX{1'b0}};
+            desc_base_reg <= {(NUM_CTX * ADDR_W) {1'b0}};
+            stat_base_reg <= {(NUM_CTX * ADDR_W) {1'b0}};
+            desc_size_reg <= {(NUM_CTX * DW) {1'b0}};
+            stat_size_reg <= {(NUM_CTX * DW) {1'b0}};
+            prod_reg      <= {(NUM_CTX * IW) {1'b0}};
+            cons_reg      <= {(NUM_CTX * IW) {1'b0}};
+            stat_wr_reg   <= {(NUM_CTX * IW) {1'b0}};
+            stat_rd_reg   <= {(NUM_CTX * IW) {1'b0}};
+        end else begin
+            for (c = 0; c < NUM_CTX; c = c + 1) begin
+                // Flush completion first, so a control write of the same
+                // cycle takes effect after it
+                if (flush_done[c]) begin
+                    cc_flush_reg[c]  <= 1'b0;
+                    cc_enable_reg[c] <= 1'b0;
+                end
+                if (wc_ctrl && (wr_ci == c[CI_W-1:0])) begin
+                    cc_sync_reg[c] <= w_data_reg[`LV_CC_SYNC];
+                    cc_rws_reg[c]  <= w_data_reg[`LV_CC_RWS_EN] && CC_MASK_RWS;
+                    if (!wc_enable_refused) begin
+                        cc_enable_reg[c] <= w_data_reg[`LV_CC_ENABLE];
+                    end
+                    if (w_data_reg[`LV_CC_FLUSH] && !wc_flush_refused) begin
+                        cc_flush_reg[c] <= 1'b1;
+                    end
+                end
+
+                if (wc_write && (wr_ci == c[CI_W-1:0]) && (wr_coff == `LV_RC_STATE) &&
+                    w_strb_reg[0] && w_data_reg[`LV_CS_CFG_ERROR]) begin
+                    cfg_error_reg[c] <= 1'b0;
+                end
+                if (wc_write && wc_refused && (wr_ci == c[CI_W-1:0])) begin
+                    cfg_error_reg[c] <= 1'b1;
+                end
+
+                if (wc_config_ok && (wr_ci == c[CI_W-1:0])) begin
+                    case (wr_coff)
+                        `LV_RC_DESC_BASE_LO: desc_base_reg[c*ADDR_W+:DW] <= wc_desc_base_lo;
+                        `LV_RC_DESC_BASE_HI: begin
+                            if (w_strb_reg[0]) begin
+                                desc_base_reg[c*ADDR_W+DW+:HI_W] <= w_data_reg[HI_W-1:0];
+                            end
+                        end
+                        `LV_RC_STAT_BASE_LO: stat_base_reg[c*ADDR_W+:DW] <= wc_stat_base_lo;
+                        `LV_RC_STAT_BASE_HI: begin
+                            if (w_strb_reg[0]) begin
+                                stat_base_reg[c*ADDR_W+DW+:HI_W] <= w_data_reg[HI_W-1:0];
+                            end
+                        end
+                        default: begin
+                        end
+                    endcase
+                end
+
+                // Indices; a size write empties its ring
+                if (wc_config_ok && (wr_ci == c[CI_W-1:0]) && (wr_coff == `LV_RC_DESC_SIZE)) begin
+                    desc_size_reg[c*DW+:DW] <= wc_desc_size_new;
+                    prod_reg[c*IW+:IW] <= {IW{1'b0}};
+                    cons_reg[c*IW+:IW] <= {IW{1'b0}};
+                end else begin
+                    if (wc_prod_write && wc_prod_ok && (wr_ci == c[CI_W-1:0])) begin
+                        prod_reg[c*IW+:IW] <= wc_prod_new;
+                    end
+                    if (cons_adv_valid && (cons_adv_ctx == c[CTX_W-1:0])) begin
+                        cons_reg[c*IW+:IW] <= cons_reg[c*IW+:IW] + 1'b1;
+                    end
+                end
+                if (wc_config_ok && (wr_ci == c[CI_W-1:0]) && (wr_coff == `LV_RC_STAT_SIZE)) begin
+                    stat_size_reg[c*DW+:DW] <= wc_stat_size_new;
+                    stat_wr_reg[c*IW+:IW]   <= {IW{1'b0}};
+                    stat_rd_reg[c*IW+:IW]   <= {IW{1'b0}};
+                end else begin
+                    if (wc_rd_write && wc_rd_ok && (wr_ci == c[CI_W-1:0])) begin
+                        stat_rd_reg[c*IW+:IW] <= wc_rd_new;
+                    end
+                    if (stat_adv_valid && (stat_adv_ctx == c[CTX_W-1:0])) begin
+                        stat_wr_reg[c*IW+:IW] <= stat_wr_reg[c*IW+:IW] + 1'b1;
+                    end
+                end
+            end
+        end
+    end
+
+    assign ctx_desc_base = desc_base_reg;
+    assign ctx_stat_base = stat_base_reg;
+    assign ctx_enable    = cc_enable_reg;
+    assign ctx_flush     = cc_flush_reg;
+    assign ctx_sync      = cc_sync_reg;
+    assign ctx_rws_en    = cc_rws_reg;
+    assign ctx_desc_prod = prod_reg;
+    assign ctx_desc_cons = cons_reg;
+    assign ctx_stat_wr   = stat_wr_reg;
+    assign ctx_stat_rd   = stat_rd_reg;
+
+    generate
+        genvar g;
+        for (g = 0; g < NUM_CTX; g = g + 1) begin : g_ctx_size
+            assign ctx_desc_size[g*IW+:IW] = desc_size_reg[g*DW+:IW];
+            assign ctx_stat_size[g*IW+:IW] = stat_size_reg[g*DW+:IW];
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Write response
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            live_reg    <= 1'b0;
+            aw_held_reg <= 1'b0;
+            w_held_reg  <= 1'b0;
+            b_valid_reg <= 1'b0;
+            b_error_reg <= 1'b0;
+        end else begin
+            live_reg <= 1'b1;
+            if (aw_take) begin
+                aw_held_reg <= 1'b1;
+            end else if (wr_exec) begin
+                aw_held_reg <= 1'b0;
+            end
+            if (w_take) begin
+                w_held_reg <= 1'b1;
+            end else if (wr_exec) begin
+                w_held_reg <= 1'b0;
+            end
+            if (wr_exec) begin
+                b_valid_reg <= 1'b1;
+                b_error_reg <= !wr_global && !wr_ctx_area;
+            end else if (s_axil_bready) begin
+                b_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Interrupt
+    // ------------------------------------------------------------------------
+    wire [1:0] irq_status = {|gerr_reg, |(pending_reg & pending_en_reg)};
+    reg        irq_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            irq_reg <= 1'b0;
+        end else begin
+            irq_reg <= |(irq_status & irq_enable_reg);
+        end
+    end
+
+    assign irq = irq_reg;
+
+    // ------------------------------------------------------------------------
+    // Performance counters
+    // ------------------------------------------------------------------------
+    reg [63:0] perf_cycles_reg;
+    reg [63:0] perf_bins_reg;
+    reg [63:0] perf_ref_bytes_reg;
+    reg [31:0] perf_mbs_reg;
+    reg [31:0] perf_pics_reg;
+    reg [31:0] perf_stall_rec_reg;
+    reg [31:0] perf_stall_fence_reg;
+    reg [31:0] perf_stall_rws_reg;
+    reg [31:0] perf_stall_write_reg;
+    reg [31:0] perf_stall_read_reg;
+    reg [31:0] perf_re_busy_reg;
+    wire        perf_clear = (wr_gexec && (wr_goff == `LV_R_PERF_CTRL)) && w_strb_reg[0] &&
+        w_data_reg[`LV_PC_CLEAR];
+
+    always @(posedge clk) begin
+        if (!rst_n || perf_clear) begin
+            perf_cycles_reg      <= 64'd0;
+            perf_bins_reg        <= 64'd0;
+            perf_ref_bytes_reg   <= 64'd0;
+            perf_mbs_reg         <= 32'd0;
+            perf_pics_reg        <= 32'd0;
+            perf_stall_rec_reg   <= 32'd0;
+            perf_stall_fence_reg <= 32'd0;
+            perf_stall_rws_reg   <= 32'd0;
+            perf_stall_write_reg <= 32'd0;
+            perf_stall_read_reg  <= 32'd0;
+            perf_re_busy_reg     <= 32'd0;
+        end else if (perf_run_reg) begin
+            perf_cycles_reg      <= perf_cycles_reg + 64'd1;
+            perf_bins_reg        <= perf_bins_reg + {60'd0, perf_bins};
+            perf_ref_bytes_reg   <= perf_ref_bytes_reg + {56'd0, perf_ref_beats, 5'd0};
+            perf_mbs_reg         <= perf_mbs_reg + {29'd0, perf_mbs};
+            perf_pics_reg        <= perf_pics_reg + {31'd0, perf_pic};
+            perf_stall_rec_reg   <= perf_stall_rec_reg + {30'd0, perf_stall_rec};
+            perf_stall_fence_reg <= perf_stall_fence_reg + {30'd0, perf_stall_fence};
+            perf_stall_rws_reg   <= perf_stall_rws_reg + {30'd0, perf_stall_rws};
+            perf_stall_write_reg <= perf_stall_write_reg + {30'd0, perf_stall_write};
+            perf_stall_read_reg  <= perf_stall_read_reg + {30'd0, perf_stall_read};
+            perf_re_busy_reg     <= perf_re_busy_reg + {30'd0, perf_re_busy};
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Read pipeline
+    // ------------------------------------------------------------------------
+    // Stage 1 latches the address, stage 2 selects the context and the global
+    // word, stage 3 forms the response. One read is in flight at a time.
+    reg           rd_busy_reg;
+    reg           rd_s1_reg;
+    reg           rd_s2_reg;
+    reg           r_valid_reg;
+    reg  [AW-1:0] rd_addr_reg;
+    reg  [DW-1:0] r_data_reg;
+    reg           r_error_reg;
+
+    wire          ar_take = s_axil_arvalid && s_axil_arready;
+
+    assign s_axil_arready = live_reg && !rd_busy_reg;
+    assign s_axil_rvalid  = r_valid_reg;
+    assign s_axil_rdata   = r_data_reg;
+    assign s_axil_rresp   = r_error_reg ? `LV_RESP_SLVERR : `LV_RESP_OKAY;
+
+    wire rd_global = (rd_addr_reg[AW-1:8] == 8'd0);
+    wire rd_ctx_area = (rd_addr_reg[AW-1:12] == 4'd1) && ({1'b0, rd_addr_reg[11:6]} < NUM_CTX[6:0]);
+    wire [CI_W-1:0] rd_ctx = rd_addr_reg[6+:CI_W];
+    wire [15:0] rd_goff = {8'd0, rd_addr_reg[7:2], 2'b00};
+    wire [5:0] rd_coff = {rd_addr_reg[5:2], 2'b00};
+
+    // Hi halves are captured when the low half is read
+    reg [31:0] cycles_hi_reg;
+    reg [31:0] bins_hi_reg;
+    reg [31:0] ref_bytes_hi_reg;
+
+    reg [DW-1:0] global_word;
+
+    always @(*) begin
+        global_word = {DW{1'b0}};
+        case (rd_goff)
+            `LV_R_ID:                global_word = `LV_ID_VALUE;
+            `LV_R_VERSION:           global_word = `LV_VERSION_VALUE;
+            `LV_R_BUILD:             global_word = BUILD_VALUE;
+            `LV_R_MAX_SIZE:          global_word = MAX_SIZE_VALUE;
+            `LV_R_CTRL:              global_word = {28'd0, ctrl_reg};
+            `LV_R_RWS_THRESH:        global_word = rws_thresh_reg;
+            `LV_R_WD_LIMIT:          global_word = wd_limit_reg;
+            `LV_R_IRQ_STATUS:        global_word = {30'd0, irq_status};
+            `LV_R_IRQ_ENABLE:        global_word = {30'd0, irq_enable_reg};
+            `LV_R_CTX_PENDING:       global_word = {{(DW - NUM_CTX) {1'b0}}, pending_reg};
+            `LV_R_CTX_PENDING_EN:    global_word = {{(DW - NUM_CTX) {1'b0}}, pending_en_reg};
+            `LV_R_ERROR:             global_word = {29'd0, gerr_reg};
+            `LV_R_STATUS:            global_word = {31'd0, sched_idle};
+            `LV_R_PERF_CTRL:         global_word = {31'd0, perf_run_reg};
+            `LV_R_PERF_CYCLES_LO:    global_word = perf_cycles_reg[31:0];
+            `LV_R_PERF_CYCLES_HI:    global_word = cycles_hi_reg;
+            `LV_R_PERF_MBS:          global_word = perf_mbs_reg;
+            `LV_R_PERF_PICS:         global_word = perf_pics_reg;
+            `LV_R_PERF_BINS_LO:      global_word = perf_bins_reg[31:0];
+            `LV_R_PERF_BINS_HI:      global_word = bins_hi_reg;
+            `LV_R_PERF_REF_BYTES_LO: global_word = perf_ref_bytes_reg[31:0];
+            `LV_R_PERF_REF_BYTES_HI: global_word = ref_bytes_hi_reg;
+            `LV_R_PERF_STALL_REC:    global_word = perf_stall_rec_reg;
+            `LV_R_PERF_STALL_FENCE:  global_word = perf_stall_fence_reg;
+            `LV_R_PERF_STALL_RWS:    global_word = perf_stall_rws_reg;
+            `LV_R_PERF_STALL_WRITE:  global_word = perf_stall_write_reg;
+            `LV_R_PERF_STALL_READ:   global_word = perf_stall_read_reg;
+            `LV_R_PERF_RE_BUSY:      global_word = perf_re_busy_reg;
+            default: begin
+                for (ce3 = 0; ce3 < NUM_ED; ce3 = ce3 + 1) begin
+                    if (rd_goff == ring_off(ce3[3:0], RING_BASE_LO)) begin
+                        global_word = ring_base_reg[ce3*ADDR_W+:DW];
+                    end
+                    if (rd_goff == ring_off(ce3[3:0], RING_BASE_HI)) begin
+                        global_word = {
+                            {(2 * DW - ADDR_W) {1'b0}}, ring_base_reg[ce3*ADDR_W+DW+:ADDR_W-DW]
+                        };
+                    end
+                    if (rd_goff == ring_off(ce3[3:0], RING_SIZE)) begin
+                        global_word = ring_size_reg[ce3*DW+:DW];
+                    end
+                end
+            end
+        endcase
+    end
+
+    // Stage 2: selected context, selected global word
+    reg [    DW-1:0] s2_global_reg;
+    reg              s2_global_hit_reg;
+    reg              s2_ctx_hit_reg;
+    reg [       5:0] s2_coff_reg;
+    reg [       3:0] s2_ctrl_reg;
+    reg [       2:0] s2_state_reg;
+    reg [ADDR_W-1:0] s2_desc_base_reg;
+    reg [ADDR_W-1:0] s2_stat_base_reg;
+    reg [    DW-1:0] s2_desc_size_reg;
+    reg [    IW-1:0] s2_prod_reg;
+    reg [    IW-1:0] s2_cons_reg;
+    reg [    DW-1:0] s2_stat_size_reg;
+    reg [    IW-1:0] s2_stat_wr_reg;
+    reg [    IW-1:0] s2_stat_rd_reg;
+
+    always @(posedge clk) begin
+        if (rd_s1_reg) begin
+            s2_global_reg <= global_word;
+            s2_global_hit_reg <= rd_global;
+            s2_ctx_hit_reg <= rd_ctx_area;
+            s2_coff_reg <= rd_coff;
+            s2_ctrl_reg <= {
+                cc_rws_reg[rd_ctx], cc_sync_reg[rd_ctx], cc_flush_reg[rd_ctx], cc_enable_reg[rd_ctx]
+            };
+            s2_state_reg <= {cfg_error_reg[rd_ctx], cc_flush_reg[rd_ctx], ctx_active[rd_ctx]};
+            s2_desc_base_reg <= ctx_desc_base[rd_ctx*ADDR_W+:ADDR_W];
+            s2_stat_base_reg <= ctx_stat_base[rd_ctx*ADDR_W+:ADDR_W];
+            s2_desc_size_reg <= desc_size_reg[rd_ctx*DW+:DW];
+            s2_prod_reg <= prod_reg[rd_ctx*IW+:IW];
+            s2_cons_reg <= cons_reg[rd_ctx*IW+:IW];
+            s2_stat_size_reg <= stat_size_reg[rd_ctx*DW+:DW];
+            s2_stat_wr_reg <= stat_wr_reg[rd_ctx*IW+:IW];
+            s2_stat_rd_reg <= stat_rd_reg[rd_ctx*IW+:IW];
+        end
+    end
+
+    reg [DW-1:0] ctx_word;
+
+    always @(*) begin
+        ctx_word = {DW{1'b0}};
+        case (s2_coff_reg)
+            `LV_RC_CTRL: ctx_word = {28'd0, s2_ctrl_reg};
+            `LV_RC_STATE: ctx_word = {29'd0, s2_state_reg};
+            `LV_RC_DESC_BASE_LO: ctx_word = s2_desc_base_reg[DW-1:0];
+            `LV_RC_DESC_BASE_HI:
+            ctx_word = {{(2 * DW - ADDR_W) {1'b0}}, s2_desc_base_reg[ADDR_W-1:DW]};
+            `LV_RC_DESC_SIZE: ctx_word = s2_desc_size_reg;
+            `LV_RC_DESC_PROD: ctx_word = {16'd0, s2_prod_reg};
+            `LV_RC_DESC_CONS: ctx_word = {16'd0, s2_cons_reg};
+            `LV_RC_STAT_BASE_LO: ctx_word = s2_stat_base_reg[DW-1:0];
+            `LV_RC_STAT_BASE_HI:
+            ctx_word = {{(2 * DW - ADDR_W) {1'b0}}, s2_stat_base_reg[ADDR_W-1:DW]};
+            `LV_RC_STAT_SIZE: ctx_word = s2_stat_size_reg;
+            `LV_RC_STAT_WR: ctx_word = {16'd0, s2_stat_wr_reg};
+            `LV_RC_STAT_RD: ctx_word = {16'd0, s2_stat_rd_reg};
+            default: ctx_word = {DW{1'b0}};
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rd_s1_reg) begin
+            if (rd_global && (rd_goff == `LV_R_PERF_CYCLES_LO)) begin
+                cycles_hi_reg <= perf_cycles_reg[63:32];
+            end
+            if (rd_global && (rd_goff == `LV_R_PERF_BINS_LO)) begin
+                bins_hi_reg <= perf_bins_reg[63:32];
+            end
+            if (rd_global && (rd_goff == `LV_R_PERF_REF_BYTES_LO)) begin
+                ref_bytes_hi_reg <= perf_ref_bytes_reg[63:32];
+            end
+        end
+        if (ar_take) begin
+            rd_addr_reg <= s_axil_araddr;
+        end
+        if (rd_s2_reg) begin
+            r_data_reg  <= s2_global_hit_reg ? s2_global_reg :
+                s2_ctx_hit_reg ? ctx_word : {DW{1'b0}};
+            r_error_reg <= !s2_global_hit_reg && !s2_ctx_hit_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            rd_busy_reg <= 1'b0;
+            rd_s1_reg   <= 1'b0;
+            rd_s2_reg   <= 1'b0;
+            r_valid_reg <= 1'b0;
+        end else begin
+            rd_s1_reg <= ar_take;
+            rd_s2_reg <= rd_s1_reg;
+            if (ar_take) begin
+                rd_busy_reg <= 1'b1;
+            end else if (r_valid_reg && s_axil_rready) begin
+                rd_busy_reg <= 1'b0;
+            end
+            if (rd_s2_reg) begin
+                r_valid_reg <= 1'b1;
+            end else if (s_axil_rready) begin
+                r_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    // Protection bits carry no meaning in this block
+    wire unused_prot = &{1'b0, s_axil_awprot, s_axil_arprot, aw_addr_reg[1:0], rd_addr_reg[1:0],
+        wr_ctx, pending_en_merged, rws_thresh_merged};
+
+endmodule
