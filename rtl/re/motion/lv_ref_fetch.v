@@ -98,30 +98,60 @@ module lv_ref_fetch (
     // ------------------------------------------------------------------------
     // Picture geometry
     // ------------------------------------------------------------------------
-    reg  [`LV_MBX_W-1:0] width_reg;
-    reg  [`LV_MBY_W-1:0] height_reg;
-    reg  [          6:0] pitch_units_reg;
-    reg  [         27:0] chroma_offset_reg;
-
-    // Raw tile rows have a pitch of ceil(W/4) * 256 bytes, and the CbCr plane
-    // starts at the next 4 KB boundary after 4H luma tile rows.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [          8:0] pitch_sum = width_reg + 9'd3;
-    /* verilator lint_on UNUSEDSIGNAL */
-    wire [          6:0] pitch_units = pitch_sum[8:2];
-    wire [         15:0] plane_units = height_reg * pitch_units;
-    // The page count of the largest picture fits 16 bits.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [         17:0] chroma_pages = ({2'b00, plane_units} + 18'd3) >> 2;
-    /* verilator lint_on UNUSEDSIGNAL */
+    reg [`LV_MBX_W-1:0] width_reg;
+    reg [`LV_MBY_W-1:0] height_reg;
+    reg [          6:0] pitch_units_reg;
+    reg [         27:0] chroma_offset_reg;
 
     always @(posedge clk) begin
         if (pic_start) begin
             width_reg  <= pic_width_mbs;
             height_reg <= pic_height_mbs;
         end
-        pitch_units_reg   <= pitch_units;
-        chroma_offset_reg <= {chroma_pages[15:0], 12'd0};
+    end
+
+    // Tile pitch and CbCr plane offset of the picture buffer layout. The
+    // pitch is a multiple of 256 and the offset of the largest picture fits
+    // 28 bits.
+    wire        layout_valid;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [15:0] tile_pitch;
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [31:0] raw_chroma_offset;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Only the raw plane offsets are used for reference reads.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [11:0] header_pitch;
+    wire [31:0] comp_luma_offset;
+    wire [31:0] comp_chroma_offset;
+    wire [31:0] header_luma_offset;
+    wire [31:0] header_chroma_offset;
+    wire [31:0] motion_offset;
+    wire [31:0] total_bytes;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lv_buf_layout u_layout (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .in_valid            (pic_start),
+        .width_mbs           (pic_width_mbs),
+        .height_mbs          (pic_height_mbs),
+        .out_valid           (layout_valid),
+        .tile_pitch          (tile_pitch),
+        .header_pitch        (header_pitch),
+        .raw_chroma_offset   (raw_chroma_offset),
+        .comp_luma_offset    (comp_luma_offset),
+        .comp_chroma_offset  (comp_chroma_offset),
+        .header_luma_offset  (header_luma_offset),
+        .header_chroma_offset(header_chroma_offset),
+        .motion_offset       (motion_offset),
+        .total_bytes         (total_bytes)
+    );
+
+    always @(posedge clk) begin
+        pitch_units_reg   <= tile_pitch[14:8];
+        chroma_offset_reg <= raw_chroma_offset[27:0];
     end
 
     // ------------------------------------------------------------------------
@@ -196,7 +226,7 @@ module lv_ref_fetch (
     reg  [WIN_W-1:0] geo_win_reg;
     reg  [      3:0] geo_entry_reg;
     wire             iter_take;
-    assign geo_take = s_job_valid && (!geo_valid_reg || iter_take);
+    assign geo_take = s_job_valid && layout_valid && (!geo_valid_reg || iter_take);
 
     always @(posedge clk) begin
         if (!rst_n) begin
