@@ -61,7 +61,9 @@ module lv_cabac #(
 
     // Direct prediction mode and constrained intra prediction do not change
     // the CABAC parsing of a non-partitioned slice.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire                       unused_params = sd_direct_spatial ^ sd_cip;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // ------------------------------------------------------------------------
     // Signals between the units
@@ -91,7 +93,10 @@ module lv_cabac #(
     wire                       resid_running;
     wire                       resid_done;
     wire                       resid_error;
+    // The residual parser's busy flag is only watched by the checkers.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire                       resid_active;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     wire [                3:0] mb_cbp_luma;
     wire [                1:0] mb_cbp_chroma;
@@ -349,7 +354,10 @@ module lv_cabac #(
     wire        fifo_push = advance && pending_valid_reg && (push_valid || mb_push_end);
     wire [64:0] fifo_in = {mb_push_end, pending_data_reg};
     wire [64:0] fifo_out;
+    // The occupancy is not needed because the ready output gates every push.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [ 4:0] fifo_count;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -383,7 +391,5 @@ module lv_cabac #(
     assign m_rw_data = fifo_out[63:0];
     assign m_rw_last = fifo_out[64];
 
-    // Unused outputs kept for the checker
-    wire unused_signals = unused_params ^ resid_active ^ (|fifo_count);
 
 endmodule

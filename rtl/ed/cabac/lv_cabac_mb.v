@@ -1373,6 +1373,8 @@ module lv_cabac_mb #(
     /* verilator lint_on UNUSEDSIGNAL */
     reg [1:0] loc_x;
     reg [1:0] loc_y;
+    reg [1:0] loc_x_left;
+    reg [1:0] loc_y_above;
     reg [5:0] mvd_left;
     reg [5:0] mvd_above;
     reg [6:0] mvd_sum;
@@ -1388,6 +1390,8 @@ module lv_cabac_mb #(
         next_loc     = part_loc(part_next, subs_next, pos_next[1:0], sub_next);
         loc_x        = next_loc[7:6];
         loc_y        = next_loc[5:4];
+        loc_x_left   = loc_x - 2'd1;
+        loc_y_above  = loc_y - 2'd1;
         list_next    = {31'd0, pos_next[2]};
         mvd_left     = 6'd0;
         mvd_above    = 6'd0;
@@ -1505,13 +1509,13 @@ module lv_cabac_mb #(
             S_MVD: begin
                 op_mode_next = `LV_OP_REG;
                 if (loc_x != 2'd0) begin
-                    mvd_left = absmvd_next[((list_next*16+{30'd0, loc_y}*4+{30'd0, loc_x}-1)*2+
+                    mvd_left = absmvd_next[((list_next*16+{30'd0, loc_y}*4+{30'd0, loc_x_left})*2+
                         {31'd0, comp_next})*6+:6];
                 end else if (avail_left) begin
                     mvd_left = left_reg[NB_MVD+((list_next*4+{30'd0, loc_y})*2+{31'd0, comp_next})*6+:6];
                 end
                 if (loc_y != 2'd0) begin
-                    mvd_above = absmvd_next[((list_next*16+({30'd0, loc_y}-1)*4+{30'd0, loc_x})*2+
+                    mvd_above = absmvd_next[((list_next*16+{30'd0, loc_y_above}*4+{30'd0, loc_x})*2+
                         {31'd0, comp_next})*6+:6];
                 end else if (avail_above) begin
                     mvd_above = above_ctx[NB_MVD+((list_next*4+{30'd0, loc_x})*2+{31'd0, comp_next})*6+:6];
