@@ -24,85 +24,19 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tests"))
 
 import h264          # noqa: E402
 import defs          # noqa: E402
+import picbuf        # noqa: E402
 import tlm           # noqa: E402
 
 D = defs.load()
 
 # ----------------------------------------------------------------------------
-# Choices the specification leaves to the host, and provisional readings
+# Host choices
 # ----------------------------------------------------------------------------
-# Each entry below is a reading of the specification that the interface
-# document has not fixed yet. They are kept in one place so that the report
-# and a later correction touch one line each.
-GEOMETRY_IN_MBS = True        # descriptor geometry word counts MBs
-RING_SIZE_IS_LOG2 = True      # record ring size register holds log2(bytes)
-CTX_RING_SIZE_IS_ENTRIES = True
 BS_ALIGN = 256
 MEM_WORD = 32
-
-MARK_UNUSED, MARK_SHORT, MARK_LONG = 0, 1, 2
-
-
-# ----------------------------------------------------------------------------
-# Picture buffer layout
-# ----------------------------------------------------------------------------
-def align(value, unit):
-    return (value + unit - 1) // unit * unit
-
-
-class Layout:
-    """Sections of one picture buffer for a picture size in MBs."""
-
-    def __init__(self, width_mbs, height_mbs):
-        self.width_mbs = width_mbs
-        self.height_mbs = height_mbs
-        tiles = width_mbs
-        self.row_bytes = align(tiles * D["TILE_BYTES"], D["TILE_ROW_ALIGN"])
-        self.luma_rows = height_mbs * 4
-        self.chroma_rows = height_mbs * 2
-        self.luma_off = 0
-        self.chroma_off = align(self.row_bytes * self.luma_rows, D["SECTION_ALIGN"])
-        end = self.chroma_off + align(self.row_bytes * self.chroma_rows, D["SECTION_ALIGN"])
-        segments = (tiles + D["SEG_TILES"] - 1) // D["SEG_TILES"]
-        self.seg_row_bytes = segments * D["SEG_BYTES"]
-        self.comp_off = end
-        end += align(self.seg_row_bytes * (self.luma_rows + self.chroma_rows),
-                      D["SECTION_ALIGN"])
-        # one header of 8 bytes per tile, rows line aligned
-        self.hdr_row_bytes = align(tiles * 8, D["HDR_ROW_ALIGN"])
-        self.hdr_off = end
-        end += align(self.hdr_row_bytes * (self.luma_rows + self.chroma_rows),
-                     D["SECTION_ALIGN"])
-        self.motion_off = end
-        end += align(width_mbs * height_mbs * D["MOTION_MB_BYTES"], D["SECTION_ALIGN"])
-        self.size = end
-
-    def tiled(self, frame):
-        """(offset, bytes) runs of the tiled planes of a yuv420p frame."""
-        width = self.width_mbs * 16
-        height = self.height_mbs * 16
-        luma = frame[:width * height]
-        cb = frame[width * height:width * height * 5 // 4]
-        cr = frame[width * height * 5 // 4:]
-        runs = []
-        for trow in range(self.luma_rows):
-            out = bytearray()
-            for tile in range(self.width_mbs):
-                for line in range(4):
-                    start = (trow * 4 + line) * width + tile * 16
-                    out += luma[start:start + 16]
-            runs.append((self.luma_off + trow * self.row_bytes, bytes(out)))
-        cwidth = width // 2
-        for trow in range(self.chroma_rows):
-            out = bytearray()
-            for tile in range(self.width_mbs):
-                for line in range(4):
-                    start = (trow * 4 + line) * cwidth + tile * 8
-                    for pair in range(8):
-                        out.append(cb[start + pair])
-                        out.append(cr[start + pair])
-            runs.append((self.chroma_off + trow * self.row_bytes, bytes(out)))
-        return runs
+RING_BYTES = 1 << 16
+MARK_UNUSED, MARK_SHORT, MARK_LONG = D["MARK_UNUSED"], D["MARK_SHORT"], D["MARK_LONG"]
+align = picbuf.align
 
 
 # ----------------------------------------------------------------------------
@@ -370,12 +304,8 @@ def build_descriptor(pic):
     flags = put_field(flags, bit("FRAME_MBS_ONLY"), sps["frame_mbs_only"])
     flags = put_field(flags, bit("SCALING"), 1 if pic.scaling_nonflat else 0)
 
-    if GEOMETRY_IN_MBS:
-        geometry = put_field(put_field(0, D["DG_WIDTH"], sps["width_mbs"]),
-                             D["DG_HEIGHT"], sps["height_mbs"])
-    else:
-        geometry = put_field(put_field(0, D["DG_WIDTH"], sps["width_mbs"] * 16),
-                             D["DG_HEIGHT"], sps["height_mbs"] * 16)
+    geometry = put_field(put_field(0, D["DG_WIDTH"], sps["width_mbs"]),
+                         D["DG_HEIGHT"], sps["height_mbs"])
 
     spsw = 0
     spsw = put_field(spsw, D["DS_LOG2_FN"], sps["log2_max_frame_num"] - 4)
@@ -427,7 +357,7 @@ def build_descriptor(pic):
 
 
 # ----------------------------------------------------------------------------
-# Job: a stream placed in memory with its commands
+# Jobs: one stream of one context placed in memory
 # ----------------------------------------------------------------------------
 class Job:
     def __init__(self, case, frames, width, height, ctx=0, ring_entries=64, sync=False,
@@ -441,15 +371,16 @@ class Job:
         self.ring_entries = ring_entries
         self.slot_base = slot_base
         self.pictures = []
+        self.outcomes = {}
 
 
-def plan(job, data, memory, mutate=None):
+def plan(job, data, memory):
     """Walk the stream, give every picture a slot, POC, DPB and descriptor."""
     pictures = read_stream(data)
     if not pictures:
         raise SystemExit("no pictures in the stream")
     sps = pictures[0].sps
-    layout = Layout(sps["width_mbs"], sps["height_mbs"])
+    layout = picbuf.Layout(sps["width_mbs"], sps["height_mbs"])
     job.layout = layout
     dpb = Dpb()
     slot_bases = {}
@@ -466,7 +397,8 @@ def plan(job, data, memory, mutate=None):
             period += 1
         pic.period = period
 
-        # DPB before this picture, in marking order
+        # DPB before this picture, in marking order; the concealment
+        # reference is the latest short-term entry, else the latest entry
         pic.dpb = [dict(frame) for frame in dpb.frames] if not slc["idr"] else []
         pic.conceal = D["DC_NONE"]
         shorts = [i for i, f in enumerate(pic.dpb) if f["mark"] == MARK_SHORT]
@@ -480,16 +412,14 @@ def plan(job, data, memory, mutate=None):
         used |= set(p.slot for p in job.pictures)
         free = [s for s in range(job.slot_base, D["NUM_SLOTS"]) if s not in used]
         if not free:
-            raise SystemExit("picture %d: no free slot; split the job" % number)
+            raise SystemExit("picture %d: no free slot" % number)
         pic.slot = free[0]
         if pic.slot not in slot_bases:
             slot_bases[pic.slot] = memory.alloc(layout.size, D["BUF_BASE_ALIGN"])
         pic.base = slot_bases[pic.slot]
 
-        scaling = h264.final_scaling(pic.sps, pic.pps)
-        pic.scaling = scaling
-        pic.scaling_nonflat = any(v != 16 for lst in scaling for v in lst)
-
+        pic.scaling = h264.final_scaling(pic.sps, pic.pps)
+        pic.scaling_nonflat = any(v != 16 for lst in pic.scaling for v in lst)
         pic.bitstream = b"".join(s["nal"] for s in pic.slices)
         pic.mbs = pic.width_mbs * pic.height_mbs
         pic.mmco5 = dpb.mark(pic.sps, slc, pic.slot, top, bottom)
@@ -501,65 +431,30 @@ def plan(job, data, memory, mutate=None):
     order = sorted(job.pictures, key=lambda p: (p.period, p.poc, p.number))
     for display, pic in enumerate(order):
         pic.display = display
-
-    if mutate:
-        mutate(job, memory)
-
-    for pic in job.pictures:
-        pic.bs_addr = memory.alloc(max(len(pic.bitstream), 1), BS_ALIGN)
-        memory.write(pic.bs_addr, pic.bitstream)
-        pic.descriptor = build_descriptor(pic) if not hasattr(pic, "descriptor") else \
-            pic.descriptor
     return job
 
 
-def place_rings(job, memory):
-    """Descriptor and status rings of the job's context."""
-    job.desc_base = memory.alloc(job.ring_entries * D["DESC_BYTES"],
-                                 job.ring_entries * D["DESC_BYTES"])
-    job.stat_base = memory.alloc(job.ring_entries * D["STATUS_BYTES"],
-                                 job.ring_entries * D["STATUS_BYTES"])
+def finish(job, memory):
+    """Bitstreams, descriptors and rings, after any mutation of the job."""
+    for pic in job.pictures:
+        pic.bs_addr = memory.alloc(max(len(pic.bitstream), 1), BS_ALIGN)
+        memory.write(pic.bs_addr, pic.bitstream)
+        pic.descriptor = bytearray(build_descriptor(pic))
+        if getattr(pic, "patch", None):
+            pic.patch(pic)
+    ring = job.ring_entries
+    job.desc_base = memory.alloc(ring * D["DESC_BYTES"], ring * D["DESC_BYTES"])
+    job.stat_base = memory.alloc(ring * D["STATUS_BYTES"], ring * D["STATUS_BYTES"])
+    if len(job.pictures) > ring:
+        raise SystemExit("more pictures than descriptor ring entries")
     for index, pic in enumerate(job.pictures):
-        if index >= job.ring_entries:
-            raise SystemExit("more pictures than descriptor ring entries")
         pic.desc_index = index
-        memory.write(job.desc_base + index * D["DESC_BYTES"], pic.descriptor)
+        pic.desc_addr = job.desc_base + index * D["DESC_BYTES"]
+        memory.write(pic.desc_addr, pic.descriptor)
 
 
 def ctx_reg(ctx, name):
     return D["R_CTX_BASE"] + ctx * D["R_CTX_STRIDE"] + D["RC_" + name]
-
-
-def global_setup(memory, num_rings=4, ring_log2=16, wd_limit=None):
-    """Register writes of the global block and the record rings."""
-    writes = []
-    for ring in range(num_rings):
-        size = 1 << ring_log2
-        base = memory.alloc(size, size)
-        offset = D["R_RING0_BASE_LO"] + ring * D["R_RING_STRIDE"]
-        writes.append((offset, base & 0xFFFF_FFFF))
-        writes.append((offset + 4, base >> 32))
-        writes.append((offset + 8, ring_log2 if RING_SIZE_IS_LOG2 else size))
-    if wd_limit is not None:
-        writes.append((D["R_WD_LIMIT"], wd_limit))
-    writes.append((D["R_IRQ_ENABLE"], (1 << D["IRQ_CTX"]) | (1 << D["IRQ_ERROR"])))
-    return writes
-
-
-def ctx_setup(job):
-    size = job.ring_entries if CTX_RING_SIZE_IS_ENTRIES else job.ring_entries * D["DESC_BYTES"]
-    ssize = job.ring_entries if CTX_RING_SIZE_IS_ENTRIES else \
-        job.ring_entries * D["STATUS_BYTES"]
-    ctrl = (1 << D["CC_ENABLE"]) | ((1 << D["CC_SYNC"]) if job.sync else 0)
-    return [
-        (ctx_reg(job.ctx, "DESC_BASE_LO"), job.desc_base & 0xFFFF_FFFF),
-        (ctx_reg(job.ctx, "DESC_BASE_HI"), job.desc_base >> 32),
-        (ctx_reg(job.ctx, "DESC_SIZE"), size),
-        (ctx_reg(job.ctx, "STAT_BASE_LO"), job.stat_base & 0xFFFF_FFFF),
-        (ctx_reg(job.ctx, "STAT_BASE_HI"), job.stat_base >> 32),
-        (ctx_reg(job.ctx, "STAT_SIZE"), ssize),
-        (ctx_reg(job.ctx, "CTRL"), ctrl),
-    ]
 
 
 # ----------------------------------------------------------------------------
@@ -579,95 +474,196 @@ def reference_frames(name, width, height):
         raw = gen_streams.decode(os.path.join(folder, name + ".264"))
         with open(os.path.join(folder, name + ".md5")) as handle:
             digests = [line.split()[1] for line in handle if line.strip()]
-        got = gen_streams.frame_md5s(raw, width, height)
-        if got != digests:
+        if gen_streams.frame_md5s(raw, width, height) != digests:
             raise SystemExit("%s: decoded frames do not match the manifest MD5s" % name)
     return [raw[i:i + size] for i in range(0, len(raw), size)]
 
 
-def expected_words(job, pic):
-    frame = job.frames[pic.display]
-    words = {}
-    for offset, data in job.layout.tiled(frame):
-        for index in range(0, len(data), MEM_WORD):
-            words[pic.base + offset + index] = data[index:index + MEM_WORD]
-    return words
-
-
 # ----------------------------------------------------------------------------
-# Output files
+# Bench: memory image, command script and expectations of one test
 # ----------------------------------------------------------------------------
-def write_outputs(out, memory, writes, commands, pictures_expect, statuses):
-    os.makedirs(out, exist_ok=True)
-    write_words(os.path.join(out, "mem.hex"), memory.words())
-    with open(os.path.join(out, "cmd.txt"), "w") as handle:
-        for offset, value in writes:
-            handle.write("W %04x %08x\n" % (offset, value & 0xFFFF_FFFF))
-        for line in commands:
-            handle.write(line + "\n")
-        handle.write("END\n")
-    with open(os.path.join(out, "expect.hex"), "w") as handle:
-        for number, words in pictures_expect:
-            for address in sorted(words):
-                handle.write("%d %010x %s\n" % (number, address, bytes(words[address])[::-1].hex()))
-    with open(os.path.join(out, "status.hex"), "w") as handle:
-        for entry in statuses:
-            fields = ["%d" % entry.ctx, "%d" % entry.seq]
-            for value, mask in zip(entry.words, entry.masks):
-                fields.append("%08x %08x" % (value & 0xFFFF_FFFF, mask))
-            fields.append("%d %08x" % (entry.total, entry.anyof))
-            handle.write(" ".join(fields) + "\n")
+class Bench:
+    def __init__(self, edge=False, num_ed=None):
+        self.memory = Memory()
+        self.commands = []
+        self.expect = []
+        self.jobs = []
+        self.edge = edge
+        self.num_ed = num_ed or (1 if edge else D["MAX_ED"])
+        self.model = tlm.Model(num_ctx=16 if edge else D["MAX_CTX"],
+                               max_width_mbs=120 if edge else D["MAX_WIDTH_MBS"],
+                               max_height_mbs=68 if edge else D["MAX_HEIGHT_MBS"],
+                               num_re=1 if edge else D["MAX_RE"])
+        self.picture_ids = 0
+        self.produced = {}
+        self.collected = {}
+        self.notes = []
 
+    # setup
+    def add_job(self, case, ctx, sync=False, slot_base=0):
+        import gen_streams
+        cases = gen_streams.read_manifest()
+        info = cases[case]
+        with open(os.path.join(gen_streams.CASES_DIR, case + ".264"), "rb") as handle:
+            data = handle.read()
+        frames = reference_frames(case, info["width"], info["height"])
+        job = Job(case, frames, info["width"], info["height"], ctx=ctx, sync=sync,
+                  slot_base=slot_base)
+        plan(job, data, self.memory)
+        if len(job.pictures) != len(frames):
+            raise SystemExit("%s: %d pictures but %d reference frames" % (
+                case, len(job.pictures), len(frames)))
+        self.jobs.append(job)
+        self.produced[ctx] = 0
+        self.collected[ctx] = 0
+        return job
 
-def build(args):
-    import gen_streams
-    cases = gen_streams.read_manifest()
-    case = cases[args.case]
-    stream_path = os.path.join(gen_streams.CASES_DIR, args.case + ".264")
-    with open(stream_path, "rb") as handle:
-        data = handle.read()
-    frames = reference_frames(args.case, case["width"], case["height"])
-    memory = Memory()
-    writes = global_setup(memory, wd_limit=args.wd_limit)
-    job = Job(args.case, frames, case["width"], case["height"], ctx=args.ctx, sync=args.sync)
-    plan(job, data, memory)
-    if len(job.pictures) != len(frames):
-        raise SystemExit("%d pictures but %d reference frames" % (len(job.pictures), len(frames)))
-    place_rings(job, memory)
-    writes += ctx_setup(job)
-    writes.append((D["R_CTRL"], 1 << D["CTRL_ENABLE"]))
+    def place(self):
+        """Lay out bitstreams and rings of every job, after mutations."""
+        for job in self.jobs:
+            finish(job, self.memory)
+            self.model.configure(job.ctx, enable=True, sync=job.sync, entries=job.ring_entries)
 
-    model = tlm.Model(num_ctx=D["MAX_CTX"])
-    model.configure(job.ctx, enable=True, sync=job.sync, entries=job.ring_entries)
-    for pic in job.pictures:
-        model.queue(job.ctx, tlm.Descriptor.from_bytes(pic.descriptor))
-    statuses = model.run()
+    def write(self, offset, value):
+        self.commands.append("W %04x %08x" % (offset, value & 0xFFFF_FFFF))
 
-    commands = ["W %04x %08x" % (ctx_reg(job.ctx, "DESC_PROD"), len(job.pictures)),
-                "WAIT %d %d" % (job.ctx, len(job.pictures))]
-    expect = []
-    for pic in job.pictures:
-        commands.append("PIC %d" % pic.number)
-        expect.append((pic.number, expected_words(job, pic)))
-    write_outputs(args.out, memory, writes, commands, expect, statuses)
-    with open(os.path.join(args.out, "pictures.txt"), "w") as handle:
-        for pic in job.pictures:
-            handle.write("%d types=%s poc=%d display=%d slot=%d base=%010x dpb=%d slices=%d "
-                         "mbs=%d\n" % (pic.number, "".join("PBI"[t] for t in pic.types),
-                                       pic.poc, pic.display, pic.slot, pic.base, len(pic.dpb),
-                                       len(pic.slices), pic.mbs))
-    return job
+    def read(self, offset, value, mask=0xFFFF_FFFF):
+        self.commands.append("R %04x %08x %08x" % (offset, value & 0xFFFF_FFFF, mask))
+
+    def global_setup(self, wd_limit=None, irq=False, ring_bytes=RING_BYTES):
+        if not hasattr(self, "ring_bases"):
+            self.ring_bases = [self.memory.alloc(ring_bytes, ring_bytes)
+                               for _ in range(self.num_ed)]
+        for ring, base in enumerate(self.ring_bases):
+            offset = D["R_RING0_BASE_LO"] + ring * D["R_RING_STRIDE"]
+            self.write(offset, base)
+            self.write(offset + 4, base >> 32)
+            self.write(offset + 8, ring_bytes)
+        if wd_limit is not None:
+            self.write(D["R_WD_LIMIT"], wd_limit)
+        if irq:
+            self.write(D["R_CTX_PENDING_EN"], sum(1 << job.ctx for job in self.jobs))
+            self.write(D["R_IRQ_ENABLE"], 1 << D["IRQ_CTX"])
+            self.commands.append("MODE irq")
+        for job in self.jobs:
+            ctrl = (1 << D["CC_ENABLE"]) | ((1 << D["CC_SYNC"]) if job.sync else 0)
+            self.write(ctx_reg(job.ctx, "DESC_BASE_LO"), job.desc_base)
+            self.write(ctx_reg(job.ctx, "DESC_BASE_HI"), job.desc_base >> 32)
+            self.write(ctx_reg(job.ctx, "DESC_SIZE"), job.ring_entries)
+            self.write(ctx_reg(job.ctx, "STAT_BASE_LO"), job.stat_base)
+            self.write(ctx_reg(job.ctx, "STAT_BASE_HI"), job.stat_base >> 32)
+            self.write(ctx_reg(job.ctx, "STAT_SIZE"), job.ring_entries)
+            self.write(ctx_reg(job.ctx, "CTRL"), ctrl)
+        self.write(D["R_CTRL"], 1 << D["CTRL_ENABLE"])
+
+    def reset(self, cycles=20, access=0):
+        """Reset the design: the model starts again with an empty buffer table."""
+        self.commands.append("RESET %d %d" % (cycles, access))
+        self.model = tlm.Model(num_ctx=self.model.contexts.__len__(),
+                               max_width_mbs=self.model.max_width,
+                               max_height_mbs=self.model.max_height, num_re=self.model.num_re)
+        for job in self.jobs:
+            self.model.configure(job.ctx, enable=True, sync=job.sync, entries=job.ring_entries)
+            self.produced[job.ctx] = 0
+            self.collected[job.ctx] = 0
+        self.model_statuses = []
+
+    def produce_unchecked(self, job, count):
+        """Ring the doorbell without any expectation, before a reset."""
+        self.write(ctx_reg(job.ctx, "DESC_PROD"), count)
+
+    # traffic
+    def produce(self, job, count=None):
+        """Queue the job's next pictures and ring its doorbell."""
+        start = self.produced[job.ctx]
+        end = len(job.pictures) if count is None else start + count
+        for pic in job.pictures[start:end]:
+            desc = tlm.Descriptor.from_bytes(pic.descriptor,
+                                             axi_error=getattr(pic, "desc_axi_error", False))
+            self.model.queue(job.ctx, desc, job.outcomes.get(pic.number))
+        self.produced[job.ctx] = end
+        self.write(ctx_reg(job.ctx, "DESC_PROD"), end)
+
+    def wait(self, job):
+        """Collect every status owed so far and compare the pictures."""
+        self.model_statuses = self.model.run()
+        owed = self.produced[job.ctx]
+        self.commands.append("WAIT %d %d" % (job.ctx, owed))
+        for pic in job.pictures[self.collected[job.ctx]:owed]:
+            status = self.status_of(job, pic)
+            check = getattr(pic, "check", None)
+            if check == "gray":
+                self.compare(job, pic, job.layout.gray_frame())
+            elif check == "written":
+                self.compare(job, pic, job.frames[pic.display], values=False)
+            elif check is None and status.clean:
+                self.compare(job, pic, job.frames[pic.display])
+        self.collected[job.ctx] = owed
+
+    def status_of(self, job, pic):
+        for status in self.model_statuses:
+            if status.ctx == job.ctx and status.seq == pic.desc_index:
+                return status
+        raise SystemExit("no status predicted for ctx %d picture %d" % (job.ctx, pic.number))
+
+    def compare(self, job, pic, frame, values=True):
+        number = self.picture_ids
+        self.picture_ids += 1
+        words = {}
+        for offset, data in job.layout.tile_rows(frame):
+            for index in range(0, len(data), MEM_WORD):
+                words[pic.base + offset + index] = data[index:index + MEM_WORD]
+        self.expect.append((number, words))
+        self.commands.append(("PIC %d" if values else "PICW %d") % number)
+        self.notes.append("check %d: ctx %d picture %d %s" % (
+            number, job.ctx, pic.number, "values" if values else "written"))
+
+    # output
+    def save(self, out):
+        os.makedirs(out, exist_ok=True)
+        write_words(os.path.join(out, "mem.hex"), self.memory.words())
+        with open(os.path.join(out, "cmd.txt"), "w") as handle:
+            for line in self.commands:
+                handle.write(line + "\n")
+            handle.write("END\n")
+        with open(os.path.join(out, "expect.hex"), "w") as handle:
+            for number, words in self.expect:
+                for address in sorted(words):
+                    handle.write("%d %010x %s\n" % (number, address,
+                                                    bytes(words[address])[::-1].hex()))
+        with open(os.path.join(out, "status.hex"), "w") as handle:
+            for entry in getattr(self, "model_statuses", []):
+                fields = ["%d" % entry.ctx, "%d" % entry.seq]
+                for value, mask in zip(entry.words, entry.masks):
+                    fields.append("%08x %08x" % (value & 0xFFFF_FFFF, mask))
+                fields.append("%d %08x" % (entry.total, entry.anyof))
+                handle.write(" ".join(fields) + "\n")
+        with open(os.path.join(out, "pictures.txt"), "w") as handle:
+            for job in self.jobs:
+                for pic in job.pictures:
+                    handle.write("ctx %d %s %d types=%s poc=%d display=%d slot=%d base=%010x "
+                                 "dpb=%d slices=%d mbs=%d\n" % (
+                                     job.ctx, job.case, pic.number,
+                                     "".join("PBI"[t] for t in pic.types), pic.poc,
+                                     pic.display, pic.slot, pic.base, len(pic.dpb),
+                                     len(pic.slices), pic.mbs))
+            for status in getattr(self, "model_statuses", []):
+                handle.write("expect %r\n" % status)
+            for note in self.notes:
+                handle.write(note + "\n")
 
 
 def main():
+    import scenarios
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--case", required=True)
+    parser.add_argument("--scenario", required=True, help="one of: " + ", ".join(
+        sorted(scenarios.SCENARIOS)))
     parser.add_argument("--out", required=True)
-    parser.add_argument("--ctx", type=int, default=0)
-    parser.add_argument("--sync", action="store_true")
-    parser.add_argument("--wd-limit", type=int, default=None)
+    parser.add_argument("--edge", action="store_true")
     args = parser.parse_args()
-    build(args)
+    bench = Bench(edge=args.edge)
+    scenarios.SCENARIOS[args.scenario](bench)
+    bench.save(args.out)
     return 0
 
 

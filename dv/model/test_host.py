@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "tests"))
 import gen_streams   # noqa: E402
 import h264          # noqa: E402
 import host          # noqa: E402
+import picbuf        # noqa: E402
 import tlm           # noqa: E402
 
 D = host.D
@@ -159,41 +160,49 @@ class PocAndMarking(unittest.TestCase):
 # ----------------------------------------------------------------------------
 class LayoutAndDescriptor(unittest.TestCase):
     def test_tiling_round_trip(self):
-        layout = host.Layout(3, 2)
+        layout = picbuf.Layout(3, 2)
         width, height = 48, 32
         frame = bytes((i * 7 + 3) & 255 for i in range(width * height * 3 // 2))
         memory = {}
-        for offset, data in layout.tiled(frame):
+        for offset, data in layout.tile_rows(frame):
             self.assertEqual(offset % D["TILE_ROW_ALIGN"], 0)
             for index, byte in enumerate(data):
                 memory[offset + index] = byte
         # luma sample (x, y) is byte 16*(y%4) + x%16 of tile x/16 in tile row y/4
         for y in range(height):
             for x in range(width):
-                address = layout.luma_off + (y // 4) * layout.row_bytes + (x // 16) * 64 + \
+                address = layout.offset["luma"] + (y // 4) * layout.pitch + (x // 16) * 64 + \
                     (y % 4) * 16 + x % 16
                 self.assertEqual(memory[address], frame[y * width + x])
         cb = width * height
         cr = cb + width * height // 4
         for y in range(height // 2):
             for x in range(width // 2):
-                address = layout.chroma_off + (y // 4) * layout.row_bytes + (x // 8) * 64 + \
+                address = layout.offset["chroma"] + (y // 4) * layout.pitch + (x // 8) * 64 + \
                     (y % 4) * 16 + (x % 8) * 2
                 self.assertEqual(memory[address], frame[cb + y * width // 2 + x])
                 self.assertEqual(memory[address + 1], frame[cr + y * width // 2 + x])
 
     def test_layout_alignment(self):
         for width, height in ((1, 4), (3, 2), (480, 2), (480, 270)):
-            layout = host.Layout(width, height)
-            for offset in (layout.chroma_off, layout.comp_off, layout.hdr_off,
-                           layout.motion_off, layout.size):
+            layout = picbuf.Layout(width, height)
+            for offset in list(layout.offset.values()) + [layout.size]:
                 self.assertEqual(offset % D["SECTION_ALIGN"], 0)
+
+    def test_buffer_size_examples(self):
+        # the examples table of the picture buffer section
+        self.assertEqual(picbuf.buffer_size(4, 3), 28672)
+        self.assertEqual(picbuf.buffer_size(120, 68), 7520256)
+        self.assertEqual(picbuf.buffer_size(480, 270), 119238656)
+        layout = picbuf.Layout(120, 68)
+        self.assertEqual((layout.pitch, layout.hdr_pitch), (7680, 512))
 
     def test_descriptor_fields(self):
         memory = host.Memory()
         job = host.Job("b_temporal_cabac", [], 80, 48)
         with open(os.path.join(gen_streams.CASES_DIR, "b_temporal_cabac.264"), "rb") as handle:
             host.plan(job, handle.read(), memory)
+        host.finish(job, memory)
         for pic in job.pictures:
             desc = tlm.Descriptor.from_bytes(pic.descriptor)
             self.assertEqual(desc.magic, D["DESC_MAGIC_VALUE"])
@@ -227,6 +236,7 @@ class LayoutAndDescriptor(unittest.TestCase):
         job = host.Job("b_cqm_cabac", [], 80, 48)
         with open(os.path.join(gen_streams.CASES_DIR, "b_cqm_cabac.264"), "rb") as handle:
             host.plan(job, handle.read(), memory)
+        host.finish(job, memory)
         desc = job.pictures[0].descriptor
         self.assertEqual(list(desc[D["D_SCALING"]:D["D_SCALING"] + 16]), h264.DEFAULT_4X4_INTRA)
         self.assertEqual(list(desc[D["D_SCALING"] + 96 + 64:D["D_SCALING"] + 224]),
@@ -327,6 +337,14 @@ class AgainstFfmpeg(unittest.TestCase):
                 memory = host.Memory()
                 job = host.Job(name, [], cases[name]["width"], cases[name]["height"])
                 host.plan(job, data, memory)
+                host.finish(job, memory)
+                # every descriptor the host builds passes the admission checks
+                model = tlm.Model()
+                model.configure(0)
+                for pic in job.pictures:
+                    model.queue(0, tlm.Descriptor.from_bytes(pic.descriptor))
+                self.assertEqual([(s.result, s.reject) for s in model.run()],
+                                 [(D["RESULT_DECODED"], 0)] * len(job.pictures))
                 view = ffmpeg_view(stream)
                 self.assertEqual(len(view), len(job.pictures))
                 self.assertEqual(len(job.pictures), cases[name]["frames"])

@@ -15,7 +15,8 @@ import struct
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import defs  # noqa: E402
+import defs    # noqa: E402
+import picbuf  # noqa: E402
 
 D = defs.load()
 
@@ -62,7 +63,8 @@ class Descriptor:
         desc.conceal = field(word(D["D_CONCEAL"]), D["DC_REF"])
         desc.bs_addr = word(D["D_BS_ADDR_LO"]) | (word(D["D_BS_ADDR_HI"]) << 32)
         desc.bs_len = word(D["D_BS_LEN"])
-        desc.num_dpb = word(D["D_NUM_DPB"])
+        desc.num_dpb = word(D["D_NUM_DPB"]) & 0x1F
+        desc.scaling = bytes(data[D["D_SCALING"]:D["D_SCALING"] + 224])
         desc.dpb = []
         for index in range(min(desc.num_dpb, D["MAX_DPB"])):
             offset = D["D_DPB0"] + index * D["D_DPB_STRIDE"]
@@ -91,6 +93,7 @@ class Status:
 
     def __init__(self, ctx, seq, index, result, reject=0, flags=0, decoded=0, concealed=0,
                  errmap=0):
+        self.clean = False
         self.ctx = ctx
         self.seq = seq
         self.words = [0] * STATUS_WORDS
@@ -137,6 +140,7 @@ class Slot:
     def __init__(self):
         self.valid = False
         self.base = 0
+        self.size = 0
         self.error = False
 
 
@@ -183,10 +187,11 @@ class Model:
         context = self.contexts[ctx]
         for index, _, _ in context.queue:
             status = Status(ctx, len(context.statuses), index, D["RESULT_FLUSHED"])
+            status.masks = [ALL] * STATUS_WORDS
             context.statuses.append(status)
         context.queue = []
 
-    # admission checks, in reason-code order
+    # admission checks in the order of the specification's table
     def check(self, context, desc):
         if desc.axi_error:
             return D["REJ_AXI"]
@@ -200,35 +205,40 @@ class Model:
             return D["REJ_UNSUPPORTED"]
         if not self.fields_in_range(desc):
             return D["REJ_FIELD_RANGE"]
-        if desc.out_slot >= D["NUM_SLOTS"]:
+        if desc.out_slot > D["NUM_SLOTS"] - 1:
             return D["REJ_OUT_SLOT"]
-        if desc.out_base % D["BUF_BASE_ALIGN"]:
+        size = picbuf.buffer_size(desc.width, desc.height)
+        if desc.out_base % D["BUF_BASE_ALIGN"] or desc.out_base + size > 1 << 40:
             return D["REJ_OUT_ALIGN"]
         if desc.num_dpb > D["MAX_DPB"]:
             return D["REJ_DPB_COUNT"]
         for entry in desc.dpb:
-            if entry["mark"] == 0:
+            if entry["mark"] == D["MARK_UNUSED"]:
                 continue
             if entry["slot"] == desc.out_slot:
                 return D["REJ_REF_SELF"]
             slot = context.slots[entry["slot"]]
-            if not slot.valid:
+            if not slot.valid or slot.size != size:
                 return D["REJ_REF_INVALID"]
-        if desc.bs_len == 0:
+        if desc.bs_len == 0 or desc.bs_addr + desc.bs_len > 1 << 40:
             return D["REJ_BITSTREAM"]
         if desc.conceal != D["DC_NONE"]:
-            if desc.conceal >= desc.num_dpb or desc.dpb[desc.conceal]["mark"] == 0:
+            if desc.conceal >= desc.num_dpb or \
+                    desc.dpb[desc.conceal]["mark"] == D["MARK_UNUSED"]:
                 return D["REJ_CONCEAL_REF"]
         return D["REJ_NONE"]
 
     @staticmethod
     def fields_in_range(desc):
         sps = desc.sps
+        nal_type = field(sps, D["DS_NAL_TYPE"])
+        nal_ref_idc = field(sps, D["DS_NAL_REF_IDC"])
+        log2_fn = field(sps, D["DS_LOG2_FN"])
+        if nal_type not in (1, 5):
+            return False
+        if log2_fn > 12 or field(sps, D["DS_LOG2_POC"]) > 12:
+            return False
         if field(sps, D["DS_POC_TYPE"]) > 2:
-            return False
-        if field(sps, D["DS_LOG2_FN"]) > 12 or field(sps, D["DS_LOG2_POC"]) > 12:
-            return False
-        if field(sps, D["DS_NAL_TYPE"]) not in (1, 5):
             return False
         if field(desc.pps, D["DP_INIT_QP"]) > 51:
             return False
@@ -236,6 +246,19 @@ class Model:
             if not -12 <= signed(field(desc.qpofs, bits), 5) <= 12:
                 return False
         if field(desc.flags, D["DF_WBIPRED"]) > 2:
+            return False
+        frame_num = desc.frame_num & 0xFFFF
+        if frame_num >= 1 << (log2_fn + 4):
+            return False
+        if desc.flag("IDR") != (nal_type == 5):
+            return False
+        if desc.flag("IDR") and (frame_num != 0 or nal_ref_idc == 0):
+            return False
+        if desc.flag("REFERENCE") != (nal_ref_idc != 0):
+            return False
+        if any(e["mark"] == 3 for e in desc.dpb):
+            return False
+        if desc.flag("SCALING") and 0 in desc.scaling:
             return False
         return True
 
@@ -260,38 +283,55 @@ class Model:
         seq = len(context.statuses)
         reason = self.check(context, desc)
         if reason != D["REJ_NONE"]:
-            if desc.out_slot < D["NUM_SLOTS"] and reason not in (D["REJ_AXI"], D["REJ_MAGIC"]):
-                context.slots[desc.out_slot].valid = False
-            context.statuses.append(Status(context.number, seq, index, D["RESULT_REJECTED"],
-                                           reject=reason))
+            if reason not in (D["REJ_AXI"], D["REJ_MAGIC"]):
+                context.slots[desc.out_slot & 0x1F].valid = False
+            status = Status(context.number, seq, index, D["RESULT_REJECTED"], reject=reason)
+            status.masks = [ALL] * STATUS_WORDS
+            context.statuses.append(status)
             return
         self.admitted.append((context.number, index))
-        ref_error = any(context.slots[e["slot"]].error for e in desc.dpb if e["mark"])
+        refs = [e for e in desc.dpb if e["mark"] != D["MARK_UNUSED"]]
+        if desc.conceal != D["DC_NONE"]:
+            refs.append(desc.dpb[desc.conceal])
+        ref_error = any(context.slots[e["slot"]].error for e in refs)
         flags = (1 << D["ERRF_REF_ERROR"]) if ref_error else 0
         result = D["RESULT_DECODED"]
-        loose = False
-        if outcome:
-            result = outcome.get("result", result)
-            flags |= outcome.get("flags", 0)
-            loose = outcome.get("loose", False)
-        if result == D["RESULT_DECODED"] and flags & ~(1 << D["ERRF_REF_ERROR"]):
-            result = D["RESULT_CONCEALED"]
+        outcome = outcome or {}
+        result = outcome.get("result", result)
+        flags |= outcome.get("flags", 0)
         decoded = desc.mbs if result == D["RESULT_DECODED"] else 0
-        status = Status(context.number, seq, index, result, flags=flags, decoded=decoded)
-        if result != D["RESULT_DECODED"] or loose:
+        concealed = 0
+        errmap = 0
+        if outcome.get("all_concealed"):
+            concealed = desc.mbs
+            errmap = (1 << desc.height) - 1
+        status = Status(context.number, seq, index, result, flags=flags, decoded=decoded,
+                        concealed=concealed, errmap=errmap)
+        if outcome.get("loose") or (result != D["RESULT_DECODED"] and
+                                    not outcome.get("all_concealed")):
             status.loosen_counts(desc.mbs)
             status.loosen_map()
-        if outcome and "flags_mask" in outcome:
+        if "flags_mask" in outcome:
             status.masks[D["ST_WORD_FLAGS"]] = outcome["flags_mask"]
-        if outcome and "anyof" in outcome:
+        if "anyof" in outcome:
             status.anyof = outcome["anyof"]
-        if outcome and outcome.get("any_result"):
+        if outcome.get("any_result"):
             status.masks[0] &= ~(0xFF << D["ST_W0_RESULT"][1])
+        if outcome.get("unchecked"):
+            status.masks = [0] * STATUS_WORDS
+            status.total = 0
+            status.anyof = 0
         context.statuses.append(status)
         slot = context.slots[desc.out_slot]
         slot.valid = True
         slot.base = desc.out_base
-        slot.error = result in (D["RESULT_CONCEALED"], D["RESULT_TIMEOUT"])
+        slot.size = picbuf.buffer_size(desc.width, desc.height)
+        # the error flag is set when the status is written, from what the
+        # picture actually reported; with loose flags the worst case is taken
+        slot.error = result != D["RESULT_DECODED"] or flags != 0 or \
+            outcome.get("flags_mask", ALL) != ALL
+        status.clean = result == D["RESULT_DECODED"] and flags == 0 and \
+            status.masks[D["ST_WORD_FLAGS"]] == ALL and status.masks[0] == ALL
 
 
 # ----------------------------------------------------------------------------

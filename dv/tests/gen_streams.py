@@ -27,6 +27,7 @@ CASES_DIR = os.path.join(HERE, "cases")
 # weighted prediction and flat scaling, so they need no later feature.
 BASE_IP = ["-bf", "0", "-8x8dct", "0", "-weightp", "0", "-refs", "2"]
 INTRA = ["-g", "1", "-bf", "0", "-8x8dct", "0"]
+IDR3 = ["-g", "3", "-keyint_min", "3", "-sc_threshold", "0"]
 BFEAT = ["-bf", "2", "-b-pyramid", "normal", "-weightp", "2", "-8x8dct", "1", "-refs", "3"]
 
 
@@ -63,6 +64,9 @@ CASES = {
     "odd_80x48":    ("mandelbrot", 80,   48, 4, 28, 0, BASE_IP, "yuv"),
     "odd_112x80":   ("testsrc",   112,   80, 4, 24, 1, BASE_IP, "yuv"),
     "one_mb_wide":  ("noise",      16,   64, 4, 26, 1, BASE_IP, "yuv"),
+    "idr_cabac":    ("noise",      80,   48, 6, 26, 1, BASE_IP + IDR3, "yuv"),
+    "idr_slices":   ("testsrc",   112,   80, 6, 26, 1, BASE_IP + IDR3 +
+                     ["-x264-params", "slices=3"], "yuv"),
     "max_width":    ("testsrc2", 7680,   32, 2, 30, 1, BASE_IP, "md5"),
     "b_spatial_cabac":  ("noise",     80, 48, 7, 26, 1, BFEAT + ["-direct-pred", "spatial"],
                          "yuv"),

@@ -399,8 +399,8 @@ module tb_top;
                            st_exp[found].anyof));
             return;
         end
-        $display("[%0d] ctx %0d status %0d: result %0d reject %0d flags %h decoded %0d "
-                 "concealed %0d ed %0d re %0d", cycles, ctx, st_exp[found].seq,
+        $display("[%0d] ctx %0d status %0d: result %0d reject %0d flags %h mbs %0d+%0d cycles %0d,%0d",
+                 cycles, ctx, st_exp[found].seq,
                  seen[`LV_ST_W0_RESULT], seen[`LV_ST_W0_REJECT], seen[63:32],
                  seen[32*`LV_ST_WORD_DECODED+:32], seen[32*`LV_ST_WORD_CONCEALED+:32],
                  seen[32*`LV_ST_WORD_ED_CYCLES+:32], seen[32*`LV_ST_WORD_RE_CYCLES+:32]);

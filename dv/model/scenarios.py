@@ -1,0 +1,325 @@
+# ============================================================================
+# scenarios.py : stimulus of each top-level test
+# ============================================================================
+"""One function per top-level test. Each builds its jobs on a Bench, applies
+its mutations, and writes the register and wait commands. Expected status
+entries come from the transaction-level model and expected pictures from
+ffmpeg, or from the specification's fill value where a picture is filled."""
+
+import os
+import random
+import struct
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import host  # noqa: E402
+
+D = host.D
+ALL = 0xFFFF_FFFF
+
+
+def errf(*names):
+    value = 0
+    for name in names:
+        value |= 1 << D["ERRF_" + name]
+    return value
+
+
+def set_word(pic, offset, value):
+    old = pic.patch
+
+    def patch(picture):
+        if old:
+            old(picture)
+        struct.pack_into("<I", picture.descriptor, offset, value & ALL)
+    pic.patch = patch
+
+
+def patch_field(pic, offset, bits, value):
+    old = pic.patch
+
+    def patch(picture):
+        if old:
+            old(picture)
+        word = struct.unpack_from("<I", picture.descriptor, offset)[0]
+        high, low = bits
+        mask = ((1 << (high - low + 1)) - 1) << low
+        word = (word & ~mask) | ((value << low) & mask)
+        struct.pack_into("<I", picture.descriptor, offset, word)
+    pic.patch = patch
+
+
+def prepare(job):
+    for pic in job.pictures:
+        pic.patch = None
+        pic.check = None
+
+
+def run_all(bench, wd_limit=None, irq=False):
+    """Place, set up, queue everything and wait for every context."""
+    bench.place()
+    bench.global_setup(wd_limit=wd_limit, irq=irq)
+    for job in bench.jobs:
+        bench.produce(job)
+    for job in bench.jobs:
+        bench.wait(job)
+
+
+def simple(*cases, irq=False, sync=False):
+    def scenario(bench):
+        for ctx, case in enumerate(cases):
+            prepare(bench.add_job(case, ctx, sync=sync))
+        run_all(bench, irq=irq)
+    return scenario
+
+
+# ----------------------------------------------------------------------------
+# Error tests
+# ----------------------------------------------------------------------------
+REJECT_KINDS = ["magic", "geometry", "unsupported", "field_range", "out_slot", "out_align",
+                "dpb_count", "ref_self", "ref_invalid", "bitstream", "conceal_ref", "axi",
+                "two_checks"]
+
+
+def reject_patch(bench, pic, kind):
+    if kind == "magic":
+        set_word(pic, D["D_MAGIC"], 0x1234_5678)
+    elif kind == "geometry":
+        patch_field(pic, D["D_GEOMETRY"], D["DG_WIDTH"], 0)
+    elif kind == "unsupported":
+        patch_field(pic, D["D_SPS"], D["DS_CHROMA_FMT"], 2)
+    elif kind == "field_range":
+        patch_field(pic, D["D_PPS"], D["DP_INIT_QP"], 52)
+    elif kind == "out_slot":
+        set_word(pic, D["D_OUT_SLOT"], pic.slot + 32)
+    elif kind == "out_align":
+        set_word(pic, D["D_OUT_BASE_LO"], pic.base + 0x800)
+    elif kind == "dpb_count":
+        set_word(pic, D["D_NUM_DPB"], 17)
+    elif kind == "ref_self":
+        patch_field(pic, D["D_DPB0"], D["DE_SLOT"], pic.slot)
+    elif kind == "ref_invalid":
+        patch_field(pic, D["D_DPB0"], D["DE_SLOT"], 30)
+    elif kind == "bitstream":
+        set_word(pic, D["D_BS_LEN"], 0)
+    elif kind == "conceal_ref":
+        set_word(pic, D["D_CONCEAL"], len(pic.dpb))
+    elif kind == "two_checks":
+        # geometry and output slot both wrong: the geometry check comes first
+        patch_field(pic, D["D_GEOMETRY"], D["DG_HEIGHT"], 0)
+        set_word(pic, D["D_OUT_SLOT"], 40)
+    elif kind == "axi":
+        pic.desc_axi_error = True
+
+
+def err_reject(bench):
+    jobs = []
+    for ctx, kind in enumerate(REJECT_KINDS):
+        job = bench.add_job("p_cavlc", ctx)
+        prepare(job)
+        reject_patch(bench, job.pictures[1], kind)
+        jobs.append((job, kind))
+    bench.place()
+    for job, kind in jobs:
+        if kind == "axi":
+            pic = job.pictures[1]
+            bench.commands.append("DRAMERR %010x %010x 1 0 2" % (
+                pic.desc_addr, pic.desc_addr + D["DESC_BYTES"] - 1))
+    bench.global_setup()
+    for job, _ in jobs:
+        bench.produce(job)
+    for job, _ in jobs:
+        bench.wait(job)
+    bench.read(D["R_ERROR"], 1 << D["GERR_DESC_AXI"], 1 << D["GERR_DESC_AXI"])
+
+
+def truncate_slice(pic, index, fraction):
+    """Cut one slice NAL unit of the picture after the given fraction."""
+    units = []
+    for slc in pic.slices:
+        nal = slc["nal"]
+        if len(units) == index:
+            nal = nal[:max(8, int(len(nal) * fraction))]
+        units.append(nal)
+    pic.bitstream = b"".join(units)
+
+
+def err_trunc_cabac(bench):
+    job = bench.add_job("idr_cabac", 0)
+    prepare(job)
+    truncate_slice(job.pictures[1], 0, 0.5)
+    job.outcomes[1] = {"result": D["RESULT_CONCEALED"], "flags": 0,
+                       "flags_mask": ALL & ~errf("OVERRUN", "ENTROPY"),
+                       "anyof": errf("OVERRUN", "ENTROPY")}
+    run_all(bench)
+
+
+def err_missing_slice(bench):
+    # the IDR conceals by DC (no reference), the P picture by copy
+    for ctx, number in enumerate((0, 1)):
+        job = bench.add_job("idr_slices", ctx)
+        prepare(job)
+        pic = job.pictures[number]
+        pic.bitstream = b"".join(s["nal"] for i, s in enumerate(pic.slices) if i != 1)
+        job.outcomes[number] = {"result": D["RESULT_CONCEALED"],
+                                "flags": errf("MISSING_MB")}
+    run_all(bench)
+
+
+def err_watchdog(bench):
+    job = bench.add_job("i_cabac", 0)
+    prepare(job)
+    bench.place()
+    bench.global_setup(wd_limit=0)
+    # a zero limit times the picture out at once, so every MB is filled with 128
+    job.outcomes[0] = {"result": D["RESULT_TIMEOUT"], "flags": 0,
+                       "flags_mask": ALL & ~errf("WD_ED", "WD_RE", "MISSING_MB"),
+                       "anyof": errf("WD_ED", "WD_RE"), "all_concealed": True}
+    job.pictures[0].check = "gray"
+    bench.produce(job, 1)
+    bench.wait(job)
+    bench.write(D["R_WD_LIMIT"], D["WD_LIMIT_RESET"])
+    bench.produce(job)
+    bench.wait(job)
+
+
+def err_axi(bench):
+    bitstream = bench.add_job("i_cabac", 0)
+    descriptor = bench.add_job("i_cavlc", 1)
+    write = bench.add_job("i_cabac", 2)
+    status = bench.add_job("i_cavlc", 3)
+    for job in bench.jobs:
+        prepare(job)
+
+    # bitstream read error: zero data, no slice found, every MB concealed by DC
+    bitstream.outcomes[1] = {"result": D["RESULT_CONCEALED"], "flags": errf("AXI"),
+                             "flags_mask": ALL & ~errf("NO_SLICE", "MISSING_MB"),
+                             "all_concealed": True}
+    bitstream.pictures[1].check = "gray"
+    descriptor.pictures[0].desc_axi_error = True
+    # pixel write error: every MB still reconstructed, the flag reported
+    write.outcomes[0] = {"result": D["RESULT_DECODED"], "flags": errf("AXI")}
+    write.pictures[0].check = "skip"
+    # status write error: the entry is lost but the index advances
+    status.outcomes[0] = {"unchecked": True}
+    bench.place()
+
+    pic = bitstream.pictures[1]
+    bench.commands.append("DRAMERR %010x %010x 1 0 2" % (pic.bs_addr,
+                                                         pic.bs_addr + len(pic.bitstream) - 1))
+    pic = descriptor.pictures[0]
+    bench.commands.append("DRAMERR %010x %010x 1 0 2" % (pic.desc_addr,
+                                                         pic.desc_addr + D["DESC_BYTES"] - 1))
+    pic = write.pictures[0]
+    bench.commands.append("DRAMERR %010x %010x 0 1 2" % (pic.base, pic.base + 4095))
+    bench.commands.append("DRAMERR %010x %010x 0 1 3" % (
+        status.stat_base, status.stat_base + D["STATUS_BYTES"] - 1))
+    bench.global_setup()
+    for job in bench.jobs:
+        bench.produce(job)
+    for job in bench.jobs:
+        bench.wait(job)
+    both = (1 << D["GERR_DESC_AXI"]) | (1 << D["GERR_STATUS_AXI"])
+    bench.read(D["R_ERROR"], both, both)
+    bench.write(D["R_ERROR"], both)
+    bench.read(D["R_ERROR"], 0, both)
+
+
+def err_hostile(bench):
+    intact = bench.add_job("p_cavlc", 0)
+    hostile = bench.add_job("p_cabac", 1)
+    prepare(intact)
+    prepare(hostile)
+    generator = random.Random(1234)
+    for pic in hostile.pictures:
+        units = []
+        for slc in pic.slices:
+            nal = bytearray(slc["nal"])
+            # keep the start code, NAL header and first header bytes
+            for index in range(9, len(nal)):
+                nal[index] = generator.randrange(256)
+            units.append(bytes(nal))
+        pic.bitstream = b"".join(units)
+        hostile.outcomes[pic.number] = {"any_result": True, "flags": 0, "flags_mask": 0,
+                                        "loose": True}
+    # a length far beyond the stream: the decoder reads whatever follows
+    last = hostile.pictures[-1]
+    old = last.patch
+
+    def oversize(picture):
+        if old:
+            old(picture)
+        struct.pack_into("<I", picture.descriptor, D["D_BS_LEN"], len(picture.bitstream) + 65536)
+    last.patch = oversize
+    run_all(bench)
+
+
+# ----------------------------------------------------------------------------
+# Reset tests
+# ----------------------------------------------------------------------------
+def reset_mid(bench):
+    job = bench.add_job("p_cabac", 0)
+    prepare(job)
+    bench.place()
+    for cycles in (600, 4000):
+        bench.global_setup()
+        bench.produce_unchecked(job, len(job.pictures))
+        bench.commands.append("IDLE %d" % cycles)
+        bench.reset(20, 0)
+    bench.global_setup()
+    bench.produce(job)
+    bench.wait(job)
+
+
+def reset_first_access(bench):
+    job = bench.add_job("i_cabac", 0)
+    prepare(job)
+    bench.place()
+    bench.reset(20, 1)
+    bench.reset(20, 2)
+    bench.reset(20, 0)
+    full = not bench.edge
+    resets = [
+        ("ID", D["ID_VALUE"]), ("VERSION", D["VERSION_VALUE"]),
+        ("BUILD", 0x11002024 if full else 0x00801011),
+        ("MAX_SIZE", 0x010E01E0 if full else 0x00440078),
+        ("CTRL", 0), ("RWS_THRESH", D["RWS_THRESH_RESET"]), ("WD_LIMIT", D["WD_LIMIT_RESET"]),
+        ("IRQ_STATUS", 0), ("IRQ_ENABLE", 0), ("CTX_PENDING", 0), ("CTX_PENDING_EN", 0),
+        ("ERROR", 0), ("STATUS", 1 << D["GS_IDLE"]), ("RING0_BASE_LO", 0),
+        ("RING0_SIZE", 0), ("PERF_CTRL", 1 << D["PC_ENABLE"])]
+    for name, value in resets:
+        bench.read(D["R_" + name], value)
+    for name in ("CTRL", "STATE", "DESC_BASE_LO", "DESC_SIZE", "DESC_PROD", "DESC_CONS",
+                 "STAT_SIZE", "STAT_WR", "STAT_RD"):
+        bench.read(host.ctx_reg(0, name), 0)
+    bench.global_setup()
+    bench.produce(job)
+    bench.wait(job)
+
+
+# ----------------------------------------------------------------------------
+# Table
+# ----------------------------------------------------------------------------
+SCENARIOS = {
+    "i_cabac": simple("i_cabac"),
+    "i_cavlc": simple("i_cavlc", irq=True),
+    "p_cabac": simple("p_cabac"),
+    "p_cavlc": simple("p_cavlc"),
+    "slices": simple("slices_cabac", "slices_cavlc"),
+    "qp18": simple("qp18", "qp18_cavlc"),
+    "qp_range": simple("qp10", "qp34", "qp51"),
+    "odd_size": simple("odd_48x32", "odd_80x48", "odd_112x80"),
+    "one_mb_wide": simple("one_mb_wide"),
+    "max_width": simple("max_width"),
+    "bframes": simple("b_spatial_cabac", "b_temporal_cabac", "b_spatial_cavlc",
+                      "b_temporal_cavlc", "b_cqm_cabac"),
+    "err_reject": err_reject,
+    "err_trunc_cabac": err_trunc_cabac,
+    "err_missing_slice": err_missing_slice,
+    "err_watchdog": err_watchdog,
+    "err_axi": err_axi,
+    "err_hostile": err_hostile,
+    "reset_mid": reset_mid,
+    "reset_first_access": reset_first_access,
+    "random_state": simple("i_cabac"),
+}
