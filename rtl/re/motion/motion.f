@@ -1,4 +1,5 @@
 +incdir+../../include
+-F ../pixel/pixel.f
 lv_inter_luma.v
 lv_inter_chroma.v
 lv_inter.v
@@ -7,4 +8,8 @@ lv_mvd_emit.v
 lv_mvd.v
 lv_ref_asm.v
 lv_ref_fetch.v
+lv_rec_check.v
+lv_rec_ring.v
+lv_rec_emit.v
+lv_rec_rd.v
 lv_engine.v

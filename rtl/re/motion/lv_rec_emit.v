@@ -1,0 +1,671 @@
+// ============================================================================
+// lv_rec_emit.v : MB information, motion syntax and coefficient output
+// ============================================================================
+`include "lv_defs.vh"
+
+// Whole record words arrive and only their fields are read.
+/* verilator lint_off UNUSEDSIGNAL */
+module lv_rec_emit (
+    input wire clk,
+    input wire rst_n,
+    input wire conceal_copy,
+
+    // Jobs from the record checker
+    input  wire         s_job_valid,
+    output wire         s_job_ready,
+    input  wire [264:0] s_job_data,
+
+    // Record buffer banks
+    output wire [  3:0] bank_rd_en,
+    output wire [ 27:0] bank_rd_row,
+    input  wire [255:0] bank_rd_data,
+    output wire         release_valid,
+    output wire         release_half,
+    output wire         pic_done,
+
+    // MB information
+    output wire                 m_mbi_valid,
+    input  wire                 m_mbi_ready,
+    output wire [`LV_MBI_W-1:0] m_mbi_data,
+
+    // Coefficients
+    output wire                       m_coef_valid,
+    input  wire                       m_coef_ready,
+    output wire [`LV_COEF_BEAT_W-1:0] m_coef_data,
+    output wire [      `LV_CAT_W-1:0] m_coef_cat,
+    output wire [                3:0] m_coef_idx,
+    output wire [                2:0] m_coef_beat,
+    output wire                       m_coef_blk_last,
+    output wire                       m_coef_mb_last,
+
+    // Motion syntax
+    output wire                      m_mvs_valid,
+    input  wire                      m_mvs_ready,
+    output wire [`LV_REC_WORD_W-1:0] m_mvs_data,
+    output wire [               1:0] m_mvs_kind,
+    output wire                      m_mvs_last,
+
+    // Scaling lists
+    output wire                      sl_wr_valid,
+    output wire [               4:0] sl_wr_index,
+    output wire [`LV_REC_WORD_W-1:0] sl_wr_data,
+    output wire                      sl_flat
+);
+    /* verilator lint_on UNUSEDSIGNAL */
+    // ------------------------------------------------------------------------
+    // Constants
+    // ------------------------------------------------------------------------
+    localparam WORD_W = `LV_REC_WORD_W;
+
+    localparam JOB_PIC = 3'd0;
+    localparam JOB_SLICE = 3'd1;
+    localparam JOB_MB = 3'd2;
+    localparam JOB_CONCEAL = 3'd3;
+    localparam JOB_END = 3'd4;
+
+    localparam STATE_IDLE = 4'd0;
+    localparam STATE_DPB = 4'd1;
+    localparam STATE_SCALING = 4'd2;
+    localparam STATE_LISTS = 4'd3;
+    localparam STATE_MBI = 4'd4;
+    localparam STATE_MVS_HEAD = 4'd5;
+    localparam STATE_MVD = 4'd6;
+    localparam STATE_BLOCK_HEAD = 4'd7;
+    localparam STATE_BLOCK_COEF = 4'd8;
+    localparam STATE_PCM = 4'd9;
+    localparam STATE_NONE = 4'd10;
+    localparam STATE_DRAIN = 4'd11;
+
+    localparam CONCEAL_QP = 6'd26;
+    localparam DC_MODE = 2'd2;
+
+    // ------------------------------------------------------------------------
+    // Job registers
+    // ------------------------------------------------------------------------
+    reg  [          3:0] state_reg;
+    reg  [          2:0] job_type_reg;
+    reg                  job_half_reg;
+    reg  [         16:0] job_addr_reg;
+    reg  [`LV_MBX_W-1:0] job_x_reg;
+    reg  [`LV_MBY_W-1:0] job_y_reg;
+    reg  [         15:0] job_slice_reg;
+    reg                  job_first_reg;
+    reg                  job_last_reg;
+    reg  [         15:0] job_nz_reg;
+    // Only the MB fields of the header word are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg  [   WORD_W-1:0] job_word0_reg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg  [   WORD_W-1:0] job_word1_reg;
+    reg  [   WORD_W-1:0] job_word2_reg;
+
+    wire                 take_job = (state_reg == STATE_IDLE) && s_job_valid;
+    assign s_job_ready = take_job;
+
+    wire [       2:0] in_type = s_job_data[264:262];
+    wire [WORD_W-1:0] in_word0 = s_job_data[191:128];
+
+    // Picture and slice fields
+    reg               cip_reg;
+    reg  [       4:0] cqp_offset_reg;
+    reg  [       4:0] cqp_offset2_reg;
+    reg               flat_reg;
+    reg  [       1:0] dbk_idc_reg;
+    reg  [       3:0] alpha_reg;
+    reg  [       3:0] beta_reg;
+
+    assign sl_flat = flat_reg;
+
+    // ------------------------------------------------------------------------
+    // Record buffer window: four consecutive words from a word index
+    // ------------------------------------------------------------------------
+    reg [8:0] window_index_reg;
+    reg window_valid_reg;
+    wire [2:0] window_consume;
+    wire window_start;
+    wire [8:0] window_start_index;
+    wire [             8:0] read_index = window_start ? window_start_index :
+        window_index_reg + {6'd0, window_consume};
+    wire read_go = window_start || (window_consume != 3'd0);
+
+    reg [27:0] rows;
+    reg [1:0] bank_offset;
+    // Only the row bits of the word index address a bank.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [8:0] bank_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    integer bank;
+    always @(*) begin
+        for (bank = 0; bank < 4; bank = bank + 1) begin
+            bank_offset = bank[1:0] - read_index[1:0];
+            bank_word = read_index + {7'd0, bank_offset};
+            rows[7*bank+:7] = {job_half_reg, bank_word[7:2]};
+        end
+    end
+    assign bank_rd_en  = {4{read_go}};
+    assign bank_rd_row = rows;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            window_valid_reg <= 1'b0;
+            window_index_reg <= 9'd0;
+        end else if (read_go) begin
+            window_valid_reg <= 1'b1;
+            window_index_reg <= read_index;
+        end else if (state_reg == STATE_IDLE) begin
+            window_valid_reg <= 1'b0;
+        end
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    function [WORD_W-1:0] window_word;
+        input [255:0] data;
+        input [8:0] index;
+        input [1:0] offset;
+        reg [1:0] position;
+        begin
+            position    = index[1:0] + offset;
+            window_word = data[WORD_W*position+:WORD_W];
+        end
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    wire [   WORD_W-1:0] word0 = window_word(bank_rd_data, window_index_reg, 2'd0);
+
+    // ------------------------------------------------------------------------
+    // MB fields
+    // ------------------------------------------------------------------------
+    wire [          5:0] nmvd = job_word0_reg[`LV_MB_NMVD];
+    wire [          8:0] length = job_word0_reg[`LV_REC_LEN];
+    wire [          8:0] mvd_end = 9'd3 + {4'd0, nmvd[5:1]} + {8'd0, nmvd[0]};
+    wire                 is_pcm = job_word0_reg[`LV_MB_KIND] == `LV_KIND_I_PCM;
+
+    // ------------------------------------------------------------------------
+    // Output registers
+    // ------------------------------------------------------------------------
+    reg                  mbi_valid_reg;
+    reg  [`LV_MBI_W-1:0] mbi_data_reg;
+    reg                  mvs_valid_reg;
+    reg  [   WORD_W-1:0] mvs_data_reg;
+    reg  [          1:0] mvs_kind_reg;
+    reg                  mvs_last_reg;
+    reg                  sl_valid_reg;
+    reg  [          4:0] sl_index_reg;
+    reg  [   WORD_W-1:0] sl_data_reg;
+
+    wire                 mbi_free = !mbi_valid_reg || m_mbi_ready;
+    wire                 mvs_free = !mvs_valid_reg || m_mvs_ready;
+
+    // ------------------------------------------------------------------------
+    // Dense blocks, two buffers
+    // ------------------------------------------------------------------------
+    reg  [         15:0] dense_reg                                                 [0:127];
+    reg  [          1:0] dense_full_reg;
+    reg  [`LV_CAT_W-1:0] dense_cat_reg                                             [  0:1];
+    reg  [          3:0] dense_idx_reg                                             [  0:1];
+    reg                  dense_last_reg                                            [  0:1];
+    reg                  fill_sel_reg;
+    reg                  out_sel_reg;
+    reg  [          2:0] out_beat_reg;
+    reg  [          8:0] words_left_reg;
+
+    function [3:0] cat_beats;
+        input [`LV_CAT_W-1:0] category;
+        begin
+            case (category)
+                `LV_CAT_LUMA_8X8:             cat_beats = 4'd8;
+                `LV_CAT_CB_DC, `LV_CAT_CR_DC: cat_beats = 4'd1;
+                default:                      cat_beats = 4'd2;
+            endcase
+        end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Coefficient output register
+    // ------------------------------------------------------------------------
+    reg coef_valid_reg;
+    reg [127:0] coef_data_reg;
+    reg [`LV_CAT_W-1:0] coef_cat_reg;
+    reg [3:0] coef_idx_reg;
+    reg [2:0] coef_beat_reg;
+    reg coef_blk_last_reg;
+    reg coef_mb_last_reg;
+    wire coef_free = !coef_valid_reg || m_coef_ready;
+
+    wire dense_busy = |dense_full_reg;
+    wire [3:0] out_beats = cat_beats(dense_cat_reg[out_sel_reg]);
+    wire dense_out_go = dense_full_reg[out_sel_reg] && coef_free;
+    wire dense_out_last = dense_out_go && ({1'b0, out_beat_reg} == out_beats - 1'b1);
+
+    reg [127:0] dense_beat;
+    integer lane;
+    always @(*) begin
+        for (lane = 0; lane < 8; lane = lane + 1) begin
+            dense_beat[16*lane+:16] = dense_reg[{out_sel_reg, out_beat_reg, lane[2:0]}];
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Sequencer
+    // ------------------------------------------------------------------------
+    wire       walk_head = (state_reg == STATE_BLOCK_HEAD) && window_valid_reg
+        && !dense_full_reg[fill_sel_reg];
+    wire [3:0] head_cat = word0[`LV_BLK_CAT];
+    wire [6:0] head_count = word0[`LV_BLK_NCOEF];
+    wire [8:0] head_words = {3'd0, head_count[6:1]} + {8'd0, head_count[0]};
+
+    wire walk_coef = (state_reg == STATE_BLOCK_COEF) && window_valid_reg;
+    wire [2:0] coef_take = (words_left_reg > 9'd4) ? 3'd4 : words_left_reg[2:0];
+    wire block_done = walk_coef && (words_left_reg == {6'd0, coef_take});
+    wire [8:0] after_block = window_index_reg + {6'd0, coef_take};
+
+    wire dpb_go = (state_reg == STATE_DPB) && window_valid_reg && mvs_free;
+    wire scaling_go = (state_reg == STATE_SCALING) && window_valid_reg;
+    wire lists_go = (state_reg == STATE_LISTS) && window_valid_reg && mvs_free;
+    wire mvd_go = (state_reg == STATE_MVD) && window_valid_reg && mvs_free;
+    wire pcm_go = (state_reg == STATE_PCM) && window_valid_reg && coef_free && !dense_busy;
+
+    assign window_consume = (dpb_go || scaling_go || lists_go || mvd_go || walk_head || pcm_go) ?
+        3'd1 : (walk_coef ? coef_take : 3'd0);
+
+    reg       start_read;
+    reg [8:0] start_index;
+    assign window_start       = start_read;
+    assign window_start_index = start_index;
+
+    reg release_pulse;
+    reg done_pulse;
+    assign release_valid = release_pulse;
+    assign release_half  = job_half_reg;
+    assign pic_done      = done_pulse;
+
+    always @(*) begin
+        start_read  = 1'b0;
+        start_index = 9'd0;
+        if (take_job) begin
+            case (in_type)
+                JOB_PIC: begin
+                    start_read  = 1'b1;
+                    start_index = 9'd2;
+                end
+                JOB_SLICE: begin
+                    start_read  = 1'b1;
+                    start_index = 9'd1;
+                end
+                default: start_read = 1'b0;
+            endcase
+        end else if ((state_reg == STATE_MVS_HEAD) && mvs_free) begin
+            start_read  = 1'b1;
+            start_index = (nmvd != 6'd0) ? 9'd3 : mvd_end;
+        end
+    end
+
+    reg [8:0] pcm_count_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg     <= STATE_IDLE;
+            release_pulse <= 1'b0;
+            done_pulse    <= 1'b0;
+            fill_sel_reg  <= 1'b0;
+            flat_reg      <= 1'b1;
+        end else begin
+            release_pulse <= 1'b0;
+            done_pulse    <= 1'b0;
+            case (state_reg)
+                STATE_IDLE: begin
+                    if (take_job) begin
+                        case (in_type)
+                            JOB_PIC:   state_reg <= STATE_DPB;
+                            JOB_SLICE: state_reg <= STATE_LISTS;
+                            JOB_END:   state_reg <= STATE_DRAIN;
+                            default:   state_reg <= STATE_MBI;
+                        endcase
+                        if (in_type == JOB_PIC) begin
+                            cip_reg         <= in_word0[`LV_PIC_CIP];
+                            cqp_offset_reg  <= in_word0[`LV_PIC_CQP_OFFSET];
+                            cqp_offset2_reg <= in_word0[`LV_PIC_CQP_OFFSET2];
+                            flat_reg        <= !in_word0[`LV_PIC_SCALING];
+                        end
+                        if (in_type == JOB_SLICE) begin
+                            dbk_idc_reg <= in_word0[`LV_SLC_DBK_IDC];
+                            alpha_reg   <= in_word0[`LV_SLC_ALPHA];
+                            beta_reg    <= in_word0[`LV_SLC_BETA];
+                        end
+                    end
+                end
+                STATE_DPB: begin
+                    if (dpb_go && (window_index_reg == 9'd17)) begin
+                        state_reg <= STATE_SCALING;
+                    end
+                end
+                STATE_SCALING: begin
+                    if (scaling_go && (window_index_reg == 9'd45)) begin
+                        state_reg     <= STATE_IDLE;
+                        release_pulse <= 1'b1;
+                    end
+                end
+                STATE_LISTS: begin
+                    if (lists_go && (window_index_reg == 9'd4)) begin
+                        state_reg     <= STATE_IDLE;
+                        release_pulse <= 1'b1;
+                    end
+                end
+                STATE_MBI: begin
+                    if (mbi_free) begin
+                        state_reg <= STATE_MVS_HEAD;
+                    end
+                end
+                STATE_MVS_HEAD: begin
+                    if (mvs_free) begin
+                        if (job_type_reg == JOB_CONCEAL) begin
+                            state_reg <= STATE_NONE;
+                        end else if (nmvd != 6'd0) begin
+                            state_reg <= STATE_MVD;
+                        end else if (is_pcm) begin
+                            state_reg <= STATE_PCM;
+                        end else if (length == mvd_end) begin
+                            state_reg <= STATE_NONE;
+                        end else begin
+                            state_reg <= STATE_BLOCK_HEAD;
+                        end
+                        pcm_count_reg <= 9'd0;
+                    end
+                end
+                STATE_MVD: begin
+                    if (mvd_go && (window_index_reg + 1'b1 == mvd_end)) begin
+                        if (is_pcm) begin
+                            state_reg <= STATE_PCM;
+                        end else if (length == mvd_end) begin
+                            state_reg <= STATE_NONE;
+                        end else begin
+                            state_reg <= STATE_BLOCK_HEAD;
+                        end
+                    end
+                end
+                STATE_BLOCK_HEAD: begin
+                    if (walk_head) begin
+                        state_reg <= STATE_BLOCK_COEF;
+                    end
+                end
+                STATE_BLOCK_COEF: begin
+                    if (block_done) begin
+                        fill_sel_reg <= !fill_sel_reg;
+                        if (after_block == length) begin
+                            state_reg     <= STATE_IDLE;
+                            release_pulse <= 1'b1;
+                        end else begin
+                            state_reg <= STATE_BLOCK_HEAD;
+                        end
+                    end
+                end
+                STATE_PCM: begin
+                    if (pcm_go) begin
+                        pcm_count_reg <= pcm_count_reg + 1'b1;
+                        if (pcm_count_reg == 9'd47) begin
+                            state_reg     <= STATE_IDLE;
+                            release_pulse <= 1'b1;
+                        end
+                    end
+                end
+                STATE_NONE: begin
+                    if (coef_free && !dense_busy) begin
+                        state_reg     <= STATE_IDLE;
+                        release_pulse <= (job_type_reg == JOB_MB);
+                    end
+                end
+                STATE_DRAIN: begin
+                    // The end of picture waits for the last dense block and
+                    // every output register.
+                    if (!dense_busy && !coef_valid_reg && !mbi_valid_reg && !mvs_valid_reg) begin
+                        state_reg  <= STATE_IDLE;
+                        done_pulse <= 1'b1;
+                    end
+                end
+                default: begin
+                    state_reg <= STATE_IDLE;
+                end
+            endcase
+        end
+    end
+
+    always @(posedge clk) begin
+        if (take_job) begin
+            job_type_reg  <= in_type;
+            job_half_reg  <= s_job_data[261];
+            job_addr_reg  <= s_job_data[260:244];
+            job_x_reg     <= s_job_data[243:235];
+            job_y_reg     <= s_job_data[234:226];
+            job_slice_reg <= s_job_data[225:210];
+            job_first_reg <= s_job_data[209];
+            job_last_reg  <= s_job_data[208];
+            job_nz_reg    <= s_job_data[207:192];
+            job_word0_reg <= in_word0;
+            job_word1_reg <= s_job_data[127:64];
+            job_word2_reg <= s_job_data[63:0];
+        end
+        if (walk_head) begin
+            dense_cat_reg[fill_sel_reg] <= head_cat;
+            dense_idx_reg[fill_sel_reg] <= word0[`LV_BLK_IDX];
+            words_left_reg              <= head_words;
+        end else if (walk_coef) begin
+            words_left_reg <= words_left_reg - {6'd0, coef_take};
+        end
+        if (block_done) begin
+            dense_last_reg[fill_sel_reg] <= (after_block == length);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // MB information
+    // ------------------------------------------------------------------------
+    reg [`LV_MBI_W-1:0] mbi_next;
+    always @(*) begin
+        mbi_next                      = {`LV_MBI_W{1'b0}};
+        mbi_next[`LV_MBI_ADDR]        = job_addr_reg;
+        mbi_next[`LV_MBI_X]           = job_x_reg;
+        mbi_next[`LV_MBI_Y]           = job_y_reg;
+        mbi_next[`LV_MBI_CIP]         = cip_reg;
+        mbi_next[`LV_MBI_SLICE]       = job_slice_reg;
+        mbi_next[`LV_MBI_CQP_OFFSET]  = cqp_offset_reg;
+        mbi_next[`LV_MBI_CQP_OFFSET2] = cqp_offset2_reg;
+        mbi_next[`LV_MBI_FIRST]       = job_first_reg;
+        mbi_next[`LV_MBI_LAST]        = job_last_reg;
+        if (job_type_reg == JOB_CONCEAL) begin
+            mbi_next[`LV_MBI_KIND]     = conceal_copy ? `LV_KIND_P_SKIP : `LV_KIND_I_16X16;
+            mbi_next[`LV_MBI_I16_MODE] = DC_MODE;
+            mbi_next[`LV_MBI_QP]       = CONCEAL_QP;
+            mbi_next[`LV_MBI_DBK_IDC]  = 2'd1;
+            mbi_next[`LV_MBI_CONCEAL]  = 1'b1;
+        end else begin
+            mbi_next[`LV_MBI_KIND]        = job_word0_reg[`LV_MB_KIND];
+            mbi_next[`LV_MBI_T8X8]        = job_word0_reg[`LV_MB_T8X8];
+            mbi_next[`LV_MBI_CBP_LUMA]    = job_word0_reg[`LV_MB_CBP_LUMA];
+            mbi_next[`LV_MBI_CBP_CHROMA]  = job_word0_reg[`LV_MB_CBP_CHROMA];
+            mbi_next[`LV_MBI_QP]          = job_word0_reg[`LV_MB_QP];
+            mbi_next[`LV_MBI_I16_MODE]    = job_word0_reg[`LV_MB_I16_MODE];
+            mbi_next[`LV_MBI_CHROMA_MODE] = job_word0_reg[`LV_MB_CHROMA_MODE];
+            mbi_next[`LV_MBI_INTRA_MODES] = job_word2_reg;
+            mbi_next[`LV_MBI_DBK_IDC]     = dbk_idc_reg;
+            mbi_next[`LV_MBI_ALPHA]       = alpha_reg;
+            mbi_next[`LV_MBI_BETA]        = beta_reg;
+            mbi_next[`LV_MBI_NZ_LUMA]     = job_nz_reg;
+            mbi_next[`LV_MBI_PART]        = job_word0_reg[`LV_MB_PART];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            mbi_valid_reg <= 1'b0;
+        end else if ((state_reg == STATE_MBI) && mbi_free) begin
+            mbi_valid_reg <= 1'b1;
+        end else if (m_mbi_ready) begin
+            mbi_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if ((state_reg == STATE_MBI) && mbi_free) begin
+            mbi_data_reg <= mbi_next;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Motion syntax and scaling lists
+    // ------------------------------------------------------------------------
+    wire mvs_head_go = (state_reg == STATE_MVS_HEAD) && mvs_free;
+    wire mvs_load = dpb_go || lists_go || mvd_go || mvs_head_go;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            mvs_valid_reg <= 1'b0;
+            sl_valid_reg  <= 1'b0;
+        end else begin
+            if (mvs_load) begin
+                mvs_valid_reg <= 1'b1;
+            end else if (m_mvs_ready) begin
+                mvs_valid_reg <= 1'b0;
+            end
+            sl_valid_reg <= scaling_go;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (mvs_load) begin
+            if (mvs_head_go) begin
+                mvs_data_reg <= (job_type_reg == JOB_CONCEAL) ? {WORD_W{1'b0}} : job_word1_reg;
+                mvs_kind_reg <= `LV_MVS_MB;
+                mvs_last_reg <= (job_type_reg == JOB_CONCEAL) || (nmvd == 6'd0);
+            end else begin
+                mvs_data_reg <= word0;
+                if (dpb_go) begin
+                    mvs_kind_reg <= `LV_MVS_DPB;
+                    mvs_last_reg <= (window_index_reg == 9'd17);
+                end else if (lists_go) begin
+                    mvs_kind_reg <= `LV_MVS_SLICE;
+                    mvs_last_reg <= (window_index_reg == 9'd4);
+                end else begin
+                    mvs_kind_reg <= `LV_MVS_MVD;
+                    mvs_last_reg <= (window_index_reg + 1'b1 == mvd_end);
+                end
+            end
+        end
+        if (scaling_go) begin
+            sl_index_reg <= window_index_reg[4:0] - 5'd18;
+            sl_data_reg  <= word0;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Coefficient scatter and output
+    // ------------------------------------------------------------------------
+    // Up to eight entries of four coefficient words per cycle
+    reg [WORD_W-1:0] scatter_word;
+    // Bits above the level are zero.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [      31:0] scatter_entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [       7:0] scatter_en;
+    reg [       5:0] scatter_pos   [0:7];
+    reg [      15:0] scatter_level [0:7];
+    integer entry, position;
+    always @(*) begin
+        for (entry = 0; entry < 8; entry = entry + 1) begin
+            scatter_word = window_word(bank_rd_data, window_index_reg, entry[2:1]);
+            scatter_entry = scatter_word[32*entry[0]+:32];
+            scatter_pos[entry] = scatter_entry[`LV_COEF_POS];
+            scatter_level[entry] = scatter_entry[`LV_COEF_LEVEL];
+            scatter_en[entry]    = walk_coef && ((entry[3:1] < {1'b0, coef_take[1:0]})
+                || (coef_take == 3'd4));
+        end
+    end
+
+    always @(posedge clk) begin
+        for (entry = 0; entry < 8; entry = entry + 1) begin
+            if (scatter_en[entry]) begin
+                dense_reg[{fill_sel_reg, scatter_pos[entry]}] <= scatter_level[entry];
+            end
+        end
+        // The buffer is cleared as its last beat leaves.
+        if (dense_out_last) begin
+            for (position = 0; position < 64; position = position + 1) begin
+                dense_reg[{out_sel_reg, position[5:0]}] <= 16'd0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            dense_full_reg <= 2'b00;
+            out_sel_reg    <= 1'b0;
+            out_beat_reg   <= 3'd0;
+            coef_valid_reg <= 1'b0;
+        end else begin
+            if (block_done) begin
+                dense_full_reg[fill_sel_reg] <= 1'b1;
+            end
+            if (dense_out_go) begin
+                out_beat_reg <= dense_out_last ? 3'd0 : out_beat_reg + 1'b1;
+                if (dense_out_last) begin
+                    dense_full_reg[out_sel_reg] <= 1'b0;
+                    out_sel_reg                 <= !out_sel_reg;
+                end
+            end
+            if (dense_out_go || pcm_go || ((state_reg == STATE_NONE) && coef_free && !dense_busy)) begin
+                coef_valid_reg <= 1'b1;
+            end else if (m_coef_ready) begin
+                coef_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    reg [127:0] pcm_beat;
+    always @(*) begin
+        for (lane = 0; lane < 8; lane = lane + 1) begin
+            pcm_beat[16*lane+:16] = {8'd0, word0[8*lane+:8]};
+        end
+    end
+
+    always @(posedge clk) begin
+        if (dense_out_go) begin
+            coef_data_reg     <= dense_beat;
+            coef_cat_reg      <= dense_cat_reg[out_sel_reg];
+            coef_idx_reg      <= dense_idx_reg[out_sel_reg];
+            coef_beat_reg     <= out_beat_reg;
+            coef_blk_last_reg <= dense_out_last;
+            coef_mb_last_reg  <= dense_out_last && dense_last_reg[out_sel_reg];
+        end else if (pcm_go) begin
+            coef_data_reg     <= pcm_beat;
+            coef_cat_reg      <= `LV_CAT_PCM;
+            coef_idx_reg      <= pcm_count_reg[6:3];
+            coef_beat_reg     <= pcm_count_reg[2:0];
+            coef_blk_last_reg <= (pcm_count_reg[2:0] == 3'd7);
+            coef_mb_last_reg  <= (pcm_count_reg == 9'd47);
+        end else if ((state_reg == STATE_NONE) && coef_free && !dense_busy) begin
+            coef_data_reg     <= 128'd0;
+            coef_cat_reg      <= `LV_CAT_NONE;
+            coef_idx_reg      <= 4'd0;
+            coef_beat_reg     <= 3'd0;
+            coef_blk_last_reg <= 1'b1;
+            coef_mb_last_reg  <= 1'b1;
+        end
+    end
+
+    assign m_mbi_valid     = mbi_valid_reg;
+    assign m_mbi_data      = mbi_data_reg;
+    assign m_mvs_valid     = mvs_valid_reg;
+    assign m_mvs_data      = mvs_data_reg;
+    assign m_mvs_kind      = mvs_kind_reg;
+    assign m_mvs_last      = mvs_last_reg;
+    assign sl_wr_valid     = sl_valid_reg;
+    assign sl_wr_index     = sl_index_reg;
+    assign sl_wr_data      = sl_data_reg;
+    assign m_coef_valid    = coef_valid_reg;
+    assign m_coef_data     = coef_data_reg;
+    assign m_coef_cat      = coef_cat_reg;
+    assign m_coef_idx      = coef_idx_reg;
+    assign m_coef_beat     = coef_beat_reg;
+    assign m_coef_blk_last = coef_blk_last_reg;
+    assign m_coef_mb_last  = coef_mb_last_reg;
+
+endmodule

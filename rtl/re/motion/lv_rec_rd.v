@@ -1,0 +1,830 @@
+// ============================================================================
+// lv_rec_rd.v : record reader, checker and concealment insertion
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_rec_rd (
+    input wire clk,
+    input wire rst_n,
+
+    // Picture start
+    input  wire                 s_start_valid,
+    output wire                 s_start_ready,
+    input  wire [`LV_TAG_W-1:0] s_start_tag,
+    input  wire [`LV_POS_W-1:0] s_start_pos,
+    input  wire [`LV_MBX_W-1:0] s_start_width_mbs,
+    input  wire [`LV_MBY_W-1:0] s_start_height_mbs,
+    input  wire                 s_start_conceal_copy,
+    input  wire                 abort_request,
+    input  wire                 flush,
+
+    // Ring
+    input  wire [`LV_ADDR_W-1:0] ring_base,
+    input  wire [           4:0] ring_size_log2,
+    input  wire [ `LV_POS_W-1:0] ring_ack_pos,
+    output wire [ `LV_POS_W-1:0] ring_consumed_pos,
+    output reg                   ring_eop_seen,
+
+    // Record read port
+    output wire                     m_rec_arvalid,
+    input  wire                     m_rec_arready,
+    output wire [   `LV_ADDR_W-1:0] m_rec_araddr,
+    output wire [`LV_MEM_LEN_W-1:0] m_rec_arlen,
+    output wire [`LV_MEM_LID_W-1:0] m_rec_arid,
+    input  wire                     m_rec_rvalid,
+    output wire                     m_rec_rready,
+    input  wire                     m_rec_rlast,
+    input  wire [   `LV_MEM_DW-1:0] m_rec_rdata,
+    input  wire [   `LV_RESP_W-1:0] m_rec_rresp,
+    input  wire [`LV_MEM_LID_W-1:0] m_rec_rid,
+
+    // MB information
+    output wire                 m_mbi_valid,
+    input  wire                 m_mbi_ready,
+    output wire [`LV_MBI_W-1:0] m_mbi_data,
+
+    // Coefficients
+    output wire                       m_coef_valid,
+    input  wire                       m_coef_ready,
+    output wire [`LV_COEF_BEAT_W-1:0] m_coef_data,
+    output wire [      `LV_CAT_W-1:0] m_coef_cat,
+    output wire [                3:0] m_coef_idx,
+    output wire [                2:0] m_coef_beat,
+    output wire                       m_coef_blk_last,
+    output wire                       m_coef_mb_last,
+
+    // Motion syntax
+    output wire                      m_mvs_valid,
+    input  wire                      m_mvs_ready,
+    output wire [`LV_REC_WORD_W-1:0] m_mvs_data,
+    output wire [               1:0] m_mvs_kind,
+    output wire                      m_mvs_last,
+
+    // Scaling lists
+    output wire                      sl_wr_valid,
+    output wire [               4:0] sl_wr_index,
+    output wire [`LV_REC_WORD_W-1:0] sl_wr_data,
+    output wire                      sl_flat,
+
+    // Picture results
+    output wire                    pic_done,
+    output reg  [`LV_MBADDR_W-1:0] decoded_count,
+    output reg  [`LV_MBADDR_W-1:0] concealed_count,
+    output reg  [`LV_ERRMAP_W-1:0] error_map,
+    output wire [ `LV_FLAGS_W-1:0] error_flags,
+    output reg  [ `LV_MAX_DPB-1:0] ref_used,
+    output wire                    axi_idle,
+    output wire                    starved
+);
+    // ------------------------------------------------------------------------
+    // Constants
+    // ------------------------------------------------------------------------
+    localparam WORD_W = `LV_REC_WORD_W;
+    localparam ROW_W = 7;
+
+    localparam MODE_IDLE = 3'd0;
+    localparam MODE_PIC = 3'd1;
+    localparam MODE_SLICE = 3'd2;
+    localparam MODE_SKIP = 3'd3;
+    localparam MODE_DISCARD = 3'd4;
+    localparam MODE_END = 3'd5;
+
+    localparam PHASE_HEADER = 2'd0;
+    localparam PHASE_BODY = 2'd1;
+    localparam PHASE_CONCEAL = 2'd2;
+
+    localparam FOLLOW_SLICE = 1'b0;
+    localparam FOLLOW_EOP = 1'b1;
+
+    localparam JOB_PIC = 3'd0;
+    localparam JOB_SLICE = 3'd1;
+    localparam JOB_MB = 3'd2;
+    localparam JOB_CONCEAL = 3'd3;
+    localparam JOB_END = 3'd4;
+
+    // Job: type, half, address, x, y, slice, first, last, nz, words 0 to 2
+    localparam JOB_W = 3 + 1 + 17 + 9 + 9 + 16 + 1 + 1 + 16 + 3 * WORD_W;
+
+    // ------------------------------------------------------------------------
+    // Ring prefetch
+    // ------------------------------------------------------------------------
+    wire                  beat_valid;
+    wire                  beat_ready;
+    wire [`LV_MEM_DW-1:0] beat_data;
+    wire                  ring_error;
+    wire                  ring_stop;
+    wire                  start_go = s_start_valid && s_start_ready;
+
+    lv_rec_ring u_ring (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .start         (start_go),
+        .start_pos     (s_start_pos),
+        .stop          (ring_stop),
+        .ring_base     (ring_base),
+        .ring_size_log2(ring_size_log2),
+        .ring_ack_pos  (ring_ack_pos),
+        .m_rec_arvalid (m_rec_arvalid),
+        .m_rec_arready (m_rec_arready),
+        .m_rec_araddr  (m_rec_araddr),
+        .m_rec_arlen   (m_rec_arlen),
+        .m_rec_arid    (m_rec_arid),
+        .m_rec_rvalid  (m_rec_rvalid),
+        .m_rec_rready  (m_rec_rready),
+        .m_rec_rlast   (m_rec_rlast),
+        .m_rec_rdata   (m_rec_rdata),
+        .m_rec_rresp   (m_rec_rresp),
+        .m_rec_rid     (m_rec_rid),
+        .m_beat_valid  (beat_valid),
+        .m_beat_ready  (beat_ready),
+        .m_beat_data   (beat_data),
+        .axi_idle      (axi_idle),
+        .axi_error     (ring_error),
+        .starved       (starved)
+    );
+
+    // ------------------------------------------------------------------------
+    // Picture state
+    // ------------------------------------------------------------------------
+    reg [          2:0] mode_reg;
+    reg [          1:0] phase_reg;
+    reg [`LV_TAG_W-1:0] tag_reg;
+    reg [`LV_MBX_W-1:0] width_reg;
+    reg [`LV_MBY_W-1:0] height_reg;
+    reg [         16:0] total_reg;
+    reg                 conceal_copy_reg;
+    reg [`LV_POS_W-1:0] consumed_pos_reg;
+    reg [         16:0] expected_reg;
+    reg [`LV_MBX_W-1:0] expected_x_reg;
+    reg [`LV_MBY_W-1:0] expected_y_reg;
+    reg [         16:0] target_reg;
+    reg                 follow_reg;
+    reg                 err_covered_reg;
+    reg [         15:0] slice_no_reg;
+    reg [         16:0] mb_records_reg;
+    reg                 record_error_reg;
+    reg                 missing_reg;
+    reg [         15:0] dpb_valid_reg;
+    reg [          4:0] num_dpb_reg;
+    reg [          1:0] slice_type_reg;
+    reg [          4:0] nref0_reg;
+
+    assign s_start_ready     = (mode_reg == MODE_IDLE);
+    assign ring_consumed_pos = consumed_pos_reg;
+    assign ring_stop         = ring_eop_seen;
+
+    // ------------------------------------------------------------------------
+    // Current word window of the beat
+    // ------------------------------------------------------------------------
+    reg [1:0] word_ptr_reg;
+    wire [WORD_W-1:0] head_word = beat_data[WORD_W*word_ptr_reg+:WORD_W];
+    wire [3:0] head_type = head_word[`LV_REC_TYPE];
+    wire [8:0] head_len = head_word[`LV_REC_LEN];
+    wire [8:0] head_span = (head_len == 9'd0) ? 9'd1 : head_len;
+    wire [2:0] words_left_in_beat = 3'd4 - {1'b0, word_ptr_reg};
+
+    // ------------------------------------------------------------------------
+    // Record in progress
+    // ------------------------------------------------------------------------
+    reg [3:0] rec_type_reg;
+    reg [8:0] rec_len_reg;
+    reg [8:0] rec_index_reg;
+    reg rec_store_reg;
+    reg rec_ok_reg;
+    reg rec_half_reg;
+    reg [WORD_W-1:0] rec_header_reg;
+    reg [WORD_W-1:0] rec_word1_reg;
+    reg [WORD_W-1:0] rec_word2_reg;
+    reg [8:0] next_block_reg;
+    reg [15:0] nz_reg;
+
+    wire [8:0] body_left = rec_len_reg - rec_index_reg;
+    wire [         2:0] body_take = (body_left < {6'd0, words_left_in_beat}) ?
+        body_left[2:0] : words_left_in_beat;
+    wire body_end = (body_left == {6'd0, body_take});
+
+    // Word k of the body chunk
+    // Offsets past the beat never occur, so the high bits are ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    function [WORD_W-1:0] chunk_word;
+        input [`LV_MEM_DW-1:0] data;
+        input [1:0] pointer;
+        input [8:0] offset;
+        reg [2:0] position;
+        begin
+            position   = {1'b0, pointer} + offset[2:0];
+            chunk_word = data[WORD_W*position[1:0]+:WORD_W];
+        end
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ------------------------------------------------------------------------
+    // Checks
+    // ------------------------------------------------------------------------
+    wire header_ok;
+    wire word1_ok;
+    wire [8:0] first_block;
+    wire is_pcm;
+    wire block_a_ok;
+    wire [8:0] block_a_words;
+    wire [15:0] block_a_nz;
+    wire block_b_ok;
+    wire [8:0] block_b_words;
+    wire [15:0] block_b_nz;
+    wire unused_header_b;
+    wire unused_word1_b;
+    wire [8:0] unused_first_b;
+    wire unused_pcm_b;
+
+    wire [8:0] block_a_offset = next_block_reg - rec_index_reg;
+    wire block_a_here = (next_block_reg >= rec_index_reg) && (block_a_offset < {6'd0, body_take});
+    wire [8:0] block_b_index = next_block_reg + block_a_words;
+    wire [8:0] block_b_offset = block_b_index - rec_index_reg;
+    wire block_b_here = block_a_here && (block_b_offset < {6'd0, body_take});
+    wire [8:0] word1_offset = 9'd1 - rec_index_reg;
+    wire word1_here = (rec_index_reg <= 9'd1) && (word1_offset < {6'd0, body_take});
+    wire [8:0] word2_offset = 9'd2 - rec_index_reg;
+    wire word2_here = (rec_index_reg <= 9'd2) && (word2_offset < {6'd0, body_take});
+    wire [WORD_W-1:0] word1_now = word1_here ? chunk_word(
+        beat_data, word_ptr_reg, word1_offset
+    ) : rec_word1_reg;
+
+    // The MB header under test is the new header word in the header phase.
+    wire [WORD_W-1:0] check_header = (phase_reg == PHASE_HEADER) ? head_word : rec_header_reg;
+
+    lv_rec_check u_check_a (
+        .header     (check_header),
+        .slice_type (slice_type_reg),
+        .nref0      (nref0_reg),
+        .word1      (word1_now),
+        .header_ok  (header_ok),
+        .word1_ok   (word1_ok),
+        .first_block(first_block),
+        .is_pcm     (is_pcm),
+        .block      (chunk_word(beat_data, word_ptr_reg, block_a_offset)),
+        .block_ok   (block_a_ok),
+        .block_words(block_a_words),
+        .block_nz   (block_a_nz)
+    );
+
+    lv_rec_check u_check_b (
+        .header     (check_header),
+        .slice_type (slice_type_reg),
+        .nref0      (nref0_reg),
+        .word1      (word1_now),
+        .header_ok  (unused_header_b),
+        .word1_ok   (unused_word1_b),
+        .first_block(unused_first_b),
+        .is_pcm     (unused_pcm_b),
+        .block      (chunk_word(beat_data, word_ptr_reg, block_b_offset)),
+        .block_ok   (block_b_ok),
+        .block_words(block_b_words),
+        .block_nz   (block_b_nz)
+    );
+
+    // A block header in the chunk beyond the two checked ones holds the chunk
+    // back by ending it early, so every header is checked.
+    wire [8:0] block_c_index = block_b_index + block_b_words;
+    wire block_c_here = block_b_here && (block_c_index - rec_index_reg < {6'd0, body_take});
+
+    wire mb_body = (rec_type_reg == `LV_REC_MB) && rec_store_reg && !is_pcm;
+    wire walk_ok = !mb_body || ((!block_a_here || block_a_ok) && (!block_b_here || block_b_ok));
+    wire [  8:0] walk_next = !mb_body ? next_block_reg :
+        (block_b_here ? block_c_index : (block_a_here ? block_b_index : next_block_reg));
+    wire walk_split = mb_body && block_c_here;
+    wire [15:0] walk_nz = (block_a_here ? block_a_nz : 16'd0) | (block_b_here ? block_b_nz : 16'd0);
+
+    // ------------------------------------------------------------------------
+    // Slice and picture record checks
+    // ------------------------------------------------------------------------
+    wire [1:0] head_slice_type = head_word[`LV_SLC_TYPE];
+    wire [4:0] head_nref0 = head_word[`LV_SLC_NREF0];
+    wire [16:0] head_first_mb = head_word[`LV_SLC_FIRST_MB];
+    wire [  8:0] head_weights = (head_word[`LV_SLC_WMODE] == `LV_WMODE_EXPLICIT) ?
+        {4'd0, head_nref0} + 9'd1 : 9'd0;
+    wire         slice_head_ok = (head_slice_type != `LV_SLICE_B) && (head_slice_type != 2'd3)
+        && (head_len == 9'd5 + ((head_slice_type == `LV_SLICE_P) ? head_weights : 9'd0))
+        && (head_first_mb >= expected_reg) && (head_first_mb < total_reg)
+        && (head_nref0 <= 5'd15);
+    wire         pic_head_ok = (head_len == 9'd46) && (head_word[`LV_PIC_TAG] == tag_reg)
+        && (head_word[`LV_PIC_WIDTH] == width_reg) && (head_word[`LV_PIC_HEIGHT] == height_reg)
+        && (head_word[`LV_PIC_NUM_DPB] <= 5'd16);
+    wire mb_head_ok = header_ok && (head_word[`LV_MB_ADDR] == expected_reg) && (head_len <= 9'd256);
+
+    // List 0 entries 0 to NREF0 name used entries below D_NUM_DPB
+    reg [127:0] list0_reg;
+    reg list_ok;
+    reg [15:0] list_mask;
+    integer entry;
+    always @(*) begin
+        list_ok   = 1'b1;
+        list_mask = 16'd0;
+        for (entry = 0; entry < 32; entry = entry + 1) begin
+            if (entry <= {27'd0, rec_header_reg[`LV_SLC_NREF0]}
+                    && (rec_header_reg[`LV_SLC_TYPE] == `LV_SLICE_P)) begin
+                list_mask[list0_reg[4*entry+:4]] = 1'b1;
+                if (({1'b0, list0_reg[4*entry+:4]} >= num_dpb_reg)
+                        || !dpb_valid_reg[list0_reg[4*entry+:4]]) begin
+                    list_ok = 1'b0;
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Record buffer: two halves of 256 words in four word banks
+    // ------------------------------------------------------------------------
+    reg [1:0] half_busy_reg;
+    wire half_free = !half_busy_reg[0] || !half_busy_reg[1];
+    wire half_pick = half_busy_reg[0];
+    wire release_valid;
+    wire release_half;
+
+    wire [3:0] bank_wr_en;
+    reg [ROW_W-1:0] bank_wr_row[0:3];
+    reg [WORD_W-1:0] bank_wr_data[0:3];
+    wire [3:0] bank_rd_en;
+    wire [4*ROW_W-1:0] bank_rd_row;
+    wire [4*WORD_W-1:0] bank_rd_data;
+
+    wire body_go;
+    wire [2:0] body_count = walk_split ? (block_c_index[2:0] - rec_index_reg[2:0]) : body_take;
+    reg [3:0] bank_write;
+    // Only the row bits of the word index address a bank.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [8:0] word_index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [1:0] bank_k;
+    integer bank;
+    always @(*) begin
+        for (bank = 0; bank < 4; bank = bank + 1) begin
+            bank_k = bank[1:0] - rec_index_reg[1:0];
+            word_index = rec_index_reg + {7'd0, bank_k};
+            bank_write[bank] = body_go && rec_store_reg && ({1'b0, bank_k} < body_count);
+            bank_wr_row[bank] = {rec_half_reg, word_index[7:2]};
+            bank_wr_data[bank] = chunk_word(beat_data, word_ptr_reg, {7'd0, bank_k});
+        end
+    end
+    assign bank_wr_en = bank_write;
+
+    genvar bank_gen;
+    generate
+        for (bank_gen = 0; bank_gen < 4; bank_gen = bank_gen + 1) begin : g_bank
+            lv_ram_tp #(
+                .WIDTH(WORD_W),
+                .DEPTH(128)
+            ) u_bank (
+                .clk    (clk),
+                .wr_en  (bank_wr_en[bank_gen]),
+                .wr_addr(bank_wr_row[bank_gen]),
+                .wr_data(bank_wr_data[bank_gen]),
+                .rd_en  (bank_rd_en[bank_gen]),
+                .rd_addr(bank_rd_row[ROW_W*bank_gen+:ROW_W]),
+                .rd_data(bank_rd_data[WORD_W*bank_gen+:WORD_W])
+            );
+        end
+    endgenerate
+
+    // DPB entry valid bits from picture record words 2 to 17
+    reg [15:0] dpb_set_mask;
+    reg [15:0] dpb_set_value;
+    reg [8:0] dpb_index;
+    reg [3:0] dpb_entry;
+    // Only the valid bit of a DPB word is kept here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [WORD_W-1:0] dpb_word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    integer dpb_k;
+    always @(*) begin
+        dpb_set_mask  = 16'd0;
+        dpb_set_value = 16'd0;
+        for (dpb_k = 0; dpb_k < 4; dpb_k = dpb_k + 1) begin
+            dpb_index = rec_index_reg + dpb_k[8:0];
+            dpb_entry = dpb_index[3:0] - 4'd2;
+            dpb_word  = chunk_word(beat_data, word_ptr_reg, dpb_k[8:0]);
+            if ((dpb_k[2:0] < body_count) && (dpb_index >= 9'd2) && (dpb_index <= 9'd17)) begin
+                dpb_set_mask[dpb_entry]  = 1'b1;
+                dpb_set_value[dpb_entry] = dpb_word[`LV_PIC_DPB_VALID];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Jobs to the emitter
+    // ------------------------------------------------------------------------
+    reg              job_push;
+    reg  [      2:0] job_type;
+    reg  [JOB_W-1:0] job_data;
+    wire             job_ready;
+    wire [JOB_W-1:0] job_out;
+    wire             job_out_valid;
+    wire             job_out_ready;
+    wire [      2:0] job_count_unused;
+
+    lv_fifo #(
+        .WIDTH(JOB_W),
+        .DEPTH(4)
+    ) u_jobs (
+        .clk    (clk),
+        .rst_n  (rst_n && !flush),
+        .s_valid(job_push),
+        .s_ready(job_ready),
+        .s_data (job_data),
+        .m_valid(job_out_valid),
+        .m_ready(job_out_ready),
+        .m_data (job_out),
+        .count  (job_count_unused)
+    );
+
+    wire conceal_go = (phase_reg == PHASE_CONCEAL) && (expected_reg != target_reg) && job_ready;
+
+    // ------------------------------------------------------------------------
+    // Step decision
+    // ------------------------------------------------------------------------
+    wire discard = (mode_reg == MODE_DISCARD);
+    wire header_phase = (phase_reg == PHASE_HEADER) && beat_valid
+        && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END);
+    wire head_stores = !discard && (((head_type == `LV_REC_PIC) && (mode_reg == MODE_PIC)
+        && pic_head_ok) || ((head_type == `LV_REC_SLICE) && (mode_reg != MODE_PIC)
+        && slice_head_ok) || ((head_type == `LV_REC_MB) && (mode_reg == MODE_SLICE)
+        && mb_head_ok));
+    wire head_eop = (head_type == `LV_REC_EOP);
+    // The end of picture needs a job slot for the concealment that follows.
+    wire header_go = header_phase && (!head_stores || half_free) && (!head_eop || job_ready);
+
+    wire body_phase = (phase_reg == PHASE_BODY) && beat_valid;
+    wire body_final = body_end && !walk_split;
+    wire body_needs_job = body_final && rec_store_reg && (rec_type_reg != `LV_REC_SLICE);
+    assign body_go = body_phase && (!body_needs_job || job_ready);
+
+    wire [2:0] consumed = header_go ? 3'd1 : (body_go ? body_count : 3'd0);
+    wire [2:0] word_next = {1'b0, word_ptr_reg} + consumed;
+    assign beat_ready = word_next[2];
+
+    wire slice_final_ok = rec_ok_reg && list_ok;
+    reg word1_ok_reg;
+    wire word1_ok_final = word1_here ? word1_ok : word1_ok_reg;
+    wire       mb_final_ok = rec_ok_reg && walk_ok && word1_ok_final
+        && (is_pcm || (walk_next == rec_len_reg));
+
+    // ------------------------------------------------------------------------
+    // Job contents
+    // ------------------------------------------------------------------------
+    wire concealed_last = (expected_reg == total_reg - 1'b1);
+    always @(*) begin
+        job_push = 1'b0;
+        job_type = JOB_MB;
+        if (conceal_go) begin
+            job_push = 1'b1;
+            job_type = JOB_CONCEAL;
+        end else if (body_go && body_final && rec_store_reg) begin
+            case (rec_type_reg)
+                `LV_REC_PIC: begin
+                    job_push = rec_ok_reg;
+                    job_type = JOB_PIC;
+                end
+                `LV_REC_MB: begin
+                    job_push = mb_final_ok;
+                    job_type = JOB_MB;
+                end
+                default: begin
+                    job_push = 1'b0;
+                end
+            endcase
+        end else if ((phase_reg == PHASE_CONCEAL) && (expected_reg == target_reg) && job_ready) begin
+            job_push = 1'b1;
+            job_type = (follow_reg == FOLLOW_EOP) ? JOB_END : JOB_SLICE;
+        end
+        job_data = {
+            job_type,
+            rec_half_reg,
+            expected_reg,
+            expected_x_reg,
+            expected_y_reg,
+            slice_no_reg,
+            expected_reg == 17'd0,
+            concealed_last,
+            (nz_reg | walk_nz),
+            rec_header_reg,
+            word1_here ? word1_now : rec_word1_reg,
+            word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg
+        };
+    end
+
+    // ------------------------------------------------------------------------
+    // Sequencer
+    // ------------------------------------------------------------------------
+    wire [`LV_MBX_W-1:0] last_x = width_reg - 1'b1;
+    wire advance_mb = conceal_go || (job_push && (job_type == JOB_MB));
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            mode_reg         <= MODE_IDLE;
+            phase_reg        <= PHASE_HEADER;
+            word_ptr_reg     <= 2'd0;
+            half_busy_reg    <= 2'b00;
+            ring_eop_seen    <= 1'b0;
+            record_error_reg <= 1'b0;
+            missing_reg      <= 1'b0;
+        end else begin
+            ring_eop_seen <= 1'b0;
+            if (start_go) begin
+                mode_reg         <= MODE_PIC;
+                phase_reg        <= PHASE_HEADER;
+                word_ptr_reg     <= 2'd0;
+                record_error_reg <= 1'b0;
+                missing_reg      <= 1'b0;
+                half_busy_reg    <= 2'b00;
+            end else begin
+                // An abort walks the rest of the records to the end of
+                // picture without output.
+                if (abort_request && (mode_reg != MODE_IDLE) && (mode_reg != MODE_DISCARD)) begin
+                    mode_reg <= (mode_reg == MODE_END) ? MODE_IDLE : MODE_DISCARD;
+                    if (phase_reg == PHASE_CONCEAL) begin
+                        phase_reg <= PHASE_HEADER;
+                    end
+                end
+                if (beat_valid && beat_ready) begin
+                    word_ptr_reg <= 2'd0;
+                end else begin
+                    word_ptr_reg <= word_next[1:0];
+                end
+
+                // Header word
+                if (header_go) begin
+                    if (discard) begin
+                        if (head_eop) begin
+                            mode_reg      <= MODE_IDLE;
+                            ring_eop_seen <= 1'b1;
+                        end else if (head_span != 9'd1) begin
+                            phase_reg <= PHASE_BODY;
+                        end
+                    end else begin
+                        case (head_type)
+                            `LV_REC_PIC, `LV_REC_SLICE, `LV_REC_MB: begin
+                                if (head_span != 9'd1) begin
+                                    phase_reg <= PHASE_BODY;
+                                end
+                                // MB records of a skipped slice and B slices
+                                // are passed over without a record error.
+                                if (!head_stores) begin
+                                    mode_reg <= MODE_SKIP;
+                                    if (!(((head_type == `LV_REC_MB) && (mode_reg == MODE_SKIP))
+                                            || ((head_type == `LV_REC_SLICE)
+                                            && (mode_reg != MODE_PIC)
+                                            && (head_slice_type == `LV_SLICE_B)))) begin
+                                        record_error_reg <= 1'b1;
+                                    end
+                                end
+                            end
+                            `LV_REC_ERR: begin
+                                if (mode_reg == MODE_PIC) begin
+                                    record_error_reg <= 1'b1;
+                                end
+                                mode_reg <= MODE_SKIP;
+                            end
+                            `LV_REC_EOP: begin
+                                if ((head_word[`LV_EOP_TAG] != tag_reg) || (mode_reg == MODE_PIC)
+                                        || (head_word[`LV_EOP_MB_COUNT] != mb_records_reg)) begin
+                                    record_error_reg <= 1'b1;
+                                end
+                                mode_reg      <= MODE_END;
+                                phase_reg     <= PHASE_CONCEAL;
+                                ring_eop_seen <= 1'b1;
+                            end
+                            default: begin
+                                record_error_reg <= 1'b1;
+                                mode_reg         <= MODE_SKIP;
+                                if (head_span != 9'd1) begin
+                                    phase_reg <= PHASE_BODY;
+                                end
+                            end
+                        endcase
+                        if (head_stores) begin
+                            half_busy_reg[half_pick] <= 1'b1;
+                        end
+                    end
+                end
+
+                // Record body
+                if (body_go && body_final) begin
+                    phase_reg <= PHASE_HEADER;
+                    if (rec_store_reg) begin
+                        case (rec_type_reg)
+                            `LV_REC_PIC: begin
+                                mode_reg <= MODE_SKIP;
+                                if (!rec_ok_reg) begin
+                                    record_error_reg <= 1'b1;
+                                end
+                            end
+                            `LV_REC_SLICE: begin
+                                if (slice_final_ok) begin
+                                    phase_reg <= PHASE_CONCEAL;
+                                    mode_reg  <= MODE_SLICE;
+                                end else begin
+                                    record_error_reg            <= 1'b1;
+                                    mode_reg                    <= MODE_SKIP;
+                                    half_busy_reg[rec_half_reg] <= 1'b0;
+                                end
+                            end
+                            default: begin
+                                if (!mb_final_ok) begin
+                                    record_error_reg            <= 1'b1;
+                                    mode_reg                    <= MODE_SKIP;
+                                    half_busy_reg[rec_half_reg] <= 1'b0;
+                                end
+                            end
+                        endcase
+                    end
+                end
+
+                // Concealment run and its follow-up job
+                if (job_push && ((job_type == JOB_SLICE) || (job_type == JOB_END))) begin
+                    phase_reg <= PHASE_HEADER;
+                end
+                if (conceal_go && !err_covered_reg) begin
+                    missing_reg <= 1'b1;
+                end
+                if (pic_done && (mode_reg == MODE_END)) begin
+                    mode_reg <= MODE_IDLE;
+                end
+
+                if (release_valid) begin
+                    half_busy_reg[release_half] <= 1'b0;
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Record and picture registers
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (start_go) begin
+            tag_reg          <= s_start_tag;
+            width_reg        <= s_start_width_mbs;
+            height_reg       <= s_start_height_mbs;
+            conceal_copy_reg <= s_start_conceal_copy;
+            consumed_pos_reg <= s_start_pos;
+            expected_reg     <= 17'd0;
+            expected_x_reg   <= {`LV_MBX_W{1'b0}};
+            expected_y_reg   <= {`LV_MBY_W{1'b0}};
+            err_covered_reg  <= 1'b0;
+            slice_no_reg     <= 16'd0;
+            mb_records_reg   <= 17'd0;
+            dpb_valid_reg    <= 16'd0;
+            num_dpb_reg      <= 5'd0;
+            slice_type_reg   <= `LV_SLICE_I;
+            nref0_reg        <= 5'd0;
+            decoded_count    <= {`LV_MBADDR_W{1'b0}};
+            concealed_count  <= {`LV_MBADDR_W{1'b0}};
+            error_map        <= {`LV_ERRMAP_W{1'b0}};
+            ref_used         <= {`LV_MAX_DPB{1'b0}};
+        end else begin
+            total_reg        <= width_reg * height_reg;
+            consumed_pos_reg <= consumed_pos_reg + {26'd0, consumed, 3'd0};
+
+            if (header_go) begin
+                rec_type_reg   <= head_type;
+                rec_len_reg    <= head_span;
+                rec_index_reg  <= 9'd1;
+                rec_store_reg  <= head_stores;
+                rec_ok_reg     <= 1'b1;
+                rec_half_reg   <= half_pick;
+                rec_header_reg <= head_word;
+                next_block_reg <= first_block;
+                nz_reg         <= 16'd0;
+                word1_ok_reg   <= 1'b1;
+                if (head_type == `LV_REC_MB) begin
+                    mb_records_reg <= mb_records_reg + 1'b1;
+                end
+                if ((head_type == `LV_REC_ERR) && !discard) begin
+                    err_covered_reg <= 1'b1;
+                end
+                if (head_eop && !discard) begin
+                    target_reg <= total_reg;
+                    follow_reg <= FOLLOW_EOP;
+                    if (expected_reg != total_reg) begin
+                        slice_no_reg <= slice_no_reg + 1'b1;
+                    end
+                end
+                if ((head_type == `LV_REC_PIC) && head_stores) begin
+                    num_dpb_reg <= head_word[`LV_PIC_NUM_DPB];
+                end
+            end
+
+            if (body_go) begin
+                rec_index_reg  <= rec_index_reg + {6'd0, body_count};
+                next_block_reg <= walk_next;
+                nz_reg         <= nz_reg | walk_nz;
+                if (word1_here) begin
+                    rec_word1_reg <= word1_now;
+                    word1_ok_reg  <= word1_ok;
+                end
+                if (word2_here) begin
+                    rec_word2_reg <= chunk_word(beat_data, word_ptr_reg, word2_offset);
+                end
+                if (!walk_ok) begin
+                    rec_ok_reg <= 1'b0;
+                end
+                // Picture record: DPB entry words 2 to 17
+                if ((rec_type_reg == `LV_REC_PIC) && rec_store_reg) begin
+                    dpb_valid_reg <= (dpb_valid_reg & ~dpb_set_mask) | dpb_set_value;
+                end
+                // Slice record: list 0 in words 1 and 2
+                if (rec_type_reg == `LV_REC_SLICE) begin
+                    if (word1_here) begin
+                        list0_reg[63:0] <= word1_now;
+                    end
+                    if (word2_here) begin
+                        list0_reg[127:64] <= chunk_word(beat_data, word_ptr_reg, word2_offset);
+                    end
+                end
+                if (body_final && rec_store_reg && (rec_type_reg == `LV_REC_SLICE)
+                        && slice_final_ok) begin
+                    target_reg      <= rec_header_reg[`LV_SLC_FIRST_MB];
+                    follow_reg      <= FOLLOW_SLICE;
+                    slice_type_reg  <= rec_header_reg[`LV_SLC_TYPE];
+                    nref0_reg       <= rec_header_reg[`LV_SLC_NREF0];
+                    ref_used        <= ref_used | list_mask;
+                    err_covered_reg <= err_covered_reg;
+                    if (expected_reg != rec_header_reg[`LV_SLC_FIRST_MB]) begin
+                        slice_no_reg <= slice_no_reg + 1'b1;
+                    end
+                end
+            end
+
+            if (job_push && (job_type == JOB_SLICE)) begin
+                slice_no_reg    <= slice_no_reg + 1'b1;
+                err_covered_reg <= 1'b0;
+            end
+
+            if (advance_mb) begin
+                expected_reg <= expected_reg + 1'b1;
+                if (expected_x_reg == last_x) begin
+                    expected_x_reg <= {`LV_MBX_W{1'b0}};
+                    expected_y_reg <= expected_y_reg + 1'b1;
+                end else begin
+                    expected_x_reg <= expected_x_reg + 1'b1;
+                end
+            end
+            if (conceal_go) begin
+                concealed_count <= concealed_count + 1'b1;
+                error_map[expected_y_reg] <= 1'b1;
+            end else if (job_push && (job_type == JOB_MB)) begin
+                decoded_count <= decoded_count + 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Emitter
+    // ------------------------------------------------------------------------
+    lv_rec_emit u_emit (
+        .clk            (clk),
+        .rst_n          (rst_n && !flush),
+        .conceal_copy   (conceal_copy_reg),
+        .s_job_valid    (job_out_valid),
+        .s_job_ready    (job_out_ready),
+        .s_job_data     (job_out),
+        .bank_rd_en     (bank_rd_en),
+        .bank_rd_row    (bank_rd_row),
+        .bank_rd_data   (bank_rd_data),
+        .release_valid  (release_valid),
+        .release_half   (release_half),
+        .pic_done       (pic_done),
+        .m_mbi_valid    (m_mbi_valid),
+        .m_mbi_ready    (m_mbi_ready),
+        .m_mbi_data     (m_mbi_data),
+        .m_coef_valid   (m_coef_valid),
+        .m_coef_ready   (m_coef_ready),
+        .m_coef_data    (m_coef_data),
+        .m_coef_cat     (m_coef_cat),
+        .m_coef_idx     (m_coef_idx),
+        .m_coef_beat    (m_coef_beat),
+        .m_coef_blk_last(m_coef_blk_last),
+        .m_coef_mb_last (m_coef_mb_last),
+        .m_mvs_valid    (m_mvs_valid),
+        .m_mvs_ready    (m_mvs_ready),
+        .m_mvs_data     (m_mvs_data),
+        .m_mvs_kind     (m_mvs_kind),
+        .m_mvs_last     (m_mvs_last),
+        .sl_wr_valid    (sl_wr_valid),
+        .sl_wr_index    (sl_wr_index),
+        .sl_wr_data     (sl_wr_data),
+        .sl_flat        (sl_flat)
+    );
+
+    // ------------------------------------------------------------------------
+    // Flags
+    // ------------------------------------------------------------------------
+    reg [`LV_FLAGS_W-1:0] flags;
+    always @(*) begin
+        flags                      = {`LV_FLAGS_W{1'b0}};
+        flags[`LV_ERRF_RECORD]     = record_error_reg;
+        flags[`LV_ERRF_MISSING_MB] = missing_reg;
+        flags[`LV_ERRF_AXI]        = ring_error;
+    end
+    assign error_flags = flags;
+
+endmodule
