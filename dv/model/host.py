@@ -532,6 +532,7 @@ class Bench:
 
     def global_setup(self, wd_limit=None, irq=False, ring_bytes=RING_BYTES):
         if not hasattr(self, "ring_bases"):
+            self.ring_bytes = ring_bytes
             self.ring_bases = [self.memory.alloc(ring_bytes, ring_bytes)
                                for _ in range(self.num_ed)]
         for ring, base in enumerate(self.ring_bases):
@@ -618,6 +619,27 @@ class Bench:
         self.notes.append("check %d: ctx %d picture %d %s" % (
             number, job.ctx, pic.number, "values" if values else "written"))
 
+    def regions(self):
+        """Writable ranges (W) and padding that is never written (N)."""
+        out = []
+        for base in getattr(self, "ring_bases", []):
+            out.append((base, base + self.ring_bytes - 1, "W"))
+        for job in self.jobs:
+            out.append((job.stat_base, job.stat_base + job.ring_entries * D["STATUS_BYTES"] - 1,
+                        "W"))
+            layout = job.layout
+            used = 64 * layout.width_mbs
+            for base in sorted(set(p.base for p in job.pictures)):
+                out.append((base, base + layout.size - 1, "W"))
+                if used == layout.pitch:
+                    continue
+                for section, rows in (("luma", layout.luma_rows),
+                                      ("chroma", layout.chroma_rows)):
+                    for row in range(rows):
+                        start = base + layout.offset[section] + row * layout.pitch
+                        out.append((start + used, start + layout.pitch - 1, "N"))
+        return out
+
     # output
     def save(self, out):
         os.makedirs(out, exist_ok=True)
@@ -638,6 +660,9 @@ class Bench:
                     fields.append("%08x %08x" % (value & 0xFFFF_FFFF, mask))
                 fields.append("%d %08x" % (entry.total, entry.anyof))
                 handle.write(" ".join(fields) + "\n")
+        with open(os.path.join(out, "regions.txt"), "w") as handle:
+            for low, high, kind in self.regions():
+                handle.write("%s %010x %010x\n" % (kind, low, high))
         with open(os.path.join(out, "pictures.txt"), "w") as handle:
             for job in self.jobs:
                 for pic in job.pictures:

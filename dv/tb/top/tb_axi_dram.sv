@@ -77,6 +77,41 @@ module tb_axi_dram #(
     longint unsigned write_beats = 0;
     longint unsigned error_responses = 0;
     int unsigned     protocol_errors = 0;
+    int unsigned     region_errors = 0;
+
+    // Writable ranges and ranges that must never be written, when given. Hits
+    // are counted here and failed by the testbench at its end.
+    typedef struct {
+        logic [AW-1:0] low;
+        logic [AW-1:0] high;
+    } range_t;
+    range_t writable[$];
+    range_t forbidden[$];
+
+    function automatic void check_write(logic [AW-1:0] address, logic [DW/8-1:0] strobe);
+        bit contained;
+        logic [AW-1:0] last;
+        if (writable.size() == 0 || strobe == '0) return;
+        last = address + BYTES - 1;
+        contained = 1'b0;
+        foreach (writable[i])
+            if (address >= writable[i].low && last <= writable[i].high) contained = 1'b1;
+        if (!contained) begin
+            region_errors++;
+            if (region_errors <= 8) $display("dram: write at %h outside every buffer", address);
+        end
+        foreach (forbidden[i]) begin
+            for (int b = 0; b < BYTES; b++) begin
+                if (strobe[b] && address + b >= forbidden[i].low &&
+                    address + b <= forbidden[i].high) begin
+                    region_errors++;
+                    if (region_errors <= 8)
+                        $display("dram: write to padding at %h", address + b);
+                    break;
+                end
+            end
+        end
+    endfunction
 
     function automatic byte unsigned peek(logic [AW-1:0] address);
         if (mem.exists(address)) return mem[address];
@@ -281,6 +316,7 @@ module tb_axi_dram #(
                         $error("dram: wlast %0d on beat %0d of a %0d-beat burst at %h",
                                beat.last, n, burst.beats, burst.addr);
                     end
+                    check_write(burst.addr + n * BYTES, beat.strb);
                     if (burst.resp == 2'b00) begin
                         for (int b = 0; b < BYTES; b++)
                             if (beat.strb[b]) begin

@@ -251,6 +251,8 @@ module tb_top;
     // ------------------------------------------------------------------------
     logic [AW-1:0] stat_base[MAX_CTX];
     int unsigned   stat_size[MAX_CTX];
+    logic [AW-1:0] desc_base[MAX_CTX];
+    int unsigned   desc_size[MAX_CTX];
     int unsigned   stat_rd[MAX_CTX];
     int unsigned   stat_got[MAX_CTX];
 
@@ -258,6 +260,10 @@ module tb_top;
         for (int c = 0; c < MAX_CTX; c++) begin
             stat_base[c] = '0;
             stat_size[c] = 0;
+            desc_base[c] = '0;
+            desc_size[c] = 0;
+            fetch_next[c] = 0;
+            fetch_bursts[c] = 0;
             stat_rd[c] = 0;
             stat_got[c] = 0;
         end
@@ -274,9 +280,83 @@ module tb_top;
             `LV_RC_STAT_BASE_LO: stat_base[ctx][31:0] = value;
             `LV_RC_STAT_BASE_HI: stat_base[ctx][AW-1:32] = value[AW-33:0];
             `LV_RC_STAT_SIZE:    stat_size[ctx] = value;
+            `LV_RC_DESC_BASE_LO: desc_base[ctx][31:0] = value;
+            `LV_RC_DESC_BASE_HI: desc_base[ctx][AW-1:32] = value[AW-33:0];
+            `LV_RC_DESC_SIZE: begin
+                desc_size[ctx] = value;
+                fetch_next[ctx] = 0;
+                fetch_bursts[ctx] = 0;
+            end
             default: ;
         endcase
     endfunction
+
+    // ------------------------------------------------------------------------
+    // Scheduler traffic: descriptor fetches and status writes
+    // ------------------------------------------------------------------------
+    // Descriptors are read in four 256-byte bursts and in ring order per
+    // context; a status entry is one 64-byte burst inside its ring.
+    int unsigned fetch_next[MAX_CTX];
+    int unsigned fetch_bursts[MAX_CTX];
+    int          fetch_errors = 0;
+    int          fetches = 0;
+    int          status_writes = 0;
+
+    function automatic int ring_of(logic [AW-1:0] address, bit status, output int unsigned index);
+        for (int c = 0; c < MAX_CTX; c++) begin
+            logic [AW-1:0] base;
+            int unsigned entries;
+            int unsigned bytes;
+            base = status ? stat_base[c] : desc_base[c];
+            entries = status ? stat_size[c] : desc_size[c];
+            bytes = status ? `LV_STATUS_BYTES : `LV_DESC_BYTES;
+            if (entries != 0 && address >= base && address < base + entries * bytes) begin
+                index = (address - base) / bytes;
+                return c;
+            end
+        end
+        return -1;
+    endfunction
+
+    always @(posedge clk) begin
+        if (rst_n && m_axi_arvalid && m_axi_arready &&
+            m_axi_arid[IW-1:2] == `LV_RID_SCHED) begin
+            int ctx;
+            int unsigned index;
+            ctx = ring_of(m_axi_araddr, 1'b0, index);
+            fetches++;
+            if (ctx < 0) begin
+                fetch_errors++;
+                $error("descriptor read at %h outside every descriptor ring", m_axi_araddr);
+            end else if ((int'(m_axi_arlen) + 1) * DW / 8 != 256 || m_axi_araddr[7:0] != 0) begin
+                fetch_errors++;
+                $error("descriptor read at %h is not one 256-byte block", m_axi_araddr);
+            end else if (index != fetch_next[ctx] % desc_size[ctx]) begin
+                fetch_errors++;
+                $error("ctx %0d read descriptor %0d, next in order is %0d", ctx, index,
+                       fetch_next[ctx] % desc_size[ctx]);
+            end else begin
+                fetch_bursts[ctx]++;
+                if (fetch_bursts[ctx] == 4) begin
+                    fetch_bursts[ctx] = 0;
+                    fetch_next[ctx]++;
+                end
+            end
+        end
+        if (rst_n && m_axi_awvalid && m_axi_awready &&
+            m_axi_awid[IW-1:2] == `LV_WID_SCHED) begin
+            int ctx;
+            int unsigned index;
+            ctx = ring_of(m_axi_awaddr, 1'b1, index);
+            status_writes++;
+            if (ctx < 0 || m_axi_awaddr[5:0] != 0 ||
+                (int'(m_axi_awlen) + 1) * DW / 8 != `LV_STATUS_BYTES) begin
+                fetch_errors++;
+                $error("status write at %h, %0d beats, is not one entry of a status ring",
+                       m_axi_awaddr, m_axi_awlen + 1);
+            end
+        end
+    end
 
     // ------------------------------------------------------------------------
     // Expected status entries
@@ -541,6 +621,24 @@ module tb_top;
         $display("memory image: %0d words", words);
     endtask
 
+    task automatic load_regions(string path);
+        int fd;
+        string kind;
+        logic [AW-1:0] low;
+        logic [AW-1:0] high;
+        fd = $fopen(path, "r");
+        if (fd == 0) begin
+            fail({"cannot open ", path});
+            return;
+        end
+        while ($fscanf(fd, "%s %h %h", kind, low, high) == 3) begin
+            if (kind == "W") u_dram.writable.push_back('{low, high});
+            else if (kind == "N") u_dram.forbidden.push_back('{low, high});
+            else fail({"unknown region kind ", kind});
+        end
+        $fclose(fd);
+    endtask
+
     task automatic run_script(string path);
         int fd;
         int count;
@@ -630,6 +728,7 @@ module tb_top;
         shadow_reset();
         load_memory({out_dir, "/mem.hex"});
         load_status({out_dir, "/status.hex"});
+        load_regions({out_dir, "/regions.txt"});
         pic_fd = $fopen({out_dir, "/expect.hex"}, "r");
         void'(pic_next());
         do_reset(16, 0);
@@ -643,6 +742,13 @@ module tb_top;
         if (u_host.timeouts != 0) fail($sformatf("%0d register accesses timed out",
                                                  u_host.timeouts));
         if (u_dram.protocol_errors != 0) fail("AXI protocol errors on the memory port");
+        if (u_dram.region_errors != 0)
+            fail($sformatf("%0d writes outside the buffers or into padding",
+                           u_dram.region_errors));
+        else if (u_dram.write_beats > 0) pass();
+        if (fetch_errors != 0) fail($sformatf("%0d bad descriptor or status transfers",
+                                              fetch_errors));
+        else if (fetches > 0) pass();
         if (total_mbs > 0 && first_prod_cycle >= 0)
             $display("PERF cycles=%0d mbs=%0d cycles_per_mb=%0.1f read_beats=%0d write_beats=%0d",
                      last_status_cycle - first_prod_cycle, total_mbs,

@@ -459,6 +459,18 @@ module tb_top_infra;
         expect_true(u_dram.error_responses == 9 + 1, $sformatf("%0d error responses",
                                                                u_dram.error_responses));
 
+        // buffer bounds: one write inside, one outside, one into padding
+        u_dram.writable.push_back('{40'h10_0002_0000, 40'h10_0002_0FFF});
+        u_dram.forbidden.push_back('{40'h10_0002_0140, 40'h10_0002_015F});
+        write_burst(0, 40'h10_0002_0000, 8, 0);
+        write_burst(0, 40'h10_0003_0000, 1, 0);
+        write_burst(0, 40'h10_0002_0100, 4, 0);
+        while (writes_done < 63) @(posedge clk);
+        expect_true(u_dram.region_errors == 2, $sformatf("%0d region hits, expected 2",
+                                                         u_dram.region_errors));
+        u_dram.writable.delete();
+        u_dram.forbidden.delete();
+
         // register host: each address and data order, with back-pressure
         for (int order = 1; order <= 3; order++) begin
             u_host.order = order;
