@@ -1,0 +1,9 @@
++incdir+../include
+lv_regs.v
+lv_sched_admit.v
+lv_sched.v
+lv_ring_release.v
+lv_axi_fabric.v
+lv_vdec_core.v
+lv_vdec_full.v
+lv_vdec_edge.v
