@@ -1,0 +1,1132 @@
+// ============================================================================
+// lv_cavlc.v : CAVLC slice-data parser
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_cavlc #(
+    parameter MAX_WIDTH_MBS = `LV_MAX_WIDTH_MBS,
+    parameter COL_W         = (MAX_WIDTH_MBS <= 2) ? 1 : $clog2(MAX_WIDTH_MBS)
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // Bit window
+    input  wire                      bw_valid,
+    input  wire [              63:0] bw_bits,
+    input  wire [               6:0] bw_rbsp_left,
+    output reg  [               5:0] bw_consume,
+    input  wire                      bw_overrun,
+    input  wire [               2:0] bw_bit_phase,
+    // Slice parameters
+    input  wire                      sd_start,
+    input  wire [               1:0] sd_slice_type,
+    input  wire [  `LV_MBADDR_W-1:0] sd_first_mb,
+    input  wire [      `LV_QP_W-1:0] sd_slice_qp,
+    // verilator lint_off UNUSEDSIGNAL
+    // Shared with the CABAC parser, CAVLC slice data does not depend on them
+    input  wire [               1:0] sd_cabac_init_idc,
+    input  wire                      sd_direct_spatial,
+    input  wire                      sd_cip,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [  `LV_REFIDX_W-1:0] sd_nref0,
+    input  wire [  `LV_REFIDX_W-1:0] sd_nref1,
+    input  wire [     `LV_MBX_W-1:0] sd_width_mbs,
+    input  wire [     `LV_MBY_W-1:0] sd_height_mbs,
+    input  wire                      sd_t8x8_mode,
+    input  wire                      sd_direct_8x8,
+    output reg                       sd_done,
+    output reg                       sd_done_error,
+    output reg  [              15:0] sd_done_code,
+    output reg  [  `LV_MBADDR_W-1:0] sd_done_last_mb,
+    // Record words
+    output wire                      m_rw_valid,
+    input  wire                      m_rw_ready,
+    output wire [`LV_REC_WORD_W-1:0] m_rw_data,
+    output wire                      m_rw_last
+);
+
+    `include "lv_cavlc_tables.vh"
+
+    // ------------------------------------------------------------------------
+    // States
+    // ------------------------------------------------------------------------
+    localparam [4:0] S_IDLE = 5'd0;
+    localparam [4:0] S_SETUP = 5'd1;
+    localparam [4:0] S_SKIP_RUN = 5'd2;
+    localparam [4:0] S_SKIP_MB = 5'd3;
+    localparam [4:0] S_MB_TYPE = 5'd4;
+    localparam [4:0] S_PCM_ALIGN = 5'd5;
+    localparam [4:0] S_PCM_HDR = 5'd6;
+    localparam [4:0] S_PCM_DATA = 5'd7;
+    localparam [4:0] S_T8_INTRA = 5'd8;
+    localparam [4:0] S_PRED_MODE = 5'd9;
+    localparam [4:0] S_CHROMA = 5'd10;
+    localparam [4:0] S_SUB_TYPE = 5'd11;
+    localparam [4:0] S_REF = 5'd12;
+    localparam [4:0] S_MVD = 5'd13;
+    localparam [4:0] S_CBP = 5'd14;
+    localparam [4:0] S_T8_INTER = 5'd15;
+    localparam [4:0] S_QPD = 5'd16;
+    localparam [4:0] S_HDR = 5'd17;
+    localparam [4:0] S_RESID_GO = 5'd18;
+    localparam [4:0] S_RESID = 5'd19;
+    localparam [4:0] S_MB_END = 5'd20;
+    localparam [4:0] S_NEXT = 5'd21;
+    localparam [4:0] S_ERR = 5'd22;
+    localparam [4:0] S_ERR_END = 5'd23;
+    localparam [4:0] S_DRAIN = 5'd24;
+    localparam [4:0] S_SKIP_NEXT = 5'd25;
+
+    localparam [1:0] CMD_WORD = 2'd0;
+    localparam [1:0] CMD_END = 2'd2;
+    localparam [1:0] CMD_ERR = 2'd3;
+
+    localparam [1:0] ERR_NONE = 2'd0;
+    localparam [1:0] ERR_ENTROPY = 2'd1;
+    localparam [1:0] ERR_OVERRUN = 2'd2;
+    localparam [1:0] ERR_ORDER = 2'd3;
+
+    localparam [`LV_MBADDR_W-1:0] NO_MB = {`LV_MBADDR_W{1'b1}};
+
+    // ------------------------------------------------------------------------
+    // Slice and MB state
+    // ------------------------------------------------------------------------
+    reg  [             4:0] state_reg;
+    reg  [             1:0] slice_type_reg;
+    reg  [`LV_MBADDR_W-1:0] first_mb_reg;
+    reg  [`LV_REFIDX_W-1:0] nref0_reg;
+    reg  [`LV_REFIDX_W-1:0] nref1_reg;
+    reg  [   `LV_MBX_W-1:0] width_reg;
+    reg  [`LV_MBADDR_W-1:0] pic_size_reg;
+    reg                     t8x8_mode_reg;
+    reg                     direct_8x8_reg;
+    reg  [`LV_MBADDR_W-1:0] addr_reg;
+    reg  [   `LV_MBX_W-1:0] mb_x_reg;
+    reg  [`LV_MBADDR_W-1:0] rem_reg;
+    reg  [             3:0] step_reg;
+    reg  [    `LV_QP_W-1:0] qp_reg;
+    reg  [`LV_MBADDR_W-1:0] last_mb_reg;
+    reg  [            31:0] run_left_reg;
+    reg  [             6:0] count_reg;
+    reg  [             1:0] err_reg;
+    reg                     eg_long_reg;
+    reg  [             4:0] eg_zeros_reg;
+
+    reg  [  `LV_KIND_W-1:0] kind_reg;
+    reg  [             1:0] part_reg;
+    reg  [             1:0] pred0_reg;
+    reg  [             1:0] pred1_reg;
+    reg  [             2:0] nparts_reg;
+    reg                     intra_nxn_reg;
+    reg                     ref0_reg;
+    reg                     t8x8_reg;
+    reg  [             3:0] cbp_luma_reg;
+    reg  [             1:0] cbp_chroma_reg;
+    reg  [             1:0] i16_mode_reg;
+    reg  [             1:0] chroma_mode_reg;
+    reg  [            15:0] sub_reg;
+    reg  [            39:0] ref_reg;
+    reg  [            63:0] modes_reg;
+    reg  [             5:0] nmvd_reg;
+    reg  [            15:0] mvd_x_reg;
+    reg  [            31:0] mvd_reg                                   [0:31];
+    reg                     small_sub_reg;
+    reg                     list_reg;
+    reg  [             1:0] loop_part_reg;
+    reg  [             1:0] loop_sub_reg;
+    reg                     loop_y_reg;
+    reg  [            31:0] pcm_low_reg;
+
+    wire                    pcm_mb = (kind_reg == `LV_KIND_I_PCM);
+    wire                    slice_i = (slice_type_reg == `LV_SLICE_I);
+    wire                    slice_b = (slice_type_reg == `LV_SLICE_B);
+
+    // ------------------------------------------------------------------------
+    // Exp-Golomb decode
+    // ------------------------------------------------------------------------
+    wire [             5:0] eg_zeros;
+    wire                    eg_done;
+    wire                    eg_need_long;
+    wire                    eg_invalid;
+    wire [             5:0] eg_length;
+    wire [            31:0] eg_code;
+    wire [            31:0] eg_signed;
+
+    lv_cavlc_expg u_expg (
+        .head        (bw_bits[63:32]),
+        .long_pending(eg_long_reg),
+        .long_zeros  (eg_zeros_reg),
+        .zeros       (eg_zeros),
+        .done        (eg_done),
+        .need_long   (eg_need_long),
+        .invalid     (eg_invalid),
+        .length      (eg_length),
+        .code_num    (eg_code),
+        .signed_value(eg_signed)
+    );
+
+    // ------------------------------------------------------------------------
+    // Neighbour counts and residual decoder
+    // ------------------------------------------------------------------------
+    wire left_avail = (mb_x_reg != {`LV_MBX_W{1'b0}}) && (addr_reg > first_mb_reg);
+    wire [`LV_MBADDR_W:0] above_addr = {1'b0, addr_reg} - {9'd0, width_reg};
+    wire above_avail = !above_addr[`LV_MBADDR_W] && (above_addr[`LV_MBADDR_W-1:0] >= first_mb_reg);
+
+    wire [4:0] resid_slot;
+    wire [2:0] nc_table;
+    wire count_wr_en;
+    wire [4:0] count_wr_value;
+    reg nbr_clear;
+    reg nbr_read;
+    reg mb_end;
+
+    lv_cavlc_nbr #(
+        .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
+    ) u_nbr (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear         (nbr_clear),
+        .mb_x          (mb_x_reg[COL_W-1:0]),
+        .left_avail    (left_avail),
+        .above_avail   (above_avail),
+        .above_read    (nbr_read),
+        .slot          (resid_slot),
+        .nc_table      (nc_table),
+        .count_wr_en   (count_wr_en),
+        .count_wr_slot (resid_slot),
+        .count_wr_value(count_wr_value),
+        .mb_end        (mb_end),
+        .mb_end_pcm    (pcm_mb)
+    );
+
+    wire        resid_busy;
+    wire        resid_done;
+    wire        resid_error;
+    wire [ 5:0] resid_consume;
+    reg         resid_start;
+    reg         resid_abort;
+    wire        bank_sel;
+    wire [ 1:0] bank_group;
+    wire        t1_wr_en;
+    wire [ 1:0] t1_count;
+    wire [ 2:0] t1_signs;
+    wire        level_wr_en;
+    wire [ 3:0] level_wr_index;
+    wire [15:0] level_wr_value;
+    wire        run_clear;
+    wire        run_wr_en;
+    wire [ 3:0] run_wr_index;
+    wire [ 3:0] run_wr_value;
+    wire        start_wr_en;
+    wire [ 3:0] start_wr_value;
+    wire        bank_claim;
+    wire [ 1:0] bank_free;
+    wire        resid_cmd_valid;
+    wire [65:0] resid_cmd_data;
+    wire        cmd_ready;
+
+    lv_cavlc_resid u_resid (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .start         (resid_start),
+        .abort         (resid_abort),
+        .intra16       (kind_reg == `LV_KIND_I_16X16),
+        .eight         (t8x8_reg),
+        .cbp_luma      (cbp_luma_reg),
+        .cbp_chroma    (cbp_chroma_reg),
+        .busy          (resid_busy),
+        .done          (resid_done),
+        .error         (resid_error),
+        .bits_valid    (bw_valid && (state_reg == S_RESID)),
+        .bits          (bw_bits),
+        .consume       (resid_consume),
+        .slot          (resid_slot),
+        .nc_table      (nc_table),
+        .count_wr_en   (count_wr_en),
+        .count_wr_value(count_wr_value),
+        .bank_sel      (bank_sel),
+        .bank_group    (bank_group),
+        .t1_wr_en      (t1_wr_en),
+        .t1_count      (t1_count),
+        .t1_signs      (t1_signs),
+        .level_wr_en   (level_wr_en),
+        .level_wr_index(level_wr_index),
+        .level_wr_value(level_wr_value),
+        .run_clear     (run_clear),
+        .run_wr_en     (run_wr_en),
+        .run_wr_index  (run_wr_index),
+        .run_wr_value  (run_wr_value),
+        .start_wr_en   (start_wr_en),
+        .start_wr_value(start_wr_value),
+        .bank_claim    (bank_claim),
+        .bank_free     (bank_free),
+        .m_cmd_valid   (resid_cmd_valid),
+        .m_cmd_ready   (cmd_ready),
+        .m_cmd_data    (resid_cmd_data)
+    );
+
+    // ------------------------------------------------------------------------
+    // Record output
+    // ------------------------------------------------------------------------
+    reg         fsm_cmd_valid;
+    reg  [ 1:0] fsm_cmd_type;
+    reg  [63:0] fsm_cmd_word;
+    wire        emit_idle;
+    wire        fsm_push = fsm_cmd_valid && !resid_cmd_valid && cmd_ready;
+
+    lv_cavlc_emit u_emit (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .s_cmd_valid   (resid_cmd_valid || fsm_cmd_valid),
+        .s_cmd_ready   (cmd_ready),
+        .s_cmd_data    (resid_cmd_valid ? resid_cmd_data : {fsm_cmd_type, fsm_cmd_word}),
+        .bank_sel      (bank_sel),
+        .bank_group    (bank_group),
+        .t1_wr_en      (t1_wr_en),
+        .t1_count      (t1_count),
+        .t1_signs      (t1_signs),
+        .level_wr_en   (level_wr_en),
+        .level_wr_index(level_wr_index),
+        .level_wr_value(level_wr_value),
+        .run_clear     (run_clear),
+        .run_wr_en     (run_wr_en),
+        .run_wr_index  (run_wr_index),
+        .run_wr_value  (run_wr_value),
+        .count_wr_en   (count_wr_en),
+        .count_wr_value(count_wr_value),
+        .start_wr_en   (start_wr_en),
+        .start_wr_value(start_wr_value),
+        .bank_claim    (bank_claim),
+        .bank_free     (bank_free),
+        .m_rw_valid    (m_rw_valid),
+        .m_rw_ready    (m_rw_ready),
+        .m_rw_data     (m_rw_data),
+        .m_rw_last     (m_rw_last),
+        .idle          (emit_idle)
+    );
+
+    // ------------------------------------------------------------------------
+    // MB record words
+    // ------------------------------------------------------------------------
+    reg [63:0] header_word;
+    reg [63:0] skip_word;
+    reg [63:0] sub_ref_word;
+    reg [63:0] err_word;
+    reg [63:0] pcm_block_word;
+
+    always @(*) begin
+        header_word                     = 64'd0;
+        header_word[`LV_REC_TYPE]       = `LV_REC_MB;
+        header_word[`LV_MB_ADDR]        = addr_reg;
+        header_word[`LV_MB_KIND]        = kind_reg;
+        header_word[`LV_MB_PART]        = part_reg;
+        header_word[`LV_MB_PRED0]       = pred0_reg;
+        header_word[`LV_MB_PRED1]       = pred1_reg;
+        header_word[`LV_MB_T8X8]        = t8x8_reg;
+        header_word[`LV_MB_CBP_CHROMA]  = cbp_chroma_reg;
+        header_word[`LV_MB_CBP_LUMA]    = cbp_luma_reg;
+        header_word[`LV_MB_QP]          = pcm_mb ? {`LV_QP_W{1'b0}} : qp_reg;
+        header_word[`LV_MB_I16_MODE]    = i16_mode_reg;
+        header_word[`LV_MB_CHROMA_MODE] = chroma_mode_reg;
+        header_word[`LV_MB_NMVD]        = nmvd_reg;
+
+        skip_word                       = 64'd0;
+        skip_word[`LV_REC_TYPE]         = `LV_REC_MB;
+        skip_word[`LV_MB_ADDR]          = addr_reg;
+        skip_word[`LV_MB_KIND]          = slice_b ? `LV_KIND_B_SKIP : `LV_KIND_P_SKIP;
+        skip_word[`LV_MB_QP]            = qp_reg;
+
+        sub_ref_word                    = {sub_reg, 8'd0, ref_reg};
+
+        err_word                        = 64'd0;
+        err_word[`LV_REC_TYPE]          = `LV_REC_ERR;
+        err_word[`LV_REC_LEN]           = 9'd1;
+        err_word[`LV_ERR_MB_ADDR]       = addr_reg;
+        err_word[`LV_ERR_CODE]          = error_code(err_reg);
+
+        pcm_block_word                  = 64'd0;
+        pcm_block_word[`LV_BLK_CAT]     = `LV_CAT_PCM;
+    end
+
+    function [15:0] error_code;
+        input [1:0] err;
+        begin
+            case (err)
+                ERR_ENTROPY: error_code = 16'd1 << `LV_ERRF_ENTROPY;
+                ERR_OVERRUN: error_code = 16'd1 << `LV_ERRF_OVERRUN;
+                ERR_ORDER:   error_code = 16'd1 << `LV_ERRF_MB_ORDER;
+                default:     error_code = 16'd0;
+            endcase
+        end
+    endfunction
+
+    wire [4:0] mvd_word_index = count_reg[4:0] - 5'd3;
+    wire mvd_pair_full = ({mvd_word_index[3:0], 1'b1} < nmvd_reg[4:0]) || nmvd_reg[5];
+    wire [63:0] mvd_word = {
+        mvd_pair_full ? mvd_reg[{mvd_word_index[3:0], 1'b1}] : 32'd0,
+        mvd_reg[{mvd_word_index[3:0], 1'b0}]
+    };
+    wire [6:0] hdr_words = 7'd3 + {1'b0, nmvd_reg[5:1]} + {6'd0, nmvd_reg[0]};
+
+    // ------------------------------------------------------------------------
+    // mb_type decode
+    // ------------------------------------------------------------------------
+    reg [5:0] intra_type;
+    reg type_intra;
+    reg type_bad;
+
+    always @(*) begin
+        type_intra = 1'b0;
+        type_bad   = 1'b0;
+        intra_type = eg_code[5:0];
+        case (slice_type_reg)
+            `LV_SLICE_I: begin
+                type_intra = 1'b1;
+                type_bad   = (eg_code > 32'd25);
+            end
+            `LV_SLICE_P: begin
+                type_intra = (eg_code >= 32'd5);
+                intra_type = eg_code[5:0] - 6'd5;
+                type_bad   = (eg_code > 32'd30);
+            end
+            default: begin
+                type_intra = (eg_code >= 32'd23);
+                intra_type = eg_code[5:0] - 6'd23;
+                type_bad   = (eg_code > 32'd45);
+            end
+        endcase
+    end
+
+    // Intra 16x16: prediction mode, chroma and luma coded block pattern
+    wire [4:0] i16_index = intra_type[4:0] - 5'd1;
+    wire [2:0] i16_group = i16_index[4:2];
+    wire [1:0] i16_chroma = (i16_group >= 3'd3) ? (i16_group[1:0] - 2'd3) : i16_group[1:0];
+
+    // B 16x8 and 8x16 prediction pairs, types 4 to 21
+    reg  [3:0] b_pair;
+
+    always @(*) begin
+        case (eg_code[4:0] - 5'd4)
+            5'd0, 5'd1:   b_pair = {`LV_PRED_L0, `LV_PRED_L0};
+            5'd2, 5'd3:   b_pair = {`LV_PRED_L1, `LV_PRED_L1};
+            5'd4, 5'd5:   b_pair = {`LV_PRED_L0, `LV_PRED_L1};
+            5'd6, 5'd7:   b_pair = {`LV_PRED_L1, `LV_PRED_L0};
+            5'd8, 5'd9:   b_pair = {`LV_PRED_L0, `LV_PRED_BI};
+            5'd10, 5'd11: b_pair = {`LV_PRED_L1, `LV_PRED_BI};
+            5'd12, 5'd13: b_pair = {`LV_PRED_BI, `LV_PRED_L0};
+            5'd14, 5'd15: b_pair = {`LV_PRED_BI, `LV_PRED_L1};
+            default:      b_pair = {`LV_PRED_BI, `LV_PRED_BI};
+        endcase
+    end
+
+    // sub_mb_type: {shape, pred}
+    reg [3:0] sub_type;
+
+    always @(*) begin
+        if (!slice_b) begin
+            sub_type = {eg_code[1:0], `LV_PRED_L0};
+        end else begin
+            case (eg_code[3:0])
+                4'd0:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_DIRECT};
+                4'd1:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_L0};
+                4'd2:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_L1};
+                4'd3:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_BI};
+                4'd4:    sub_type = {`LV_SHAPE_8X4, `LV_PRED_L0};
+                4'd5:    sub_type = {`LV_SHAPE_4X8, `LV_PRED_L0};
+                4'd6:    sub_type = {`LV_SHAPE_8X4, `LV_PRED_L1};
+                4'd7:    sub_type = {`LV_SHAPE_4X8, `LV_PRED_L1};
+                4'd8:    sub_type = {`LV_SHAPE_8X4, `LV_PRED_BI};
+                4'd9:    sub_type = {`LV_SHAPE_4X8, `LV_PRED_BI};
+                4'd10:   sub_type = {`LV_SHAPE_4X4, `LV_PRED_L0};
+                4'd11:   sub_type = {`LV_SHAPE_4X4, `LV_PRED_L1};
+                default: sub_type = {`LV_SHAPE_4X4, `LV_PRED_BI};
+            endcase
+        end
+    end
+    wire sub_bad = slice_b ? (eg_code > 32'd12) : (eg_code > 32'd3);
+    wire sub_small = (sub_type[`LV_SUB_PRED] == `LV_PRED_DIRECT) ? !direct_8x8_reg :
+        (sub_type[`LV_SUB_SHAPE] != `LV_SHAPE_8X8);
+
+    // coded_block_pattern: {chroma, luma}
+    wire [5:0] cbp_value = intra_nxn_reg ? cbp_intra_map(
+        eg_code[5:0]
+    ) : cbp_inter_map(
+        eg_code[5:0]
+    );
+
+    // ------------------------------------------------------------------------
+    // Partition loops for ref_idx and mvd
+    // ------------------------------------------------------------------------
+    wire eight_parts = (nparts_reg == 3'd4);
+    wire [3:0] loop_sub_type = sub_reg[{loop_part_reg, 2'b00}+:4];
+    wire [1:0] loop_pred = eight_parts ? loop_sub_type[`LV_SUB_PRED] :
+        (loop_part_reg == 2'd0) ? pred0_reg : pred1_reg;
+    wire loop_uses = list_reg ? loop_pred[1] : loop_pred[0];
+    wire [4:0] loop_nref = list_reg ? nref1_reg : nref0_reg;
+    wire ref_present = loop_uses && (loop_nref != 5'd0) && !ref0_reg;
+    wire [2:0] loop_nsub = !eight_parts ? 3'd1 :
+        (loop_sub_type[`LV_SUB_SHAPE] == `LV_SHAPE_8X8) ? 3'd1 :
+        (loop_sub_type[`LV_SUB_SHAPE] == `LV_SHAPE_4X4) ? 3'd4 : 3'd2;
+    wire last_part = ({1'b0, loop_part_reg} + 3'd1 == nparts_reg);
+    wire last_sub = ({1'b0, loop_sub_reg} + 3'd1 == loop_nsub);
+
+    // te() of range 1 is one inverted bit
+    wire [31:0] ref_value = (loop_nref == 5'd1) ? {31'd0, !bw_bits[63]} : eg_code;
+    wire ref_single = (loop_nref == 5'd1);
+    wire ref_ready = ref_single || eg_done;
+
+    // ------------------------------------------------------------------------
+    // QP update, modulo 52 without a divider
+    // ------------------------------------------------------------------------
+    wire [7:0] qp_sum = {2'd0, qp_reg} + eg_signed[7:0];
+    wire [7:0] qp_wrapped = qp_sum[7] ? (qp_sum + 8'd52) :
+        (qp_sum >= 8'd52) ? (qp_sum - 8'd52) : qp_sum;
+    wire qpd_bad = eg_code > 32'd51;
+    wire mvd_bad = eg_code > 32'd65534;
+
+    // ------------------------------------------------------------------------
+    // MB address stepping
+    // ------------------------------------------------------------------------
+    wire last_col = (mb_x_reg + 9'd1 == width_reg);
+    wire [`LV_MBADDR_W-1:0] addr_next = addr_reg + 1'b1;
+    wire [32:0] skip_end = {16'd0, addr_reg} + {1'b0, eg_code};
+    wire [`LV_MBADDR_W+8:0] div_term = {17'd0, width_reg} << step_reg;
+    wire [2:0] pcm_pad = 3'd0 - bw_bit_phase;
+    wire [7:0] pcm_pad_bits = bw_bits[63:56] >> (4'd8 - {1'b0, pcm_pad});
+    wire [31:0] pcm_bytes = {bw_bits[39:32], bw_bits[47:40], bw_bits[55:48], bw_bits[63:56]};
+
+    // ------------------------------------------------------------------------
+    // Control
+    // ------------------------------------------------------------------------
+    reg [4:0] state_next;
+    reg [1:0] err_next;
+    reg [5:0] fsm_consume;
+    reg use_eg;
+    reg advance_mb;
+
+    wire parsing = (state_reg != S_IDLE) && (state_reg != S_SETUP) &&
+        (state_reg != S_ERR) && (state_reg != S_ERR_END) && (state_reg != S_DRAIN);
+
+    always @(*) begin
+        if (state_reg == S_RESID) begin
+            bw_consume = resid_consume;
+        end else begin
+            bw_consume = fsm_consume;
+        end
+    end
+
+    always @(*) begin
+        state_next    = state_reg;
+        err_next      = ERR_NONE;
+        fsm_consume   = 6'd0;
+        use_eg        = 1'b0;
+        fsm_cmd_valid = 1'b0;
+        fsm_cmd_type  = CMD_WORD;
+        fsm_cmd_word  = 64'd0;
+        nbr_read      = 1'b0;
+        mb_end        = 1'b0;
+        advance_mb    = 1'b0;
+        resid_start   = 1'b0;
+        case (state_reg)
+            S_SKIP_RUN: begin
+                if (bw_valid) begin
+                    use_eg = 1'b1;
+                    if (eg_invalid) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (eg_done) begin
+                        if (skip_end > {16'd0, pic_size_reg}) begin
+                            err_next = ERR_ORDER;
+                        end else if (eg_code == 32'd0) begin
+                            state_next = S_MB_TYPE;
+                        end else begin
+                            state_next = S_SKIP_MB;
+                        end
+                    end
+                end
+            end
+            S_SKIP_MB: begin
+                fsm_cmd_valid = 1'b1;
+                case (count_reg[1:0])
+                    2'd0: fsm_cmd_word = skip_word;
+                    2'd3: fsm_cmd_type = CMD_END;
+                    default: fsm_cmd_word = 64'd0;
+                endcase
+                if (fsm_push && (count_reg[1:0] == 2'd3)) begin
+                    mb_end     = 1'b1;
+                    advance_mb = 1'b1;
+                    if (run_left_reg == 32'd1) begin
+                        state_next = S_SKIP_NEXT;
+                    end
+                end
+            end
+            S_MB_TYPE: begin
+                nbr_read = 1'b1;
+                if (bw_valid) begin
+                    use_eg = 1'b1;
+                    if (eg_invalid || (eg_done && type_bad)) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (eg_done) begin
+                        if (type_intra) begin
+                            if (intra_type == 6'd0) begin
+                                state_next = t8x8_mode_reg ? S_T8_INTRA : S_PRED_MODE;
+                            end else if (intra_type == 6'd25) begin
+                                state_next = S_PCM_ALIGN;
+                            end else begin
+                                state_next = S_CHROMA;
+                            end
+                        end else if (slice_b && (eg_code == 32'd0)) begin
+                            state_next = S_CBP;
+                        end else if (nparts_from_code(eg_code[4:0], slice_b) == 3'd4) begin
+                            state_next = S_SUB_TYPE;
+                        end else begin
+                            state_next = S_REF;
+                        end
+                    end
+                end
+            end
+            S_PCM_ALIGN: begin
+                if (bw_valid) begin
+                    if (pcm_pad_bits != 8'd0) begin
+                        err_next = ERR_ENTROPY;
+                    end else begin
+                        fsm_consume = {3'd0, pcm_pad};
+                        state_next  = S_PCM_HDR;
+                    end
+                end
+            end
+            S_PCM_HDR: begin
+                fsm_cmd_valid = 1'b1;
+                case (count_reg[1:0])
+                    2'd0: fsm_cmd_word = header_word;
+                    2'd3: fsm_cmd_word = pcm_block_word;
+                    default: fsm_cmd_word = 64'd0;
+                endcase
+                if (fsm_push && (count_reg[1:0] == 2'd3)) begin
+                    state_next = S_PCM_DATA;
+                end
+            end
+            S_PCM_DATA: begin
+                fsm_cmd_word = {pcm_bytes, pcm_low_reg};
+                if (bw_valid) begin
+                    if (!count_reg[0]) begin
+                        fsm_consume = 6'd32;
+                    end else begin
+                        fsm_cmd_valid = 1'b1;
+                        if (fsm_push) begin
+                            fsm_consume = 6'd32;
+                            if (count_reg == 7'd95) begin
+                                state_next = S_MB_END;
+                            end
+                        end
+                    end
+                end
+            end
+            S_T8_INTRA: begin
+                if (bw_valid) begin
+                    fsm_consume = 6'd1;
+                    state_next  = S_PRED_MODE;
+                end
+            end
+            S_PRED_MODE: begin
+                if (bw_valid) begin
+                    fsm_consume = bw_bits[63] ? 6'd1 : 6'd4;
+                    if (count_reg + 7'd1 == (t8x8_reg ? 7'd4 : 7'd16)) begin
+                        state_next = S_CHROMA;
+                    end
+                end
+            end
+            S_CHROMA: begin
+                if (bw_valid) begin
+                    use_eg = 1'b1;
+                    if (eg_invalid || (eg_done && (eg_code > 32'd3))) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (eg_done) begin
+                        state_next = (kind_reg == `LV_KIND_I_16X16) ? S_QPD : S_CBP;
+                    end
+                end
+            end
+            S_SUB_TYPE: begin
+                if (bw_valid) begin
+                    use_eg = 1'b1;
+                    if (eg_invalid || (eg_done && sub_bad)) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (eg_done && (count_reg[1:0] == 2'd3)) begin
+                        state_next = S_REF;
+                    end
+                end
+            end
+            S_REF: begin
+                if (!ref_present) begin
+                    if (last_part && list_reg) begin
+                        state_next = S_MVD;
+                    end
+                end else if (bw_valid) begin
+                    if (ref_single) begin
+                        fsm_consume = 6'd1;
+                    end else begin
+                        use_eg = 1'b1;
+                    end
+                    if (!ref_single && eg_invalid) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (ref_ready && (ref_value > {27'd0, loop_nref})) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (ref_ready && last_part && list_reg) begin
+                        state_next = S_MVD;
+                    end
+                end
+            end
+            S_MVD: begin
+                if (!loop_uses) begin
+                    if (last_part && list_reg) begin
+                        state_next = S_CBP;
+                    end
+                end else if (bw_valid) begin
+                    use_eg = 1'b1;
+                    if (eg_invalid || (eg_done && mvd_bad)) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (eg_done && loop_y_reg && last_sub && last_part && list_reg) begin
+                        state_next = S_CBP;
+                    end
+                end
+            end
+            S_CBP: begin
+                if (bw_valid) begin
+                    use_eg = 1'b1;
+                    if (eg_invalid || (eg_done && (eg_code > 32'd47))) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (eg_done) begin
+                        state_next = S_HDR;
+                        if (cbp_value[3:0] != 4'd0 && t8x8_mode_reg && !intra_nxn_reg &&
+                            !small_sub_reg &&
+                            ((kind_reg != `LV_KIND_B_DIRECT) || direct_8x8_reg)) begin
+                            state_next = S_T8_INTER;
+                        end else if (cbp_value != 6'd0) begin
+                            state_next = S_QPD;
+                        end
+                    end
+                end
+            end
+            S_T8_INTER: begin
+                if (bw_valid) begin
+                    fsm_consume = 6'd1;
+                    state_next  = S_QPD;
+                end
+            end
+            S_QPD: begin
+                if (bw_valid) begin
+                    use_eg = 1'b1;
+                    if (eg_invalid || (eg_done && qpd_bad)) begin
+                        err_next = ERR_ENTROPY;
+                    end else if (eg_done) begin
+                        state_next = S_HDR;
+                    end
+                end
+            end
+            S_HDR: begin
+                fsm_cmd_valid = 1'b1;
+                case (count_reg)
+                    7'd0: fsm_cmd_word = header_word;
+                    7'd1: fsm_cmd_word = sub_ref_word;
+                    7'd2: fsm_cmd_word = modes_reg;
+                    default: fsm_cmd_word = mvd_word;
+                endcase
+                if (fsm_push && (count_reg + 7'd1 == hdr_words)) begin
+                    state_next = S_RESID_GO;
+                end
+            end
+            S_RESID_GO: begin
+                resid_start = 1'b1;
+                state_next  = S_RESID;
+            end
+            S_RESID: begin
+                if (resid_error) begin
+                    err_next = ERR_ENTROPY;
+                end else if (resid_done) begin
+                    state_next = S_MB_END;
+                end
+            end
+            S_MB_END: begin
+                fsm_cmd_valid = 1'b1;
+                fsm_cmd_type  = CMD_END;
+                if (fsm_push) begin
+                    mb_end     = 1'b1;
+                    advance_mb = 1'b1;
+                    state_next = S_NEXT;
+                end
+            end
+            S_NEXT, S_SKIP_NEXT: begin
+                if (bw_valid) begin
+                    if (bw_rbsp_left == 7'd0) begin
+                        state_next = S_DRAIN;
+                    end else if (addr_reg >= pic_size_reg) begin
+                        err_next = ERR_ORDER;
+                    end else if (slice_i || (state_reg == S_SKIP_NEXT)) begin
+                        state_next = S_MB_TYPE;
+                    end else begin
+                        state_next = S_SKIP_RUN;
+                    end
+                end
+            end
+            S_ERR: begin
+                fsm_cmd_valid = 1'b1;
+                fsm_cmd_type  = CMD_ERR;
+                fsm_cmd_word  = err_word;
+                if (fsm_push) begin
+                    state_next = S_ERR_END;
+                end
+            end
+            S_ERR_END: begin
+                fsm_cmd_valid = 1'b1;
+                fsm_cmd_type  = CMD_END;
+                if (fsm_push) begin
+                    state_next = S_DRAIN;
+                end
+            end
+            default: ;
+        endcase
+        if (use_eg && eg_invalid) begin
+            fsm_consume = 6'd0;
+        end else if (use_eg) begin
+            fsm_consume = eg_length;
+        end
+        if (parsing && bw_overrun) begin
+            err_next = ERR_OVERRUN;
+        end
+        if (err_next != ERR_NONE) begin
+            fsm_consume = 6'd0;
+            state_next  = S_ERR;
+        end
+    end
+
+    function [2:0] nparts_from_code;
+        input [4:0] code;
+        input b_slice;
+        begin
+            if (b_slice) begin
+                nparts_from_code = (code == 5'd22) ? 3'd4 : (code <= 5'd3) ? 3'd1 : 3'd2;
+            end else begin
+                nparts_from_code = (code >= 5'd3) ? 3'd4 : (code == 5'd0) ? 3'd1 : 3'd2;
+            end
+        end
+    endfunction
+
+
+    always @(*) begin
+        resid_abort = (state_reg == S_RESID) && (err_next != ERR_NONE);
+        nbr_clear   = (state_reg == S_IDLE);
+    end
+
+    // ------------------------------------------------------------------------
+    // State update
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg       <= S_IDLE;
+            slice_type_reg  <= `LV_SLICE_I;
+            first_mb_reg    <= {`LV_MBADDR_W{1'b0}};
+            nref0_reg       <= {`LV_REFIDX_W{1'b0}};
+            nref1_reg       <= {`LV_REFIDX_W{1'b0}};
+            width_reg       <= {`LV_MBX_W{1'b0}};
+            pic_size_reg    <= {`LV_MBADDR_W{1'b0}};
+            t8x8_mode_reg   <= 1'b0;
+            direct_8x8_reg  <= 1'b0;
+            addr_reg        <= {`LV_MBADDR_W{1'b0}};
+            mb_x_reg        <= {`LV_MBX_W{1'b0}};
+            rem_reg         <= {`LV_MBADDR_W{1'b0}};
+            step_reg        <= 4'd0;
+            qp_reg          <= {`LV_QP_W{1'b0}};
+            last_mb_reg     <= NO_MB;
+            run_left_reg    <= 32'd0;
+            count_reg       <= 7'd0;
+            err_reg         <= ERR_NONE;
+            eg_long_reg     <= 1'b0;
+            eg_zeros_reg    <= 5'd0;
+            sd_done         <= 1'b0;
+            sd_done_error   <= 1'b0;
+            sd_done_code    <= 16'd0;
+            sd_done_last_mb <= {`LV_MBADDR_W{1'b0}};
+        end else begin
+            sd_done <= 1'b0;
+            if (state_reg != state_next) begin
+                state_reg <= state_next;
+                count_reg <= 7'd0;
+            end else if (fsm_push || (fsm_consume != 6'd0) || (state_reg == S_REF) ||
+                         (state_reg == S_MVD)) begin
+                count_reg <= count_reg + 7'd1;
+            end
+
+            // Long Exp-Golomb codes
+            if (use_eg && eg_need_long && (err_next == ERR_NONE)) begin
+                eg_long_reg  <= 1'b1;
+                eg_zeros_reg <= eg_zeros[4:0];
+            end else if (use_eg && eg_done) begin
+                eg_long_reg <= 1'b0;
+            end
+            if (state_reg == S_IDLE) begin
+                eg_long_reg <= 1'b0;
+            end
+
+            if (err_next != ERR_NONE) begin
+                err_reg <= err_next;
+            end
+
+            case (state_reg)
+                S_IDLE: begin
+                    if (sd_start) begin
+                        slice_type_reg <= sd_slice_type;
+                        first_mb_reg   <= sd_first_mb;
+                        nref0_reg      <= sd_nref0;
+                        nref1_reg      <= sd_nref1;
+                        width_reg      <= sd_width_mbs;
+                        pic_size_reg   <= sd_width_mbs * sd_height_mbs;
+                        t8x8_mode_reg  <= sd_t8x8_mode;
+                        direct_8x8_reg <= sd_direct_8x8;
+                        addr_reg       <= sd_first_mb;
+                        rem_reg        <= sd_first_mb;
+                        mb_x_reg       <= {`LV_MBX_W{1'b0}};
+                        step_reg       <= 4'd8;
+                        qp_reg         <= sd_slice_qp;
+                        last_mb_reg    <= NO_MB;
+                        err_reg        <= ERR_NONE;
+                        state_reg      <= S_SETUP;
+                    end
+                end
+                S_SETUP: begin
+                    // Column of first_mb_in_slice by restoring division
+                    if ({9'd0, rem_reg} >= div_term) begin
+                        rem_reg <= rem_reg - div_term[`LV_MBADDR_W-1:0];
+                    end
+                    step_reg <= step_reg - 4'd1;
+                    if (step_reg == 4'd0) begin
+                        mb_x_reg <= rem_reg[`LV_MBX_W-1:0];
+                        if ({9'd0, rem_reg} >= div_term) begin
+                            mb_x_reg <= rem_reg[`LV_MBX_W-1:0] - width_reg;
+                        end
+                        if (first_mb_reg >= pic_size_reg) begin
+                            err_reg   <= ERR_ORDER;
+                            state_reg <= S_ERR;
+                        end else begin
+                            state_reg <= slice_i ? S_MB_TYPE : S_SKIP_RUN;
+                        end
+                    end
+                end
+                S_DRAIN: begin
+                    if (emit_idle && !sd_done) begin
+                        sd_done         <= 1'b1;
+                        sd_done_error   <= (err_reg != ERR_NONE);
+                        sd_done_code    <= error_code(err_reg);
+                        sd_done_last_mb <= last_mb_reg;
+                        state_reg       <= S_IDLE;
+                    end
+                end
+                default: ;
+            endcase
+
+            if (state_reg == S_SKIP_RUN && eg_done && bw_valid && (err_next == ERR_NONE)) begin
+                run_left_reg <= eg_code;
+            end
+            if (state_reg == S_SKIP_MB && mb_end) begin
+                run_left_reg <= run_left_reg - 32'd1;
+            end
+            if (mb_end) begin
+                last_mb_reg <= addr_reg;
+            end
+            if (advance_mb) begin
+                addr_reg <= addr_next;
+                mb_x_reg <= last_col ? {`LV_MBX_W{1'b0}} : (mb_x_reg + 9'd1);
+            end
+            if (state_reg == S_QPD && eg_done && bw_valid && (err_next == ERR_NONE)) begin
+                qp_reg <= qp_wrapped[`LV_QP_W-1:0];
+            end
+        end
+    end
+
+    // MB syntax fields
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            kind_reg        <= `LV_KIND_I_NXN;
+            part_reg        <= `LV_PART_16X16;
+            pred0_reg       <= `LV_PRED_DIRECT;
+            pred1_reg       <= `LV_PRED_DIRECT;
+            nparts_reg      <= 3'd1;
+            intra_nxn_reg   <= 1'b0;
+            ref0_reg        <= 1'b0;
+            t8x8_reg        <= 1'b0;
+            cbp_luma_reg    <= 4'd0;
+            cbp_chroma_reg  <= 2'd0;
+            i16_mode_reg    <= 2'd0;
+            chroma_mode_reg <= 2'd0;
+            sub_reg         <= 16'd0;
+            ref_reg         <= 40'd0;
+            modes_reg       <= 64'd0;
+            nmvd_reg        <= 6'd0;
+            mvd_x_reg       <= 16'd0;
+            small_sub_reg   <= 1'b0;
+            list_reg        <= 1'b0;
+            loop_part_reg   <= 2'd0;
+            loop_sub_reg    <= 2'd0;
+            loop_y_reg      <= 1'b0;
+            pcm_low_reg     <= 32'd0;
+        end else if (err_next == ERR_NONE) begin
+            case (state_reg)
+                S_MB_TYPE: begin
+                    if (bw_valid && eg_done) begin
+                        part_reg        <= `LV_PART_16X16;
+                        pred0_reg       <= `LV_PRED_DIRECT;
+                        pred1_reg       <= `LV_PRED_DIRECT;
+                        nparts_reg      <= nparts_from_code(eg_code[4:0], slice_b);
+                        intra_nxn_reg   <= 1'b0;
+                        ref0_reg        <= !slice_b && (eg_code == 32'd4);
+                        t8x8_reg        <= 1'b0;
+                        cbp_luma_reg    <= 4'd0;
+                        cbp_chroma_reg  <= 2'd0;
+                        i16_mode_reg    <= 2'd0;
+                        chroma_mode_reg <= 2'd0;
+                        sub_reg         <= 16'd0;
+                        ref_reg         <= 40'd0;
+                        modes_reg       <= 64'd0;
+                        nmvd_reg        <= 6'd0;
+                        small_sub_reg   <= 1'b0;
+                        list_reg        <= 1'b0;
+                        loop_part_reg   <= 2'd0;
+                        loop_sub_reg    <= 2'd0;
+                        loop_y_reg      <= 1'b0;
+                        if (type_intra) begin
+                            if (intra_type == 6'd0) begin
+                                kind_reg      <= `LV_KIND_I_NXN;
+                                intra_nxn_reg <= 1'b1;
+                            end else if (intra_type == 6'd25) begin
+                                kind_reg <= `LV_KIND_I_PCM;
+                            end else begin
+                                kind_reg       <= `LV_KIND_I_16X16;
+                                i16_mode_reg   <= i16_index[1:0];
+                                cbp_chroma_reg <= i16_chroma;
+                                cbp_luma_reg   <= (intra_type >= 6'd13) ? 4'd15 : 4'd0;
+                            end
+                        end else if (!slice_b) begin
+                            kind_reg <= `LV_KIND_P;
+                            pred0_reg <= `LV_PRED_L0;
+                            pred1_reg <= (eg_code == 32'd1 || eg_code == 32'd2) ?
+                                `LV_PRED_L0 : `LV_PRED_DIRECT;
+                            case (eg_code[2:0])
+                                3'd0:    part_reg <= `LV_PART_16X16;
+                                3'd1:    part_reg <= `LV_PART_16X8;
+                                3'd2:    part_reg <= `LV_PART_8X16;
+                                default: part_reg <= `LV_PART_8X8;
+                            endcase
+                            if (eg_code >= 32'd3) begin
+                                pred0_reg <= `LV_PRED_DIRECT;
+                            end
+                        end else if (eg_code == 32'd0) begin
+                            kind_reg <= `LV_KIND_B_DIRECT;
+                        end else begin
+                            kind_reg <= `LV_KIND_B;
+                            if (eg_code <= 32'd3) begin
+                                pred0_reg <= eg_code[1:0];
+                            end else if (eg_code == 32'd22) begin
+                                part_reg <= `LV_PART_8X8;
+                            end else begin
+                                part_reg  <= eg_code[0] ? `LV_PART_8X16 : `LV_PART_16X8;
+                                pred0_reg <= b_pair[3:2];
+                                pred1_reg <= b_pair[1:0];
+                            end
+                        end
+                    end
+                end
+                S_T8_INTRA: begin
+                    if (bw_valid) begin
+                        t8x8_reg <= bw_bits[63];
+                    end
+                end
+                S_PRED_MODE: begin
+                    if (bw_valid) begin
+                        modes_reg[{
+                            count_reg[3:0], 2'b00
+                        }+:4] <= bw_bits[63] ? 4'b1000 : {1'b0, bw_bits[62:60]};
+                    end
+                end
+                S_CHROMA: begin
+                    if (bw_valid && eg_done) begin
+                        chroma_mode_reg <= eg_code[1:0];
+                    end
+                end
+                S_SUB_TYPE: begin
+                    if (bw_valid && eg_done) begin
+                        sub_reg[{count_reg[1:0], 2'b00}+:4] <= sub_type;
+                        if (sub_small) begin
+                            small_sub_reg <= 1'b1;
+                        end
+                    end
+                end
+                S_REF: begin
+                    if (!ref_present || (bw_valid && ref_ready)) begin
+                        if (ref_present) begin
+                            ref_reg[{list_reg, 2'b00} * 5 + {2'd0, loop_part_reg} * 5+:5] <=
+                                ref_value[4:0];
+                        end
+                        if (last_part) begin
+                            loop_part_reg <= 2'd0;
+                            list_reg      <= !list_reg;
+                        end else begin
+                            loop_part_reg <= loop_part_reg + 2'd1;
+                        end
+                    end
+                end
+                S_MVD: begin
+                    if (!loop_uses || (bw_valid && eg_done)) begin
+                        if (loop_uses && !loop_y_reg) begin
+                            mvd_x_reg  <= eg_signed[15:0];
+                            loop_y_reg <= 1'b1;
+                        end else begin
+                            loop_y_reg <= 1'b0;
+                            if (loop_uses) begin
+                                nmvd_reg <= nmvd_reg + 6'd1;
+                            end
+                            if (loop_uses && !last_sub) begin
+                                loop_sub_reg <= loop_sub_reg + 2'd1;
+                            end else begin
+                                loop_sub_reg <= 2'd0;
+                                if (last_part) begin
+                                    loop_part_reg <= 2'd0;
+                                    list_reg      <= !list_reg;
+                                end else begin
+                                    loop_part_reg <= loop_part_reg + 2'd1;
+                                end
+                            end
+                        end
+                    end
+                end
+                S_CBP: begin
+                    if (bw_valid && eg_done) begin
+                        cbp_luma_reg   <= cbp_value[3:0];
+                        cbp_chroma_reg <= cbp_value[5:4];
+                    end
+                end
+                S_T8_INTER: begin
+                    if (bw_valid) begin
+                        t8x8_reg <= bw_bits[63];
+                    end
+                end
+                S_PCM_DATA: begin
+                    if (bw_valid && !count_reg[0]) begin
+                        pcm_low_reg <= pcm_bytes;
+                    end
+                end
+                default: ;
+            endcase
+        end
+    end
+
+    // Motion vector differences, {y, x} in syntax order
+    always @(posedge clk) begin
+        if (state_reg == S_MVD && loop_uses && loop_y_reg && bw_valid && eg_done) begin
+            mvd_reg[nmvd_reg[4:0]] <= {eg_signed[15:0], mvd_x_reg};
+        end
+    end
+
+    // Unused upper bits of wide intermediates
+    // verilator lint_off UNUSEDSIGNAL
+    wire unused_bits = &{qp_wrapped[7:6], eg_zeros[5], skip_end[32], i16_index[0], eg_signed[31:16],
+        mvd_word_index[4], resid_busy};
+    // verilator lint_on UNUSEDSIGNAL
+
+endmodule

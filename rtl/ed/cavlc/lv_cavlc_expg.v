@@ -1,0 +1,65 @@
+// ============================================================================
+// lv_cavlc_expg.v : Exp-Golomb ue and se decode from the window
+// ============================================================================
+module lv_cavlc_expg (
+    input  wire [31:0] head,
+    input  wire        long_pending,
+    input  wire [ 4:0] long_zeros,
+    output reg  [ 5:0] zeros,
+    output wire        done,
+    output wire        need_long,
+    output wire        invalid,
+    output reg  [ 5:0] length,
+    output reg  [31:0] code_num,
+    output wire [31:0] signed_value
+);
+
+    // ------------------------------------------------------------------------
+    // Leading zeros of the top 32 bits
+    // ------------------------------------------------------------------------
+    integer k;
+
+    always @(*) begin
+        zeros = 6'd32;
+        for (k = 0; k < 32; k = k + 1) begin
+            if (head[k]) begin
+                zeros = 6'd31 - k[5:0];
+            end
+        end
+    end
+
+    // A code longer than 31 bits is split: its zeros and the marker bit are
+    // consumed first, then its info bits in the next cycle.
+    wire short_code = (zeros <= 6'd15);
+
+    assign invalid   = !long_pending && (zeros == 6'd32);
+    assign need_long = !long_pending && !short_code && !invalid;
+    assign done      = long_pending || short_code;
+
+    // ------------------------------------------------------------------------
+    // Code number
+    // ------------------------------------------------------------------------
+    wire [ 4:0] short_shift = 5'd31 - {zeros[3:0], 1'b0};
+    wire [31:0] short_word = head >> short_shift;
+    wire [31:0] long_info = (32'd1 << long_zeros) | (head >> (6'd32 - {1'b0, long_zeros}));
+
+    always @(*) begin
+        if (long_pending) begin
+            length   = {1'b0, long_zeros};
+            code_num = long_info - 32'd1;
+        end else if (short_code) begin
+            length   = {zeros[4:0], 1'b1};
+            code_num = short_word - 32'd1;
+        end else begin
+            length   = zeros + 6'd1;
+            code_num = 32'd0;
+        end
+    end
+
+    // se(v): odd code numbers are positive
+    wire [31:0] half_up = (code_num >> 1) + 32'd1;
+    wire [31:0] half_down = code_num >> 1;
+
+    assign signed_value = code_num[0] ? half_up : (~half_down + 32'd1);
+
+endmodule

@@ -1,0 +1,469 @@
+// ============================================================================
+// lv_cavlc_resid.v : CAVLC residual blocks of one MB
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_cavlc_resid (
+    input  wire        clk,
+    input  wire        rst_n,
+    // MB control
+    input  wire        start,
+    input  wire        abort,
+    input  wire        intra16,
+    input  wire        eight,
+    input  wire [ 3:0] cbp_luma,
+    input  wire [ 1:0] cbp_chroma,
+    output wire        busy,
+    output reg         done,
+    output reg         error,
+    // Bit window
+    input  wire        bits_valid,
+    input  wire [63:0] bits,
+    output reg  [ 5:0] consume,
+    // Neighbour counts
+    output wire [ 4:0] slot,
+    input  wire [ 2:0] nc_table,
+    output reg         count_wr_en,
+    output wire [ 4:0] count_wr_value,
+    // Coefficient banks
+    output wire        bank_sel,
+    output wire [ 1:0] bank_group,
+    output reg         t1_wr_en,
+    output wire [ 1:0] t1_count,
+    output wire [ 2:0] t1_signs,
+    output reg         level_wr_en,
+    output wire [ 3:0] level_wr_index,
+    output reg  [15:0] level_wr_value,
+    output reg         run_clear,
+    output reg         run_wr_en,
+    output wire [ 3:0] run_wr_index,
+    output wire [ 3:0] run_wr_value,
+    output reg         start_wr_en,
+    output reg  [ 3:0] start_wr_value,
+    output reg         bank_claim,
+    input  wire [ 1:0] bank_free,
+    // Block commands
+    output wire        m_cmd_valid,
+    input  wire        m_cmd_ready,
+    output wire [65:0] m_cmd_data
+);
+
+    `include "lv_cavlc_tables.vh"
+
+    // ------------------------------------------------------------------------
+    // States
+    // ------------------------------------------------------------------------
+    localparam [2:0] R_IDLE = 3'd0;
+    localparam [2:0] R_TOKEN = 3'd1;
+    localparam [2:0] R_LEVEL = 3'd2;
+    localparam [2:0] R_SUFFIX = 3'd3;
+    localparam [2:0] R_ZEROS = 3'd4;
+    localparam [2:0] R_RUN = 3'd5;
+    localparam [2:0] R_FLUSH = 3'd6;
+
+    localparam [1:0] CMD_BLOCK = 2'd1;
+
+    reg [ 2:0] state_reg;
+    reg [ 4:0] slot_reg;
+    reg [26:0] present_reg;
+    reg        intra16_reg;
+    reg        eight_reg;
+    reg [ 4:0] count_reg;
+    reg [ 1:0] ones_reg;
+    reg [ 3:0] index_reg;
+    reg [ 2:0] suffix_len_reg;
+    reg [ 4:0] prefix_reg;
+    reg [ 3:0] zeros_left_reg;
+    reg [ 6:0] sum_reg;
+    reg        bank_reg;
+    reg        cmd_valid_reg;
+    reg [65:0] cmd_data_reg;
+
+    assign busy = (state_reg != R_IDLE);
+    assign slot = slot_reg;
+    assign bank_sel = bank_reg;
+
+    // ------------------------------------------------------------------------
+    // Block parameters of the current slot
+    // ------------------------------------------------------------------------
+    reg  [3:0] blk_cat;
+    reg  [3:0] blk_idx;
+    reg  [4:0] blk_max;
+    reg        blk_ac;
+    reg        blk_eight;
+
+    wire [3:0] luma_blk = slot_reg[3:0] - 4'd1;
+    wire [2:0] chroma_off = slot_reg[2:0] - 3'd3;
+
+    always @(*) begin
+        blk_cat   = `LV_CAT_LUMA_4X4;
+        blk_idx   = luma_blk;
+        blk_max   = 5'd16;
+        blk_ac    = 1'b0;
+        blk_eight = 1'b0;
+        if (slot_reg == 5'd0) begin
+            blk_cat = `LV_CAT_LUMA_DC;
+            blk_idx = 4'd0;
+        end else if (slot_reg <= 5'd16) begin
+            if (intra16_reg) begin
+                blk_cat = `LV_CAT_LUMA_AC;
+                blk_max = 5'd15;
+                blk_ac  = 1'b1;
+            end else if (eight_reg) begin
+                blk_cat   = `LV_CAT_LUMA_8X8;
+                blk_idx   = {2'd0, luma_blk[3:2]};
+                blk_eight = 1'b1;
+            end
+        end else if (slot_reg <= 5'd18) begin
+            blk_cat = slot_reg[0] ? `LV_CAT_CB_DC : `LV_CAT_CR_DC;
+            blk_idx = 4'd0;
+            blk_max = 5'd4;
+        end else begin
+            blk_cat = chroma_off[2] ? `LV_CAT_CR_AC : `LV_CAT_CB_AC;
+            blk_idx = {2'd0, chroma_off[1:0]};
+            blk_max = 5'd15;
+            blk_ac  = 1'b1;
+        end
+    end
+
+    wire [1:0] group = blk_eight ? luma_blk[1:0] : 2'd0;
+    wire       first_group = (group == 2'd0);
+    wire       last_group = !blk_eight || (group == 2'd3);
+
+    assign bank_group = group;
+
+    // ------------------------------------------------------------------------
+    // Next slot
+    // ------------------------------------------------------------------------
+    function [5:0] next_slot;
+        input [26:0] present;
+        input [4:0] after;
+        input from_start;
+        integer s;
+        begin
+            next_slot = 6'd0;
+            for (s = 26; s >= 0; s = s - 1) begin
+                if (present[s] && (from_start || (s > after))) begin
+                    next_slot = {1'b1, s[4:0]};
+                end
+            end
+        end
+    endfunction
+
+    wire [26:0] start_present = {
+        {8{cbp_chroma == 2'd2}},
+        {2{cbp_chroma != 2'd0}},
+        {4{cbp_luma[3]}},
+        {4{cbp_luma[2]}},
+        {4{cbp_luma[1]}},
+        {4{cbp_luma[0]}},
+        intra16
+    };
+    wire [5:0] first_slot = next_slot(start_present, 5'd0, 1'b1);
+    wire [5:0] following = next_slot(present_reg, slot_reg, 1'b0);
+
+    // ------------------------------------------------------------------------
+    // coeff_token and trailing ones
+    // ------------------------------------------------------------------------
+    wire [12:0] token = coeff_token_lookup(nc_table, bits[63:48]);
+    wire token_ok = token[12];
+    wire [4:0] token_len = token[11:7];
+    wire [1:0] token_ones = token[6:5];
+    wire [4:0] token_count = token[4:0];
+    wire [2:0] sign_bits = bits[6'd63-{1'b0, token_len}-:3];
+
+    assign t1_count       = token_ones;
+    assign t1_signs       = {sign_bits[0], sign_bits[1], sign_bits[2]};
+    assign count_wr_value = token_count;
+
+    // ------------------------------------------------------------------------
+    // Levels
+    // ------------------------------------------------------------------------
+    reg [5:0] prefix;
+    integer z;
+
+    always @(*) begin
+        prefix = 6'd32;
+        for (z = 0; z < 32; z = z + 1) begin
+            if (bits[32+z]) begin
+                prefix = 6'd31 - z[5:0];
+            end
+        end
+    end
+
+    wire long_prefix = (prefix >= 6'd16);
+    wire prefix_bad = (prefix > 6'd18);
+    wire [ 3:0] suffix_size = ((prefix == 6'd14) && (suffix_len_reg == 3'd0)) ? 4'd4 :
+        (prefix == 6'd15) ? 4'd12 : {1'b0, suffix_len_reg};
+    wire [11:0] suffix_window = bits[6'd62-{2'd0, prefix[3:0]}-:12];
+    wire [11:0] short_suffix = suffix_window >> (4'd12 - suffix_size);
+    wire [3:0] long_size = prefix_reg[3:0] - 4'd3;
+    wire [15:0] long_suffix = bits[63:48] >> (5'd16 - {1'b0, long_size});
+    wire first_level = (index_reg == {2'd0, ones_reg}) && (ones_reg != 2'd3);
+    wire [4:0] escape = (suffix_len_reg == 3'd0) ? 5'd15 : 5'd0;
+
+    reg [16:0] level_code;
+
+    always @(*) begin
+        if (state_reg == R_SUFFIX) begin
+            level_code = ({13'd0, 4'd15} << suffix_len_reg) + {1'b0, long_suffix} +
+                {12'd0, escape} + (17'd1 << long_size) - 17'd4096;
+        end else begin
+            level_code = ({13'd0, prefix[3:0]} << suffix_len_reg) + {5'd0, short_suffix} +
+                ((prefix == 6'd15) ? {12'd0, escape} : 17'd0);
+        end
+        if (first_level) begin
+            level_code = level_code + 17'd2;
+        end
+    end
+
+    wire [15:0] level_abs = level_code[16:1] + 16'd1;
+    wire [2:0] suffix_len_base = (suffix_len_reg == 3'd0) ? 3'd1 : suffix_len_reg;
+    wire [15:0] suffix_threshold = 16'd3 << (suffix_len_base - 3'd1);
+    wire [ 2:0] suffix_len_next = ((level_abs > suffix_threshold) && (suffix_len_base < 3'd6)) ?
+        suffix_len_base + 3'd1 : suffix_len_base;
+
+    always @(*) begin
+        level_wr_value = level_code[0] ? (~level_abs + 16'd1) : level_abs;
+    end
+
+    assign level_wr_index = index_reg;
+
+    // ------------------------------------------------------------------------
+    // total_zeros and run_before
+    // ------------------------------------------------------------------------
+    wire [4:0] zeros_table = (blk_max == 5'd4) ? (5'd16 + count_reg) : count_reg;
+    wire [8:0] zeros_code = total_zeros_lookup(zeros_table, bits[63:55]);
+    wire       zeros_ok = zeros_code[8];
+    wire [3:0] zeros_len = zeros_code[7:4];
+    wire [3:0] total_zeros = zeros_code[3:0];
+    wire [5:0] zeros_sum = {1'b0, count_reg} + {2'd0, total_zeros};
+
+    wire [2:0] run_table = (zeros_left_reg > 4'd6) ? 3'd7 : zeros_left_reg[2:0];
+    wire [8:0] run_code = run_before_lookup(run_table, bits[63:53]);
+    wire       run_ok = run_code[8] && (run_code[3:0] <= zeros_left_reg);
+    wire [3:0] run_len = run_code[7:4];
+    wire [3:0] zeros_after_run = zeros_left_reg - run_code[3:0];
+
+    assign run_wr_index = index_reg;
+    assign run_wr_value = run_code[3:0];
+
+    // ------------------------------------------------------------------------
+    // Control
+    // ------------------------------------------------------------------------
+    wire       cmd_stall = cmd_valid_reg && !m_cmd_ready;
+    wire       go = bits_valid && !cmd_stall;
+
+    reg        finish;
+    reg  [2:0] state_next;
+    reg  [4:0] count_next;
+    reg  [1:0] ones_next;
+    reg  [3:0] index_next;
+    reg  [2:0] suffix_len_next_r;
+    reg  [3:0] zeros_left_next;
+    reg  [4:0] prefix_next;
+
+    always @(*) begin
+        consume           = 6'd0;
+        finish            = 1'b0;
+        error             = 1'b0;
+        state_next        = state_reg;
+        count_next        = count_reg;
+        ones_next         = ones_reg;
+        index_next        = index_reg;
+        suffix_len_next_r = suffix_len_reg;
+        zeros_left_next   = zeros_left_reg;
+        prefix_next       = prefix_reg;
+        count_wr_en       = 1'b0;
+        t1_wr_en          = 1'b0;
+        level_wr_en       = 1'b0;
+        run_clear         = 1'b0;
+        run_wr_en         = 1'b0;
+        start_wr_en       = 1'b0;
+        start_wr_value    = 4'd0;
+        case (state_reg)
+            R_TOKEN: begin
+                if (go && (!first_group || bank_free[bank_reg])) begin
+                    if (!token_ok || (token_count > blk_max)) begin
+                        error = 1'b1;
+                    end else begin
+                        consume = {1'b0, token_len} + {4'd0, token_ones};
+                        count_wr_en = 1'b1;
+                        t1_wr_en = 1'b1;
+                        run_clear = 1'b1;
+                        count_next = token_count;
+                        ones_next = token_ones;
+                        index_next = {2'd0, token_ones};
+                        suffix_len_next_r = ((token_count > 5'd10) && (token_ones != 2'd3)) ?
+                            3'd1 : 3'd0;
+                        if (token_count == 5'd0) begin
+                            finish = 1'b1;
+                        end else if ({3'd0, token_ones} != token_count) begin
+                            state_next = R_LEVEL;
+                        end else if (token_count < blk_max) begin
+                            state_next = R_ZEROS;
+                        end else begin
+                            start_wr_en    = 1'b1;
+                            start_wr_value = {3'd0, blk_ac};
+                            finish         = 1'b1;
+                        end
+                    end
+                end
+            end
+            R_LEVEL, R_SUFFIX: begin
+                if (go) begin
+                    if ((state_reg == R_LEVEL) && long_prefix) begin
+                        if (prefix_bad) begin
+                            error = 1'b1;
+                        end else begin
+                            consume     = prefix + 6'd1;
+                            prefix_next = prefix[4:0];
+                            state_next  = R_SUFFIX;
+                        end
+                    end else begin
+                        if (state_reg == R_SUFFIX) begin
+                            consume = {2'd0, long_size};
+                        end else begin
+                            consume = prefix + 6'd1 + {2'd0, suffix_size};
+                        end
+                        level_wr_en       = 1'b1;
+                        index_next        = index_reg + 4'd1;
+                        suffix_len_next_r = suffix_len_next;
+                        state_next        = R_LEVEL;
+                        if ({1'b0, index_reg} + 5'd1 == count_reg) begin
+                            if (count_reg < blk_max) begin
+                                state_next = R_ZEROS;
+                            end else begin
+                                start_wr_en    = 1'b1;
+                                start_wr_value = {3'd0, blk_ac};
+                                finish         = 1'b1;
+                            end
+                        end
+                    end
+                end
+            end
+            R_ZEROS: begin
+                if (go) begin
+                    if (!zeros_ok || (zeros_sum > {1'b0, blk_max})) begin
+                        error = 1'b1;
+                    end else begin
+                        consume         = {2'd0, zeros_len};
+                        start_wr_value  = {3'd0, blk_ac} + total_zeros;
+                        zeros_left_next = total_zeros;
+                        index_next      = 4'd0;
+                        if ((total_zeros == 4'd0) || (count_reg == 5'd1)) begin
+                            start_wr_en = 1'b1;
+                            finish      = 1'b1;
+                        end else begin
+                            state_next = R_RUN;
+                        end
+                    end
+                end
+            end
+            R_RUN: begin
+                if (go) begin
+                    if (!run_ok) begin
+                        error = 1'b1;
+                    end else begin
+                        consume         = {2'd0, run_len};
+                        run_wr_en       = 1'b1;
+                        zeros_left_next = zeros_after_run;
+                        index_next      = index_reg + 4'd1;
+                        start_wr_value  = {3'd0, blk_ac} + zeros_after_run;
+                        if ((zeros_after_run == 4'd0) ||
+                            ({1'b0, index_reg} + 5'd2 == count_reg)) begin
+                            start_wr_en = 1'b1;
+                            finish      = 1'b1;
+                        end
+                    end
+                end
+            end
+            default: ;
+        endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Block end
+    // ------------------------------------------------------------------------
+    wire [ 6:0] block_total = blk_eight ? sum_reg : {2'd0, count_next};
+    wire        block_push = finish && last_group && (block_total != 7'd0);
+    wire [63:0] block_word = {blk_cat, blk_idx, block_total, 47'd0, blk_eight, bank_reg};
+
+    always @(*) begin
+        bank_claim = block_push;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cmd_valid_reg <= 1'b0;
+            cmd_data_reg  <= 66'd0;
+        end else if (block_push) begin
+            cmd_valid_reg <= 1'b1;
+            cmd_data_reg  <= {CMD_BLOCK, block_word};
+        end else if (m_cmd_ready) begin
+            cmd_valid_reg <= 1'b0;
+        end
+    end
+
+    assign m_cmd_valid = cmd_valid_reg;
+    assign m_cmd_data  = cmd_data_reg;
+
+    // ------------------------------------------------------------------------
+    // State
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg      <= R_IDLE;
+            slot_reg       <= 5'd0;
+            present_reg    <= 27'd0;
+            intra16_reg    <= 1'b0;
+            eight_reg      <= 1'b0;
+            count_reg      <= 5'd0;
+            ones_reg       <= 2'd0;
+            index_reg      <= 4'd0;
+            suffix_len_reg <= 3'd0;
+            prefix_reg     <= 5'd0;
+            zeros_left_reg <= 4'd0;
+            sum_reg        <= 7'd0;
+            bank_reg       <= 1'b0;
+            done           <= 1'b0;
+        end else begin
+            done <= 1'b0;
+            if (error || abort) begin
+                state_reg <= R_IDLE;
+            end else if (state_reg == R_IDLE) begin
+                if (start) begin
+                    present_reg <= start_present;
+                    intra16_reg <= intra16;
+                    eight_reg   <= eight;
+                    slot_reg    <= first_slot[4:0];
+                    state_reg   <= first_slot[5] ? R_TOKEN : R_FLUSH;
+                end
+            end else if (state_reg == R_FLUSH) begin
+                if (!cmd_valid_reg) begin
+                    done      <= 1'b1;
+                    state_reg <= R_IDLE;
+                end
+            end else begin
+                state_reg      <= state_next;
+                count_reg      <= count_next;
+                ones_reg       <= ones_next;
+                index_reg      <= index_next;
+                suffix_len_reg <= suffix_len_next_r;
+                zeros_left_reg <= zeros_left_next;
+                prefix_reg     <= prefix_next;
+                if (count_wr_en) begin
+                    sum_reg <= (first_group ? 7'd0 : sum_reg) + {2'd0, token_count};
+                end
+                if (block_push) begin
+                    bank_reg <= !bank_reg;
+                end
+                if (finish) begin
+                    slot_reg  <= following[4:0];
+                    state_reg <= following[5] ? R_TOKEN : R_FLUSH;
+                end
+            end
+        end
+    end
+
+endmodule
