@@ -25,6 +25,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "tests"))
 import h264          # noqa: E402
 import defs          # noqa: E402
 import picbuf        # noqa: E402
+import rcmodel       # noqa: E402
 import tlm           # noqa: E402
 
 D = defs.load()
@@ -495,6 +496,7 @@ class Bench:
                                max_height_mbs=68 if edge else D["MAX_HEIGHT_MBS"],
                                num_re=1 if edge else D["MAX_RE"])
         self.picture_ids = 0
+        self.rc = False
         self.produced = {}
         self.collected = {}
         self.notes = []
@@ -530,7 +532,7 @@ class Bench:
     def read(self, offset, value, mask=0xFFFF_FFFF):
         self.commands.append("R %04x %08x %08x" % (offset, value & 0xFFFF_FFFF, mask))
 
-    def global_setup(self, wd_limit=None, irq=False, ring_bytes=RING_BYTES):
+    def global_setup(self, wd_limit=None, irq=False, ring_bytes=RING_BYTES, rc=False):
         if not hasattr(self, "ring_bases"):
             self.ring_bytes = ring_bytes
             self.ring_bases = [self.memory.alloc(ring_bytes, ring_bytes)
@@ -555,7 +557,11 @@ class Bench:
             self.write(ctx_reg(job.ctx, "STAT_BASE_HI"), job.stat_base >> 32)
             self.write(ctx_reg(job.ctx, "STAT_SIZE"), job.ring_entries)
             self.write(ctx_reg(job.ctx, "CTRL"), ctrl)
-        self.write(D["R_CTRL"], 1 << D["CTRL_ENABLE"])
+        self.rc = rc and not self.edge
+        ctrl = 1 << D["CTRL_ENABLE"]
+        if self.rc:
+            ctrl |= (1 << D["CTRL_L2_EN"]) | (1 << D["CTRL_RC_EN"])
+        self.write(D["R_CTRL"], ctrl)
 
     def reset(self, cycles=20, access=0):
         """Reset the design: the model starts again with an empty buffer table."""
@@ -610,10 +616,19 @@ class Bench:
     def compare(self, job, pic, frame, values=True):
         number = self.picture_ids
         self.picture_ids += 1
+        runs = job.layout.tile_rows(frame)
+        if values and self.rc and pic.check is None:
+            compressed, size = rcmodel.picture_copy(job.layout, runs)
+            runs = runs + compressed
+            self.notes.append("check %d: compressed copy %d bytes" % (number, size))
         words = {}
-        for offset, data in job.layout.tile_rows(frame):
-            for index in range(0, len(data), MEM_WORD):
-                words[pic.base + offset + index] = data[index:index + MEM_WORD]
+        for offset, data in runs:
+            address = pic.base + offset
+            for index, byte in enumerate(data):
+                base = (address + index) // MEM_WORD * MEM_WORD
+                word, mask = words.setdefault(base, (bytearray(MEM_WORD), [0]))
+                word[address + index - base] = byte
+                mask[0] |= 1 << (address + index - base)
         self.expect.append((number, words))
         self.commands.append(("PIC %d" if values else "PICW %d") % number)
         self.notes.append("check %d: ctx %d picture %d %s" % (
@@ -651,8 +666,9 @@ class Bench:
         with open(os.path.join(out, "expect.hex"), "w") as handle:
             for number, words in self.expect:
                 for address in sorted(words):
-                    handle.write("%d %010x %s\n" % (number, address,
-                                                    bytes(words[address])[::-1].hex()))
+                    word, mask = words[address]
+                    handle.write("%d %010x %s %08x\n" % (number, address,
+                                                         bytes(word)[::-1].hex(), mask[0]))
         with open(os.path.join(out, "status.hex"), "w") as handle:
             for entry in getattr(self, "model_statuses", []):
                 fields = ["%d" % entry.ctx, "%d" % entry.seq]

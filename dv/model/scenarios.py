@@ -55,21 +55,21 @@ def prepare(job):
         pic.check = None
 
 
-def run_all(bench, wd_limit=None, irq=False):
+def run_all(bench, wd_limit=None, irq=False, rc=False):
     """Place, set up, queue everything and wait for every context."""
     bench.place()
-    bench.global_setup(wd_limit=wd_limit, irq=irq)
+    bench.global_setup(wd_limit=wd_limit, irq=irq, rc=rc)
     for job in bench.jobs:
         bench.produce(job)
     for job in bench.jobs:
         bench.wait(job)
 
 
-def simple(*cases, irq=False, sync=False):
+def simple(*cases, irq=False, sync=False, rc=False):
     def scenario(bench):
         for ctx, case in enumerate(cases):
             prepare(bench.add_job(case, ctx, sync=sync))
-        run_all(bench, irq=irq)
+        run_all(bench, irq=irq, rc=rc)
     return scenario
 
 
@@ -322,4 +322,5 @@ SCENARIOS = {
     "reset_mid": reset_mid,
     "reset_first_access": reset_first_access,
     "random_state": simple("i_cabac"),
+    "rc": simple("p_cabac", "slices_cavlc", "b_spatial_cabac", rc=True),
 }

@@ -523,10 +523,11 @@ module tb_top;
     int          pic_number;
     logic [AW-1:0] pic_addr;
     logic [255:0] pic_data;
+    logic [31:0]  pic_mask;
 
     function automatic bit pic_next();
         if (pic_fd == 0) return 1'b0;
-        pic_have = $fscanf(pic_fd, "%d %h %h", pic_number, pic_addr, pic_data) == 3;
+        pic_have = $fscanf(pic_fd, "%d %h %h %h", pic_number, pic_addr, pic_data, pic_mask) == 4;
         return pic_have;
     endfunction
 
@@ -534,16 +535,21 @@ module tb_top;
     task automatic check_picture(int number, bit values);
         int words;
         int bad;
+        bit word_bad;
         logic [255:0] seen;
         words = 0;
         bad = 0;
         while (pic_have && pic_number < number) void'(pic_next());
         while (pic_have && pic_number == number) begin
+            word_bad = 1'b0;
             for (int b = 0; b < 32; b++) begin
-                seen[8*b+:8] = u_dram.peek(pic_addr + b);
-                if (!values && !u_dram.written(pic_addr + b)) seen[8*b+:8] = ~pic_data[8*b+:8];
+                // bytes outside the mask are not compared
+                seen[8*b+:8] = pic_mask[b] ? u_dram.peek(pic_addr + b) : pic_data[8*b+:8];
+                if (pic_mask[b] && (values ? seen[8*b+:8] !== pic_data[8*b+:8] :
+                                    !u_dram.written(pic_addr + b)))
+                    word_bad = 1'b1;
             end
-            if (values ? seen !== pic_data : seen === ~pic_data) begin
+            if (word_bad) begin
                 if (bad < 4)
                     $display("picture %0d word %h: expected %h seen %h", number, pic_addr,
                              pic_data, seen);
