@@ -1,0 +1,112 @@
+// ============================================================================
+// lv_cavlc_chk.sv : bound checkers of the CAVLC slice-data parser
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_cavlc_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        idle,
+    input wire        bw_valid,
+    input wire [ 5:0] bw_consume,
+    input wire        sd_start,
+    input wire        sd_done,
+    input wire        sd_done_error,
+    input wire [15:0] sd_done_code,
+    input wire        m_rw_valid,
+    input wire        m_rw_ready,
+    input wire [63:0] m_rw_data,
+    input wire        m_rw_last,
+    input wire        resid_cmd_valid,
+    input wire        resid_cmd_ready,
+    input wire [65:0] resid_cmd_data,
+    input wire        fsm_push,
+    input wire        bank_claim,
+    input wire        bank_sel,
+    input wire [ 1:0] bank_free,
+    input wire        bank_write
+);
+
+    // Bit window consumer
+    a_consume_range: assert property (@(posedge clk) disable iff (!rst_n)
+        bw_consume <= 6'd32);
+    a_consume_valid: assert property (@(posedge clk) disable iff (!rst_n)
+        (bw_consume != 6'd0) |-> bw_valid);
+    a_consume_busy: assert property (@(posedge clk) disable iff (!rst_n)
+        idle |-> (bw_consume == 6'd0));
+
+    // Slice start and end
+    a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        sd_start |-> idle);
+    a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+        sd_done |=> !sd_done);
+    a_done_code: assert property (@(posedge clk) disable iff (!rst_n)
+        (sd_done && sd_done_error) |-> (sd_done_code != 16'd0));
+    a_done_clean: assert property (@(posedge clk) disable iff (!rst_n)
+        (sd_done && !sd_done_error) |-> (sd_done_code == 16'd0));
+    a_idle_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+        idle |-> !m_rw_valid);
+
+    // Record word stream
+    a_rw_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_rw_valid && !m_rw_ready) |=> (m_rw_valid && $stable(m_rw_data) && $stable(m_rw_last)));
+
+    reg record_first_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            record_first_reg <= 1'b1;
+        end else if (m_rw_valid && m_rw_ready) begin
+            record_first_reg <= m_rw_last;
+        end
+    end
+
+    a_record_type: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_rw_valid && record_first_reg) |->
+        ((m_rw_data[`LV_REC_TYPE] == `LV_REC_MB) || (m_rw_data[`LV_REC_TYPE] == `LV_REC_ERR)));
+    a_err_single: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_rw_valid && record_first_reg && (m_rw_data[`LV_REC_TYPE] == `LV_REC_ERR)) |->
+        m_rw_last);
+    a_records_closed: assert property (@(posedge clk) disable iff (!rst_n)
+        sd_done |-> record_first_reg);
+
+    // Block commands and coefficient banks
+    a_cmd_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (resid_cmd_valid && !resid_cmd_ready) |=> (resid_cmd_valid && $stable(resid_cmd_data)));
+    a_cmd_order: assert property (@(posedge clk) disable iff (!rst_n)
+        resid_cmd_valid |-> !fsm_push);
+    a_claim_free: assert property (@(posedge clk) disable iff (!rst_n)
+        bank_claim |-> bank_free[bank_sel]);
+    a_write_free: assert property (@(posedge clk) disable iff (!rst_n)
+        bank_write |-> bank_free[bank_sel]);
+
+    c_error_done: cover property (@(posedge clk) disable iff (!rst_n)
+        sd_done && sd_done_error);
+    c_bank_wait: cover property (@(posedge clk) disable iff (!rst_n)
+        bank_free == 2'b00);
+
+endmodule
+
+bind lv_cavlc lv_cavlc_chk u_cavlc_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .idle           (state_reg == 5'd0),
+    .bw_valid       (bw_valid),
+    .bw_consume     (bw_consume),
+    .sd_start       (sd_start),
+    .sd_done        (sd_done),
+    .sd_done_error  (sd_done_error),
+    .sd_done_code   (sd_done_code),
+    .m_rw_valid     (m_rw_valid),
+    .m_rw_ready     (m_rw_ready),
+    .m_rw_data      (m_rw_data),
+    .m_rw_last      (m_rw_last),
+    .resid_cmd_valid(resid_cmd_valid),
+    .resid_cmd_ready(cmd_ready),
+    .resid_cmd_data (resid_cmd_data),
+    .fsm_push       (fsm_push),
+    .bank_claim     (bank_claim),
+    .bank_sel       (bank_sel),
+    .bank_free      (bank_free),
+    .bank_write     (level_wr_en || t1_wr_en || run_wr_en || start_wr_en)
+);
