@@ -6,6 +6,8 @@ lv_iqit_idct8.v
 lv_iqit.v
 lv_intra_pred4.v
 lv_intra.v
+lv_deblock_bs.v
+lv_deblock_filter.v
 lv_deblock.v
 lv_buf_layout.v
 lv_writeback.v
