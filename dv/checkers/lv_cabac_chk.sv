@@ -23,9 +23,11 @@ module lv_cabac_chk (
     input wire [ 6:0] ctx_state,
     input wire        mb_push_valid,
     input wire        mb_push_end,
-    input wire        resid_push_valid,
-    input wire        fifo_push,
-    input wire        fifo_ready,
+    input wire        mb_push_drop,
+    input wire        resid_header_valid,
+    input wire        resid_entry_valid,
+    input wire        mb_needs_slot,
+    input wire        rec_slot_free,
     input wire        start_pending_reg,
     input wire        init_busy,
     input wire        resid_selected,
@@ -51,12 +53,14 @@ module lv_cabac_chk (
     // Record words hold until taken
     a_rw_stable: assert property (@(posedge clk) disable iff (!rst_n)
         (m_rw_valid && !m_rw_ready) |=> (m_rw_valid && $stable(m_rw_data) && $stable(m_rw_last)));
-    a_push_one_source: assert property (@(posedge clk) disable iff (!rst_n)
-        !(mb_push_valid && resid_push_valid));
-    a_push_or_end: assert property (@(posedge clk) disable iff (!rst_n)
-        !((mb_push_valid || resid_push_valid) && mb_push_end));
-    a_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
-        fifo_push |-> fifo_ready);
+    a_one_writer: assert property (@(posedge clk) disable iff (!rst_n)
+        !(mb_push_valid && (resid_header_valid || resid_entry_valid)));
+    a_header_or_entry: assert property (@(posedge clk) disable iff (!rst_n)
+        !(resid_header_valid && resid_entry_valid));
+    a_end_alone: assert property (@(posedge clk) disable iff (!rst_n)
+        mb_push_end |-> !(mb_push_valid || resid_header_valid || resid_entry_valid || mb_push_drop));
+    a_slot_wait: assert property (@(posedge clk) disable iff (!rst_n)
+        (mb_needs_slot && !rec_slot_free) |-> !advance);
 
     // Engine operations
     a_bins_advance: assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,6 +113,44 @@ module lv_cabac_resid_chk (
 
 endmodule
 
+module lv_cabac_rec_buf_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       append_valid,
+    input wire       entry_valid,
+    input wire       record_end,
+    input wire       record_drop,
+    input wire       wr_slot_reg,
+    input wire [7:0] wr_ptr_reg,
+    input wire [7:0] entry_word,
+    input wire [1:0] full_reg,
+    input wire       rd_en,
+    input wire       rd_slot_reg,
+    input wire       rd_valid_reg,
+    input wire       fifo_ready
+);
+
+    a_write_free_slot: assert property (@(posedge clk) disable iff (!rst_n)
+        (append_valid || entry_valid || record_end) |-> !full_reg[wr_slot_reg]);
+    a_entry_reserved: assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid |-> (entry_word < wr_ptr_reg));
+    a_write_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
+        !(append_valid && entry_valid));
+    a_end_or_drop: assert property (@(posedge clk) disable iff (!rst_n)
+        !(record_end && record_drop));
+    a_record_not_empty: assert property (@(posedge clk) disable iff (!rst_n)
+        record_end |-> (wr_ptr_reg != 8'd0));
+    a_read_full_slot: assert property (@(posedge clk) disable iff (!rst_n)
+        rd_en |-> full_reg[rd_slot_reg]);
+    a_fifo_room: assert property (@(posedge clk) disable iff (!rst_n)
+        rd_valid_reg |-> fifo_ready);
+
+    c_both_full: cover property (@(posedge clk) disable iff (!rst_n)
+        full_reg == 2'b11);
+
+endmodule
+
 bind lv_cabac lv_cabac_chk u_lv_cabac_chk (.*);
+bind lv_cabac_rec_buf lv_cabac_rec_buf_chk u_lv_cabac_rec_buf_chk (.*);
 bind lv_cabac_engine lv_cabac_engine_chk u_lv_cabac_engine_chk (.*);
 bind lv_cabac_resid lv_cabac_resid_chk u_lv_cabac_resid_chk (.*);

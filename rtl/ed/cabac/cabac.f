@@ -4,4 +4,5 @@ lv_cabac_ctx_store.v
 lv_cabac_engine.v
 lv_cabac_resid.v
 lv_cabac_mb.v
+lv_cabac_rec_buf.v
 lv_cabac.v

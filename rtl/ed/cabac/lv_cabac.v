@@ -42,8 +42,6 @@ module lv_cabac #(
     output reg  [             1:0] bins_count
 );
 
-    localparam REC_FIFO_DEPTH = 16;
-
     // ------------------------------------------------------------------------
     // Slice start, held until the parser takes it
     // ------------------------------------------------------------------------
@@ -121,8 +119,17 @@ module lv_cabac #(
     wire                       mb_push_valid;
     wire [               63:0] mb_push_data;
     wire                       mb_push_end;
-    wire                       resid_push_valid;
-    wire [               63:0] resid_push_data;
+    wire                       mb_push_drop;
+    wire                       mb_needs_slot;
+    wire                       rec_slot_free;
+    wire                       rec_idle;
+    wire                       resid_header_valid;
+    wire [               63:0] resid_header_data;
+    wire [                5:0] resid_header_reserve;
+    wire                       resid_entry_valid;
+    wire [                5:0] resid_entry_slot;
+    wire [               31:0] resid_entry_data;
+    wire                       resid_entry_zero_high;
 
     // ------------------------------------------------------------------------
     // Operation pipeline
@@ -140,8 +147,8 @@ module lv_cabac #(
     // updated state is forwarded to the next bin instead.
     assign ctx_state = forward_reg ? forward_state_reg : ram_state;
 
-    wire fifo_ready;
-    assign advance = engine_ready && fifo_ready;
+    // The first word of a record waits for a free record slot.
+    assign advance   = engine_ready && !(mb_needs_slot && !rec_slot_free);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -301,7 +308,10 @@ module lv_cabac #(
         .resid_cbf_chroma_ac(resid_cbf_chroma_ac),
         .push_valid         (mb_push_valid),
         .push_data          (mb_push_data),
-        .push_end           (mb_push_end)
+        .push_end           (mb_push_end),
+        .push_drop          (mb_push_drop),
+        .needs_slot         (mb_needs_slot),
+        .rec_idle           (rec_idle)
     );
 
     lv_cabac_resid u_resid (
@@ -332,8 +342,13 @@ module lv_cabac #(
         .error           (resid_error),
         .op_mode_next    (resid_op_mode),
         .ctx_next        (resid_ctx),
-        .push_valid      (resid_push_valid),
-        .push_data       (resid_push_data),
+        .header_valid    (resid_header_valid),
+        .header_data     (resid_header_data),
+        .header_reserve  (resid_header_reserve),
+        .entry_valid     (resid_entry_valid),
+        .entry_slot      (resid_entry_slot),
+        .entry_data      (resid_entry_data),
+        .entry_zero_high (resid_entry_zero_high),
         .cbf_luma        (resid_cbf_luma),
         .cbf_luma_dc     (resid_cbf_luma_dc),
         .cbf_chroma_dc   (resid_cbf_chroma_dc),
@@ -343,53 +358,24 @@ module lv_cabac #(
     // ------------------------------------------------------------------------
     // Record words
     // ------------------------------------------------------------------------
-    // The last word of an MB is known only after its final block, so every
-    // word waits in one holding register until the next word or the record
-    // end decides its last flag.
-    reg         pending_valid_reg;
-    reg  [63:0] pending_data_reg;
-
-    wire        push_valid = mb_push_valid || resid_push_valid;
-    wire [63:0] push_data = mb_push_valid ? mb_push_data : resid_push_data;
-    wire        fifo_push = advance && pending_valid_reg && (push_valid || mb_push_end);
-    wire [64:0] fifo_in = {mb_push_end, pending_data_reg};
-    wire [64:0] fifo_out;
-    // The occupancy is not needed because the ready output gates every push.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [ 4:0] fifo_count;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            pending_valid_reg <= 1'b0;
-            pending_data_reg  <= 64'h0;
-        end else if (advance) begin
-            if (push_valid) begin
-                pending_valid_reg <= 1'b1;
-                pending_data_reg  <= push_data;
-            end else if (mb_push_end) begin
-                pending_valid_reg <= 1'b0;
-            end
-        end
-    end
-
-    lv_fifo #(
-        .WIDTH(65),
-        .DEPTH(REC_FIFO_DEPTH)
-    ) u_rec_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(fifo_push),
-        .s_ready(fifo_ready),
-        .s_data (fifo_in),
-        .m_valid(m_rw_valid),
-        .m_ready(m_rw_ready),
-        .m_data (fifo_out),
-        .count  (fifo_count)
+    lv_cabac_rec_buf u_rec (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .append_valid   (advance && (mb_push_valid || resid_header_valid)),
+        .append_data    (mb_push_valid ? mb_push_data : resid_header_data),
+        .append_reserve (mb_push_valid ? 6'd0 : resid_header_reserve),
+        .entry_valid    (advance && resid_entry_valid),
+        .entry_slot     (resid_entry_slot),
+        .entry_data     (resid_entry_data),
+        .entry_zero_high(resid_entry_zero_high),
+        .record_end     (advance && mb_push_end),
+        .record_drop    (advance && mb_push_drop),
+        .slot_free      (rec_slot_free),
+        .idle           (rec_idle),
+        .m_rw_valid     (m_rw_valid),
+        .m_rw_ready     (m_rw_ready),
+        .m_rw_data      (m_rw_data),
+        .m_rw_last      (m_rw_last)
     );
-
-    assign m_rw_data = fifo_out[63:0];
-    assign m_rw_last = fifo_out[64];
-
 
 endmodule

@@ -68,7 +68,10 @@ module lv_cabac_mb #(
     // Record words
     output reg                      push_valid,
     output reg  [             63:0] push_data,
-    output reg                      push_end
+    output reg                      push_end,
+    output reg                      push_drop,
+    output wire                     needs_slot,
+    input  wire                     rec_idle
 );
 
     // ------------------------------------------------------------------------
@@ -231,7 +234,6 @@ module lv_cabac_mb #(
     reg  [    15:0] error_code_reg;
     reg             error_reg;
     reg  [    16:0] last_mb_reg;
-    reg             any_mb_reg;
 
     // Current MB
     reg  [     3:0] kind_reg;
@@ -452,7 +454,6 @@ module lv_cabac_mb #(
     reg                   mvd_write;
     reg        [    31:0] mvd_write_data;
     reg                   sd_done_next;
-    reg                   any_mb_next;
     reg        [    16:0] last_mb_next;
 
     // Work values
@@ -544,10 +545,10 @@ module lv_cabac_mb #(
         end
     endfunction
 
-    // Emission order: header, word 1, word 2, vector pairs, PCM block header
+    // Emission order: header, word 1, word 2, vector pairs
     wire [ 5:0] mvd_words = {1'b0, nmvd_reg[5:1]} + {5'd0, nmvd_reg[0]};
-    wire [ 6:0] emit_pcm_index = 7'd3 + {1'b0, mvd_words};
-    wire [ 6:0] emit_last_index = 7'd2 + {1'b0, mvd_words} + {6'd0, pcm_reg};
+    wire [ 6:0] emit_last_index = 7'd2 + {1'b0, mvd_words};
+    // The pair number is below 16, so four bits of the difference are exact.
     wire [ 3:0] mvd_pair_offset = emit_reg[3:0] - 4'd3;
     wire [ 4:0] mvd_pair_index = {mvd_pair_offset, 1'b0};
 
@@ -558,6 +559,7 @@ module lv_cabac_mb #(
     reg         types_done;
     reg         begin_mb;
     reg         raise_error;
+    reg         address_error;
     reg  [15:0] raise_code;
     reg  [63:0] header_word;
     reg  [ 3:0] quad_mask;
@@ -610,7 +612,6 @@ module lv_cabac_mb #(
         raw_hold_next = raw_hold_reg;
         left_next = left_reg;
         resid_ran_next = resid_ran_reg;
-        any_mb_next = any_mb_reg;
         last_mb_next = last_mb_reg;
         line_wr_en = 1'b0;
         line_rd_en = 1'b0;
@@ -622,6 +623,8 @@ module lv_cabac_mb #(
         push_valid = 1'b0;
         push_data = 64'h0;
         push_end = 1'b0;
+        push_drop = 1'b0;
+        address_error = 1'b0;
         mb_type_value = 5'd0;
         b_info = 6'd0;
         sub_value = 4'd0;
@@ -656,7 +659,7 @@ module lv_cabac_mb #(
         header_word[`LV_MB_T8X8] = t8_reg;
         header_word[`LV_MB_CBP_CHROMA] = pcm_reg ? 2'd0 : cbp_chroma_reg;
         header_word[`LV_MB_CBP_LUMA] = pcm_reg ? 4'd0 : cbp_luma_reg;
-        header_word[`LV_MB_QP] = pcm_reg ? 6'd0 : qp_reg;
+        header_word[`LV_MB_QP] = qp_reg;
         header_word[`LV_MB_I16_MODE] = i16_mode_reg;
         header_word[`LV_MB_CHROMA_MODE] = chroma_mode_reg;
         header_word[`LV_MB_NMVD] = nmvd_reg;
@@ -674,7 +677,6 @@ module lv_cabac_mb #(
                         prev_qpd_nz_next = 1'b0;
                         error_next       = 1'b0;
                         error_code_next  = 16'd0;
-                        any_mb_next      = 1'b0;
                         last_mb_next     = sd_first_mb;
                         begin_mb         = 1'b1;
                     end
@@ -1140,21 +1142,16 @@ module lv_cabac_mb #(
                     push_valid = 1'b1;
                     emit_next  = emit_reg + 7'd1;
                     if (emit_reg == 7'd0) begin
-                        push_data    = header_word;
-                        any_mb_next  = 1'b1;
-                        last_mb_next = mb_addr_reg;
+                        push_data = header_word;
                     end else if (emit_reg == 7'd1) begin
                         push_data = {subs_reg, 8'd0, refs_reg};
                     end else if (emit_reg == 7'd2) begin
                         push_data = modes_reg;
-                    end else if (emit_reg < emit_pcm_index) begin
+                    end else begin
                         push_data[31:0] = mvd_mem[mvd_pair_index];
                         if (({1'b0, mvd_pair_index} + 6'd1) < nmvd_reg) begin
                             push_data[63:32] = mvd_mem[mvd_pair_index+5'd1];
                         end
-                    end else begin
-                        push_data              = 64'h0;
-                        push_data[`LV_BLK_CAT] = `LV_CAT_PCM;
                     end
                     if (emit_reg == emit_last_index) begin
                         if (pcm_reg) begin
@@ -1181,6 +1178,7 @@ module lv_cabac_mb #(
                     line_wr_en       = 1'b1;
                     left_next        = entry_right;
                     prev_qpd_nz_next = qpd_nz_reg;
+                    last_mb_next     = mb_addr_reg;
                     if (bin0) begin
                         state_next = S_DONE;
                     end else begin
@@ -1193,9 +1191,8 @@ module lv_cabac_mb #(
                             mb_x_next = mb_x_reg + 9'd1;
                         end
                         if (mb_y_next >= height_reg) begin
-                            raise_error  = 1'b1;
-                            raise_code   = 16'd1 << `LV_ERRF_MB_ORDER;
-                            mb_addr_next = mb_addr_reg;
+                            // The MB itself is whole, so its record stays.
+                            address_error = 1'b1;
                         end else begin
                             line_rd_en  = 1'b1;
                             line_rd_col = mb_x_next;
@@ -1224,7 +1221,9 @@ module lv_cabac_mb #(
                 end
                 S_ERR: begin
                     emit_next = emit_reg + 7'd1;
-                    if (emit_reg == 7'd1) begin
+                    if (emit_reg == 7'd0) begin
+                        push_drop = 1'b1;
+                    end else if (emit_reg == 7'd1) begin
                         push_valid                 = 1'b1;
                         push_data                  = 64'h0;
                         push_data[`LV_REC_TYPE]    = `LV_REC_ERR;
@@ -1232,15 +1231,16 @@ module lv_cabac_mb #(
                         push_data[`LV_ERR_MB_ADDR] = mb_addr_reg;
                         push_data[`LV_ERR_CODE]    = error_code_reg;
                     end else begin
-                        push_end = 1'b1;
-                    end
-                    if (emit_reg == 7'd2) begin
+                        push_end   = 1'b1;
                         state_next = S_DONE;
                     end
                 end
                 S_DONE: begin
-                    sd_done_next = 1'b1;
-                    state_next   = S_IDLE;
+                    // The slice ends once its last record has left.
+                    if (rec_idle) begin
+                        sd_done_next = 1'b1;
+                        state_next   = S_IDLE;
+                    end
                 end
                 default: begin
                     state_next = S_IDLE;
@@ -1320,6 +1320,7 @@ module lv_cabac_mb #(
                     raise_code  = 16'd1 << `LV_ERRF_OVERRUN;
                 end
                 if (raise_error) begin
+                    // A partial MB is dropped and the error names it.
                     state_next       = S_ERR;
                     emit_next        = 7'd0;
                     error_next       = 1'b1;
@@ -1329,6 +1330,14 @@ module lv_cabac_mb #(
                     push_end         = 1'b0;
                     line_wr_en       = 1'b0;
                     begin_mb         = 1'b0;
+                    mb_addr_next     = mb_addr_reg;
+                    last_mb_next     = last_mb_reg;
+                end else if (address_error) begin
+                    state_next      = S_ERR;
+                    emit_next       = 7'd0;
+                    error_next      = 1'b1;
+                    error_code_next = 16'd1 << `LV_ERRF_MB_ORDER;
+                    begin_mb        = 1'b0;
                 end
             end
 
@@ -1570,9 +1579,11 @@ module lv_cabac_mb #(
         endcase
     end
 
-    assign resid_start    = resid_start_next;
+    assign resid_start = resid_start_next;
     assign resid_selected = (state_next == S_RESID);
-    assign resid_running  = (state_reg == S_RESID);
+    assign needs_slot     = ((state_reg == S_EMIT) && (emit_reg == 7'd0)) ||
+        ((state_reg == S_ERR) && (emit_reg == 7'd1));
+    assign resid_running = (state_reg == S_RESID);
 
     // ------------------------------------------------------------------------
     // Line buffer, one entry per MB column
@@ -1625,7 +1636,6 @@ module lv_cabac_mb #(
             error_code_reg         <= 16'd0;
             error_reg              <= 1'b0;
             last_mb_reg            <= 17'd0;
-            any_mb_reg             <= 1'b0;
             kind_reg               <= `LV_KIND_I_NXN;
             part_reg               <= `LV_PART_16X16;
             pred0_reg              <= `LV_PRED_DIRECT;
@@ -1703,7 +1713,6 @@ module lv_cabac_mb #(
                 error_code_reg  <= error_code_next;
                 error_reg       <= error_next;
                 last_mb_reg     <= last_mb_next;
-                any_mb_reg      <= any_mb_next;
                 kind_reg        <= kind_next;
                 part_reg        <= part_next;
                 pred0_reg       <= pred0_next;

@@ -32,8 +32,13 @@ module lv_cabac_resid (
     output reg                      error,
     output reg  [     `LV_OP_W-1:0] op_mode_next,
     output reg  [`LV_CTX_IDX_W-1:0] ctx_next,
-    output reg                      push_valid,
-    output reg  [             63:0] push_data,
+    output reg                      header_valid,
+    output reg  [             63:0] header_data,
+    output reg  [              5:0] header_reserve,
+    output reg                      entry_valid,
+    output reg  [              5:0] entry_slot,
+    output reg  [             31:0] entry_data,
+    output reg                      entry_zero_high,
     output wire [             15:0] cbf_luma,
     output wire                     cbf_luma_dc,
     output wire [              1:0] cbf_chroma_dc,
@@ -280,8 +285,7 @@ module lv_cabac_resid (
     reg [          4:0] fixed_left_reg;
     reg [          2:0] gt1_reg;
     reg [          2:0] eq1_reg;
-    reg                 pair_valid_reg;
-    reg [         31:0] pair_entry_reg;
+    reg [          6:0] ncoef_reg;
     reg [         15:0] cbf_luma_reg;
     reg                 cbf_dc_reg;
     reg [          1:0] cbf_chroma_dc_reg;
@@ -300,8 +304,7 @@ module lv_cabac_resid (
     reg [          4:0] fixed_left_next;
     reg [          2:0] gt1_next;
     reg [          2:0] eq1_next;
-    reg                 pair_valid_next;
-    reg [         31:0] pair_entry_next;
+    reg [          6:0] ncoef_next;
     reg [         15:0] cbf_luma_next;
     reg                 cbf_dc_next;
     reg [          1:0] cbf_chroma_dc_next;
@@ -386,16 +389,20 @@ module lv_cabac_resid (
         fixed_left_next    = fixed_left_reg;
         gt1_next           = gt1_reg;
         eq1_next           = eq1_reg;
-        pair_valid_next    = pair_valid_reg;
-        pair_entry_next    = pair_entry_reg;
+        ncoef_next         = ncoef_reg;
         cbf_luma_next      = cbf_luma_reg;
         cbf_dc_next        = cbf_dc_reg;
         cbf_chroma_dc_next = cbf_chroma_dc_reg;
         cbf_chroma_ac_next = cbf_chroma_ac_reg;
         stack_push         = 1'b0;
         stack_push_pos     = coef_reg;
-        push_valid         = 1'b0;
-        push_data          = 64'h0;
+        header_valid       = 1'b0;
+        header_data        = 64'h0;
+        header_reserve     = 6'd0;
+        entry_valid        = 1'b0;
+        entry_slot         = 6'd0;
+        entry_data         = 32'h0;
+        entry_zero_high    = 1'b0;
         done               = 1'b0;
         error              = 1'b0;
         entry              = 32'h0;
@@ -504,17 +511,12 @@ module lv_cabac_resid (
                     // Sign, then the entry goes out
                     entry[`LV_COEF_POS]   = stack_top + cur_pos_offset;
                     entry[`LV_COEF_LEVEL] = bin0 ? (16'd0 - level_abs) : level_abs;
-                    if (pair_valid_reg) begin
-                        push_valid      = 1'b1;
-                        push_data       = {entry, pair_entry_reg};
-                        pair_valid_next = 1'b0;
-                    end else if (count_reg == 7'd1) begin
-                        push_valid = 1'b1;
-                        push_data  = {32'h0, entry};
-                    end else begin
-                        pair_valid_next = 1'b1;
-                        pair_entry_next = entry;
-                    end
+                    // Levels come highest position first, so each entry takes
+                    // its slot from the end of the block.
+                    entry_valid           = 1'b1;
+                    entry_slot            = count_reg[5:0] - 6'd1;
+                    entry_data            = entry;
+                    entry_zero_high       = (count_reg == ncoef_reg) && ncoef_reg[0];
                     if (abs_value_reg == 17'd0) begin
                         eq1_next = (eq1_reg == 3'd4) ? eq1_reg : eq1_reg + 3'd1;
                     end else begin
@@ -532,14 +534,16 @@ module lv_cabac_resid (
 
             // Block header once the significance map is complete
             if (((phase_reg == PH_SIG) || (phase_reg == PH_LAST)) && (phase_next == PH_ABS)) begin
-                push_valid               = 1'b1;
-                push_data                = 64'h0;
-                push_data[`LV_BLK_CAT]   = cur_cat_code;
-                push_data[`LV_BLK_IDX]   = cur_blk_idx;
-                push_data[`LV_BLK_NCOEF] = count_next;
-                abs_bin_next             = 4'd0;
-                gt1_next                 = 3'd0;
-                eq1_next                 = 3'd0;
+                header_valid               = 1'b1;
+                header_data                = 64'h0;
+                header_data[`LV_BLK_CAT]   = cur_cat_code;
+                header_data[`LV_BLK_IDX]   = cur_blk_idx;
+                header_data[`LV_BLK_NCOEF] = count_next;
+                header_reserve             = count_next[6:1] + {5'd0, count_next[0]};
+                ncoef_next                 = count_next;
+                abs_bin_next               = 4'd0;
+                gt1_next                   = 3'd0;
+                eq1_next                   = 3'd0;
             end
 
             if (block_end) begin
@@ -567,7 +571,6 @@ module lv_cabac_resid (
             count_next = 7'd0;
             gt1_next = 3'd0;
             eq1_next = 3'd0;
-            pair_valid_next = 1'b0;
             cbf_luma_next = 16'h0;
             cbf_dc_next = 1'b0;
             cbf_chroma_dc_next = 2'b00;
@@ -709,8 +712,7 @@ module lv_cabac_resid (
             fixed_left_reg    <= 5'd0;
             gt1_reg           <= 3'd0;
             eq1_reg           <= 3'd0;
-            pair_valid_reg    <= 1'b0;
-            pair_entry_reg    <= 32'h0;
+            ncoef_reg         <= 7'd0;
             cbf_luma_reg      <= 16'h0;
             cbf_dc_reg        <= 1'b0;
             cbf_chroma_dc_reg <= 2'b00;
@@ -731,8 +733,7 @@ module lv_cabac_resid (
             fixed_left_reg    <= fixed_left_next;
             gt1_reg           <= gt1_next;
             eq1_reg           <= eq1_next;
-            pair_valid_reg    <= pair_valid_next;
-            pair_entry_reg    <= pair_entry_next;
+            ncoef_reg         <= ncoef_next;
             cbf_luma_reg      <= cbf_luma_next;
             cbf_dc_reg        <= cbf_dc_next;
             cbf_chroma_dc_reg <= cbf_chroma_dc_next;
