@@ -1,4 +1,6 @@
 -F ../common/common.f
+-F cabac/cabac.f
+-F cavlc/cavlc.f
 +incdir+../include
 lv_expgolomb.v
 lv_bsr.v

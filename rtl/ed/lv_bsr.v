@@ -579,7 +579,10 @@ module lv_bsr (
     wire end_next = win_end_reg || (tok_accept && tok_end_reg);
     wire [2:0] tz_next = (tok_accept && tok_count_reg != 3'd0 && tok_last_byte != 8'd0) ?
         tok_last_tz : win_tz_reg;
-    wire [9:0] stop_pos = {1'b0, fill_next} - 10'd1 - {7'd0, tz_next};
+    // The stop bit offset is formed before the consume arrives, so the late
+    // consume meets one subtractor only
+    wire [9:0] stop_base = win_total - 10'd1 - {7'd0, tz_next};
+    wire [9:0] stop_pos = stop_base - consume_ext;
     wire [6:0] left_next = !end_next ? 7'd127 : stop_pos[9] ? 7'd0 :
         (stop_pos > 10'd127) ? 7'd127 : stop_pos[6:0];
 

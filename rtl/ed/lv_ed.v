@@ -5,7 +5,11 @@
 
 module lv_ed #(
     parameter MAX_WIDTH_MBS  = `LV_MAX_WIDTH_MBS,
+    // Every unit takes the maximum picture size, and the entropy decoder has no
+    // array that depends on the height
+    /* verilator lint_off UNUSEDPARAM */
     parameter MAX_HEIGHT_MBS = `LV_MAX_HEIGHT_MBS
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire clk,
     input wire rst_n,
@@ -68,33 +72,677 @@ module lv_ed #(
     input  wire [`LV_MEM_LID_W-1:0] m_rec_bid
 );
 
-    // The body lands with the bitstream reader, slice header parser and record
-    // writer. Until then every output is idle.
-    assign s_start_ready  = 1'b0;
-    assign started_valid  = 1'b0;
-    assign started_tag    = {`LV_TAG_W{1'b0}};
-    assign started_pos    = {`LV_POS_W{1'b0}};
-    assign m_done_valid   = 1'b0;
-    assign m_done_tag     = {`LV_TAG_W{1'b0}};
-    assign m_done_flags   = {`LV_FLAGS_W{1'b0}};
-    assign m_done_mbs     = {`LV_MBADDR_W{1'b0}};
-    assign m_done_cycles  = {`LV_CYC_W{1'b0}};
-    assign m_done_timeout = 1'b0;
-    assign ring_ack_pos   = {`LV_POS_W{1'b0}};
-    assign bins_count     = 2'd0;
-    assign m_bs_arvalid   = 1'b0;
-    assign m_bs_araddr    = {`LV_ADDR_W{1'b0}};
-    assign m_bs_arlen     = {`LV_MEM_LEN_W{1'b0}};
-    assign m_bs_arid      = {`LV_MEM_LID_W{1'b0}};
-    assign m_bs_rready    = 1'b1;
-    assign m_rec_awvalid  = 1'b0;
-    assign m_rec_awaddr   = {`LV_ADDR_W{1'b0}};
-    assign m_rec_awlen    = {`LV_MEM_LEN_W{1'b0}};
-    assign m_rec_awid     = {`LV_MEM_LID_W{1'b0}};
-    assign m_rec_wvalid   = 1'b0;
-    assign m_rec_wlast    = 1'b0;
-    assign m_rec_wdata    = {`LV_MEM_DW{1'b0}};
-    assign m_rec_wstrb    = {`LV_MEM_SW{1'b0}};
-    assign m_rec_bready   = 1'b1;
+    // ------------------------------------------------------------------------
+    // States
+    // ------------------------------------------------------------------------
+    localparam [3:0] ED_IDLE = 4'd0;
+    localparam [3:0] ED_DESC_START = 4'd1;
+    localparam [3:0] ED_DESC = 4'd2;
+    localparam [3:0] ED_BS_START = 4'd3;
+    localparam [3:0] ED_NAL = 4'd4;
+    localparam [3:0] ED_HDR = 4'd5;
+    localparam [3:0] ED_DATA = 4'd6;
+    localparam [3:0] ED_NEXT = 4'd7;
+    localparam [3:0] ED_EOP = 4'd8;
+    localparam [3:0] ED_FLUSH = 4'd9;
+    localparam [3:0] ED_WAIT = 4'd10;
+    localparam [3:0] ED_DONE = 4'd11;
+
+    localparam [4:0] BEAT_PIC = 5'd1;
+    localparam [4:0] BEAT_DPB_FIRST = 5'd2;
+    localparam [4:0] BEAT_DPB_LAST = 5'd5;
+    localparam [4:0] BEAT_SL_FIRST = 5'd8;
+    localparam [4:0] BEAT_SL_LAST = 5'd14;
+    localparam [4:0] BEAT_FINAL = 5'd31;
+
+    localparam [63:0] FLAT_SCALING = {8{8'd16}};
+
+    reg [3:0] state_reg;
+    reg [`LV_TAG_W-1:0] tag_reg;
+    reg [`LV_ADDR_W-1:0] desc_addr_reg;
+    reg [`LV_WD_W-1:0] wd_limit_reg;
+    reg [`LV_CYC_W-1:0] cycles_reg;
+    reg wd_fired_reg;
+    reg [`LV_FLAGS_W-1:0] flags_reg;
+    reg slice_seen_reg;
+    reg [`LV_MBADDR_W-1:0] next_mb_reg;
+    reg [`LV_MBADDR_W-1:0] slice_mbs_reg;
+
+    // ------------------------------------------------------------------------
+    // Descriptor fields
+    // ------------------------------------------------------------------------
+    reg [`LV_FLAGS_W-1:0] desc_flags_reg;
+    reg [`LV_MBX_W-1:0] desc_width_reg;
+    reg [`LV_MBY_W-1:0] desc_height_reg;
+    reg [31:0] desc_sps_reg;
+    reg [31:0] desc_pps_reg;
+    reg [4:0] desc_cqp_offset_reg;
+    reg [4:0] desc_cqp_offset2_reg;
+    reg [`LV_POC_W-1:0] desc_poc_reg;
+    reg [15:0] desc_frame_num_reg;
+    reg [`LV_ADDR_W-1:0] desc_bs_addr_reg;
+    reg [31:0] desc_bs_len_reg;
+    reg [`LV_DPB_CNT_W-1:0] desc_num_dpb_reg;
+    reg [`LV_MBADDR_W-1:0] pic_mbs_reg;
+
+    wire [`LV_MBX_W-1:0] width_mbs = desc_width_reg;
+    wire [`LV_MBY_W-1:0] height_mbs = desc_height_reg;
+    wire cabac = desc_flags_reg[`LV_DF_CABAC];
+    // The largest picture (480 by 270 MBs) needs 17 of the product bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`LV_MBX_W+`LV_MBY_W-1:0] pic_area = width_mbs * height_mbs;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ------------------------------------------------------------------------
+    // Bitstream reader
+    // ------------------------------------------------------------------------
+    wire bsr_job_start = (state_reg == ED_DESC_START) || (state_reg == ED_BS_START);
+    wire bsr_job_desc = (state_reg == ED_DESC_START);
+    wire [`LV_ADDR_W-1:0] bsr_job_addr = bsr_job_desc ? desc_addr_reg : desc_bs_addr_reg;
+    wire [31:0] bsr_job_len = bsr_job_desc ? `LV_DESC_BYTES : desc_bs_len_reg;
+    wire bsr_idle;
+    wire bsr_axi_error;
+    wire abort;
+    wire desc_valid;
+    wire desc_ready;
+    wire [`LV_MEM_DW-1:0] desc_data;
+
+    wire bw_valid;
+    wire [63:0] bw_bits;
+    wire [6:0] bw_rbsp_left;
+    wire [5:0] bw_consume;
+    wire bw_overrun;
+    wire [2:0] bw_bit_phase;
+    wire bw_nal_valid;
+    wire [4:0] bw_nal_type;
+    wire [1:0] bw_nal_ref_idc;
+    wire bw_nal_next = (state_reg == ED_NEXT);
+    wire bw_end;
+
+    lv_bsr u_bsr (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .job_start     (bsr_job_start),
+        .job_desc      (bsr_job_desc),
+        .job_addr      (bsr_job_addr),
+        .job_len       (bsr_job_len),
+        .stop          (abort),
+        .idle          (bsr_idle),
+        .axi_error     (bsr_axi_error),
+        .desc_valid    (desc_valid),
+        .desc_ready    (desc_ready),
+        .desc_data     (desc_data),
+        .bw_valid      (bw_valid),
+        .bw_bits       (bw_bits),
+        .bw_rbsp_left  (bw_rbsp_left),
+        .bw_consume    (bw_consume),
+        .bw_overrun    (bw_overrun),
+        .bw_bit_phase  (bw_bit_phase),
+        .bw_nal_valid  (bw_nal_valid),
+        .bw_nal_type   (bw_nal_type),
+        .bw_nal_ref_idc(bw_nal_ref_idc),
+        .bw_nal_next   (bw_nal_next),
+        .bw_end        (bw_end),
+        .m_bs_arvalid  (m_bs_arvalid),
+        .m_bs_arready  (m_bs_arready),
+        .m_bs_araddr   (m_bs_araddr),
+        .m_bs_arlen    (m_bs_arlen),
+        .m_bs_arid     (m_bs_arid),
+        .m_bs_rvalid   (m_bs_rvalid),
+        .m_bs_rready   (m_bs_rready),
+        .m_bs_rlast    (m_bs_rlast),
+        .m_bs_rdata    (m_bs_rdata),
+        .m_bs_rresp    (m_bs_rresp),
+        .m_bs_rid      (m_bs_rid)
+    );
+
+    // ------------------------------------------------------------------------
+    // Picture record from the descriptor beats
+    // ------------------------------------------------------------------------
+    reg  [           4:0] beat_index_reg;
+    reg                   beat_have_reg;
+    reg  [`LV_MEM_DW-1:0] beat_data_reg;
+    reg  [           1:0] word_index_reg;
+    reg                   started_reg;
+    reg  [ `LV_POS_W-1:0] started_pos_reg;
+
+    wire                  desc_take = desc_valid && desc_ready;
+    assign desc_ready = (state_reg == ED_DESC) && !beat_have_reg;
+
+    wire beat_dpb = (beat_index_reg >= BEAT_DPB_FIRST) && (beat_index_reg <= BEAT_DPB_LAST);
+    wire beat_sl = (beat_index_reg >= BEAT_SL_FIRST) && (beat_index_reg <= BEAT_SL_LAST);
+    wire [1:0] beat_last_word = (beat_index_reg == BEAT_PIC) ? 2'd1 : 2'd3;
+    wire beat_words = (beat_index_reg == BEAT_PIC) || beat_dpb || beat_sl;
+    wire [63:0] beat_word = beat_data_reg[{word_index_reg, 6'd0}+:64];
+    wire [3:0] dpb_entry = {beat_index_reg[1:0] - 2'd2, word_index_reg};
+
+    wire [63:0] pic_word0;
+    assign pic_word0[`LV_REC_TYPE]        = `LV_REC_PIC;
+    assign pic_word0[`LV_REC_LEN]         = `LV_PIC_WORDS;
+    assign pic_word0[`LV_PIC_TAG]         = tag_reg;
+    assign pic_word0[`LV_PIC_WIDTH]       = width_mbs;
+    assign pic_word0[`LV_PIC_HEIGHT]      = height_mbs;
+    assign pic_word0[`LV_PIC_IDR]         = desc_flags_reg[`LV_DF_IDR];
+    assign pic_word0[`LV_PIC_REFERENCE]   = desc_flags_reg[`LV_DF_REFERENCE];
+    assign pic_word0[`LV_PIC_CABAC]       = desc_flags_reg[`LV_DF_CABAC];
+    assign pic_word0[`LV_PIC_T8X8_MODE]   = desc_flags_reg[`LV_DF_T8X8_MODE];
+    assign pic_word0[`LV_PIC_CIP]         = desc_flags_reg[`LV_DF_CIP];
+    assign pic_word0[`LV_PIC_DIRECT_8X8]  = desc_flags_reg[`LV_DF_DIRECT_8X8];
+    assign pic_word0[`LV_PIC_WP_FLAG]     = desc_flags_reg[`LV_DF_WP_FLAG];
+    assign pic_word0[`LV_PIC_WBIPRED]     = desc_flags_reg[`LV_DF_WBIPRED];
+    assign pic_word0[`LV_PIC_NUM_DPB]     = desc_num_dpb_reg;
+    assign pic_word0[`LV_PIC_CQP_OFFSET]  = desc_cqp_offset_reg;
+    assign pic_word0[`LV_PIC_CQP_OFFSET2] = desc_cqp_offset2_reg;
+    assign pic_word0[`LV_PIC_SCALING]     = desc_flags_reg[`LV_DF_SCALING];
+    assign pic_word0[3:0]                 = 4'd0;
+
+    wire [1:0] dpb_mark = beat_word[`LV_DE_MARK];
+    wire dpb_used = ({1'b0, dpb_entry} < desc_num_dpb_reg) && (dpb_mark != `LV_MARK_UNUSED);
+    wire [63:0] dpb_word = {
+        29'd0, 1'b0, dpb_used && (dpb_mark == `LV_MARK_LONG), dpb_used, beat_word[63:32]
+    };
+
+    reg [63:0] pic_word;
+    always @(*) begin
+        if (beat_index_reg == BEAT_PIC) begin
+            pic_word = (word_index_reg == 2'd0) ? pic_word0 : {32'd0, desc_poc_reg};
+        end else if (beat_dpb) begin
+            pic_word = dpb_word;
+        end else begin
+            pic_word = desc_flags_reg[`LV_DF_SCALING] ? beat_word : FLAT_SCALING;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // End-of-picture record
+    // ------------------------------------------------------------------------
+    wire rec_err_record;
+    wire rec_err_axi;
+    wire [`LV_MBADDR_W-1:0] rec_mb_count;
+    wire [`LV_FLAGS_W-1:0] eop_flags = flags_reg |
+        (rec_err_record ? (`LV_FLAGS_W'd1 << `LV_ERRF_RECORD) : `LV_FLAGS_W'd0) |
+        (!slice_seen_reg ? (`LV_FLAGS_W'd1 << `LV_ERRF_NO_SLICE) : `LV_FLAGS_W'd0);
+
+    wire [63:0] eop_word;
+    assign eop_word[`LV_REC_TYPE]     = `LV_REC_EOP;
+    assign eop_word[`LV_REC_LEN]      = 9'd1;
+    assign eop_word[`LV_EOP_TAG]      = tag_reg;
+    assign eop_word[`LV_EOP_MB_COUNT] = rec_mb_count;
+    assign eop_word[29:16]            = 14'd0;
+    assign eop_word[`LV_EOP_FLAGS]    = eop_flags;
+
+    // ------------------------------------------------------------------------
+    // Slice header parser
+    // ------------------------------------------------------------------------
+    wire parser_rst_n = rst_n && !abort;
+    wire hdr_start = (state_reg == ED_NAL) && bw_nal_valid && bw_valid && !abort;
+    wire hdr_done;
+    wire hdr_error;
+    wire [`LV_FLAGS_W-1:0] hdr_code;
+    wire [5:0] hdr_consume;
+    wire hdr_rw_valid;
+    wire hdr_rw_ready;
+    wire [`LV_REC_WORD_W-1:0] hdr_rw_data;
+    wire hdr_rw_last;
+    wire sd_start;
+    wire [1:0] sd_slice_type;
+    wire [`LV_MBADDR_W-1:0] sd_first_mb;
+    wire [`LV_QP_W-1:0] sd_slice_qp;
+    wire [1:0] sd_cabac_init_idc;
+    wire [`LV_REFIDX_W-1:0] sd_nref0;
+    wire [`LV_REFIDX_W-1:0] sd_nref1;
+    wire sd_direct_spatial;
+
+    lv_slice_hdr u_slice_hdr (
+        .clk              (clk),
+        .rst_n            (parser_rst_n),
+        .pic_mbs          (pic_mbs_reg),
+        .pic_flags        (desc_flags_reg),
+        .pic_sps          (desc_sps_reg),
+        .pic_pps          (desc_pps_reg),
+        .pic_poc          (desc_poc_reg),
+        .pic_frame_num    (desc_frame_num_reg),
+        .pic_num_dpb      (desc_num_dpb_reg),
+        .desc_beat_valid  (desc_take),
+        .desc_beat_index  (beat_index_reg),
+        .desc_beat_data   (desc_data),
+        .list_init        (state_reg == ED_BS_START),
+        .hdr_start        (hdr_start),
+        .min_first_mb     (next_mb_reg),
+        .hdr_done         (hdr_done),
+        .hdr_error        (hdr_error),
+        .hdr_code         (hdr_code),
+        .bw_valid         (bw_valid),
+        .bw_bits          (bw_bits),
+        .bw_overrun       (bw_overrun),
+        .bw_bit_phase     (bw_bit_phase),
+        .bw_nal_type      (bw_nal_type),
+        .bw_nal_ref_idc   (bw_nal_ref_idc),
+        .bw_consume       (hdr_consume),
+        .m_rw_valid       (hdr_rw_valid),
+        .m_rw_ready       (hdr_rw_ready),
+        .m_rw_data        (hdr_rw_data),
+        .m_rw_last        (hdr_rw_last),
+        .sd_start         (sd_start),
+        .sd_slice_type    (sd_slice_type),
+        .sd_first_mb      (sd_first_mb),
+        .sd_slice_qp      (sd_slice_qp),
+        .sd_cabac_init_idc(sd_cabac_init_idc),
+        .sd_nref0         (sd_nref0),
+        .sd_nref1         (sd_nref1),
+        .sd_direct_spatial(sd_direct_spatial)
+    );
+
+    // ------------------------------------------------------------------------
+    // Slice-data parsers, one started per slice by the entropy flag
+    // ------------------------------------------------------------------------
+    wire                      cabac_start = sd_start && cabac;
+    wire                      cavlc_start = sd_start && !cabac;
+    wire [               5:0] cabac_consume;
+    wire [               5:0] cavlc_consume;
+    wire                      cabac_done;
+    wire                      cabac_done_error;
+    wire [              15:0] cabac_done_code;
+    wire [  `LV_MBADDR_W-1:0] cabac_done_last_mb;
+    wire                      cavlc_done;
+    wire                      cavlc_done_error;
+    wire [              15:0] cavlc_done_code;
+    wire [  `LV_MBADDR_W-1:0] cavlc_done_last_mb;
+    wire                      cabac_rw_valid;
+    wire                      cabac_rw_ready;
+    wire [`LV_REC_WORD_W-1:0] cabac_rw_data;
+    wire                      cabac_rw_last;
+    wire                      cavlc_rw_valid;
+    wire                      cavlc_rw_ready;
+    wire [`LV_REC_WORD_W-1:0] cavlc_rw_data;
+    wire                      cavlc_rw_last;
+    wire [               1:0] cabac_bins;
+
+    lv_cabac #(
+        .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
+    ) u_cabac (
+        .clk              (clk),
+        .rst_n            (parser_rst_n),
+        .bw_valid         (bw_valid),
+        .bw_bits          (bw_bits),
+        .bw_rbsp_left     (bw_rbsp_left),
+        .bw_consume       (cabac_consume),
+        .bw_overrun       (bw_overrun),
+        .sd_start         (cabac_start),
+        .sd_slice_type    (sd_slice_type),
+        .sd_first_mb      (sd_first_mb),
+        .sd_slice_qp      (sd_slice_qp),
+        .sd_cabac_init_idc(sd_cabac_init_idc),
+        .sd_nref0         (sd_nref0),
+        .sd_nref1         (sd_nref1),
+        .sd_direct_spatial(sd_direct_spatial),
+        .sd_width_mbs     (width_mbs),
+        .sd_height_mbs    (height_mbs),
+        .sd_t8x8_mode     (desc_flags_reg[`LV_DF_T8X8_MODE]),
+        .sd_direct_8x8    (desc_flags_reg[`LV_DF_DIRECT_8X8]),
+        .sd_cip           (desc_flags_reg[`LV_DF_CIP]),
+        .sd_done          (cabac_done),
+        .sd_done_error    (cabac_done_error),
+        .sd_done_code     (cabac_done_code),
+        .sd_done_last_mb  (cabac_done_last_mb),
+        .m_rw_valid       (cabac_rw_valid),
+        .m_rw_ready       (cabac_rw_ready),
+        .m_rw_data        (cabac_rw_data),
+        .m_rw_last        (cabac_rw_last),
+        .bins_count       (cabac_bins)
+    );
+
+    lv_cavlc #(
+        .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
+    ) u_cavlc (
+        .clk              (clk),
+        .rst_n            (parser_rst_n),
+        .bw_valid         (bw_valid),
+        .bw_bits          (bw_bits),
+        .bw_rbsp_left     (bw_rbsp_left),
+        .bw_consume       (cavlc_consume),
+        .bw_overrun       (bw_overrun),
+        .bw_bit_phase     (bw_bit_phase),
+        .sd_start         (cavlc_start),
+        .sd_slice_type    (sd_slice_type),
+        .sd_first_mb      (sd_first_mb),
+        .sd_slice_qp      (sd_slice_qp),
+        .sd_cabac_init_idc(sd_cabac_init_idc),
+        .sd_direct_spatial(sd_direct_spatial),
+        .sd_cip           (desc_flags_reg[`LV_DF_CIP]),
+        .sd_nref0         (sd_nref0),
+        .sd_nref1         (sd_nref1),
+        .sd_width_mbs     (width_mbs),
+        .sd_height_mbs    (height_mbs),
+        .sd_t8x8_mode     (desc_flags_reg[`LV_DF_T8X8_MODE]),
+        .sd_direct_8x8    (desc_flags_reg[`LV_DF_DIRECT_8X8]),
+        .sd_done          (cavlc_done),
+        .sd_done_error    (cavlc_done_error),
+        .sd_done_code     (cavlc_done_code),
+        .sd_done_last_mb  (cavlc_done_last_mb),
+        .m_rw_valid       (cavlc_rw_valid),
+        .m_rw_ready       (cavlc_rw_ready),
+        .m_rw_data        (cavlc_rw_data),
+        .m_rw_last        (cavlc_rw_last)
+    );
+
+    wire sd_done = cabac ? cabac_done : cavlc_done;
+    wire sd_done_error = cabac ? cabac_done_error : cavlc_done_error;
+    wire [15:0] sd_done_code = cabac ? cabac_done_code : cavlc_done_code;
+    wire [`LV_MBADDR_W-1:0] sd_done_last_mb = cabac ? cabac_done_last_mb : cavlc_done_last_mb;
+
+    // ------------------------------------------------------------------------
+    // Bit window consumer select
+    // ------------------------------------------------------------------------
+    wire data_phase = (state_reg == ED_DATA) || ((state_reg == ED_HDR) && hdr_done && !hdr_error);
+    assign bw_consume = (state_reg == ED_HDR) ? hdr_consume : !data_phase ? 6'd0 :
+        cabac ? cabac_consume : cavlc_consume;
+
+    assign bins_count = cabac_bins;
+
+    // ------------------------------------------------------------------------
+    // Record word select
+    // ------------------------------------------------------------------------
+    wire                      own_pic = (state_reg == ED_DESC) && beat_have_reg && beat_words;
+    wire                      own_eop = (state_reg == ED_EOP);
+    reg                       rw_valid;
+    reg  [`LV_REC_WORD_W-1:0] rw_data;
+    reg                       rw_last;
+    wire                      rw_ready;
+
+    always @(*) begin
+        if (own_pic) begin
+            rw_valid = 1'b1;
+            rw_data  = pic_word;
+            rw_last  = (beat_index_reg == BEAT_SL_LAST) && (word_index_reg == 2'd3);
+        end else if (own_eop) begin
+            rw_valid = 1'b1;
+            rw_data  = eop_word;
+            rw_last  = 1'b1;
+        end else if (state_reg == ED_HDR) begin
+            rw_valid = hdr_rw_valid;
+            rw_data  = hdr_rw_data;
+            rw_last  = hdr_rw_last;
+        end else if (state_reg == ED_DATA) begin
+            rw_valid = cabac ? cabac_rw_valid : cavlc_rw_valid;
+            rw_data  = cabac ? cabac_rw_data : cavlc_rw_data;
+            rw_last  = cabac ? cabac_rw_last : cavlc_rw_last;
+        end else begin
+            rw_valid = 1'b0;
+            rw_data  = {`LV_REC_WORD_W{1'b0}};
+            rw_last  = 1'b0;
+        end
+    end
+
+    assign hdr_rw_ready   = (state_reg == ED_HDR) && rw_ready;
+    assign cabac_rw_ready = (state_reg == ED_DATA) && cabac && rw_ready;
+    assign cavlc_rw_ready = (state_reg == ED_DATA) && !cabac && rw_ready;
+
+    // ------------------------------------------------------------------------
+    // Record writer
+    // ------------------------------------------------------------------------
+    wire                 rec_ring_full;
+    wire                 rec_flush_done;
+    wire [`LV_POS_W-1:0] rec_pos;
+    wire                 rw_take = rw_valid && rw_ready && !abort;
+
+    lv_rec_wr u_rec_wr (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ring_base       (ring_base),
+        .ring_size_log2  (ring_size_log2),
+        .ring_release_pos(ring_release_pos),
+        .ring_ack_pos    (ring_ack_pos),
+        .ring_full       (rec_ring_full),
+        .pic_start       (s_start_valid && s_start_ready),
+        .pic_mbs         (pic_mbs_reg),
+        .rec_drop        (abort),
+        .flush           (state_reg == ED_FLUSH),
+        .flush_done      (rec_flush_done),
+        .pos             (rec_pos),
+        .mb_count        (rec_mb_count),
+        .err_record      (rec_err_record),
+        .err_axi         (rec_err_axi),
+        .s_rw_valid      (rw_valid && !abort),
+        .s_rw_ready      (rw_ready),
+        .s_rw_data       (rw_data),
+        .s_rw_last       (rw_last),
+        .m_rec_awvalid   (m_rec_awvalid),
+        .m_rec_awready   (m_rec_awready),
+        .m_rec_awaddr    (m_rec_awaddr),
+        .m_rec_awlen     (m_rec_awlen),
+        .m_rec_awid      (m_rec_awid),
+        .m_rec_wvalid    (m_rec_wvalid),
+        .m_rec_wready    (m_rec_wready),
+        .m_rec_wlast     (m_rec_wlast),
+        .m_rec_wdata     (m_rec_wdata),
+        .m_rec_wstrb     (m_rec_wstrb),
+        .m_rec_bvalid    (m_rec_bvalid),
+        .m_rec_bready    (m_rec_bready),
+        .m_rec_bresp     (m_rec_bresp),
+        .m_rec_bid       (m_rec_bid)
+    );
+
+    // ------------------------------------------------------------------------
+    // Watchdog
+    // ------------------------------------------------------------------------
+    // The budget runs from the start to the EOP record and pauses while a
+    // record word waits on a full ring. Expiry is acted on once the picture
+    // record is out, so every picture still has its PIC and EOP records.
+    wire counting = (state_reg != ED_IDLE) && (state_reg < ED_FLUSH);
+    wire paused = rw_valid && !rw_ready && rec_ring_full;
+    wire expired = (cycles_reg >= wd_limit_reg);
+    wire abortable = (state_reg == ED_NAL) || (state_reg == ED_HDR) ||
+        (state_reg == ED_DATA) || (state_reg == ED_NEXT);
+    assign abort = expired && abortable && !wd_fired_reg;
+
+    // ------------------------------------------------------------------------
+    // Sequencer
+    // ------------------------------------------------------------------------
+    wire [`LV_MBADDR_W-1:0] slice_last_next = sd_done_last_mb + 1'b1;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg            <= ED_IDLE;
+            tag_reg              <= {`LV_TAG_W{1'b0}};
+            desc_addr_reg        <= {`LV_ADDR_W{1'b0}};
+            wd_limit_reg         <= {`LV_WD_W{1'b0}};
+            cycles_reg           <= {`LV_CYC_W{1'b0}};
+            wd_fired_reg         <= 1'b0;
+            flags_reg            <= {`LV_FLAGS_W{1'b0}};
+            slice_seen_reg       <= 1'b0;
+            next_mb_reg          <= {`LV_MBADDR_W{1'b0}};
+            slice_mbs_reg        <= {`LV_MBADDR_W{1'b0}};
+            desc_flags_reg       <= {`LV_FLAGS_W{1'b0}};
+            desc_width_reg       <= {`LV_MBX_W{1'b0}};
+            desc_height_reg      <= {`LV_MBY_W{1'b0}};
+            desc_sps_reg         <= 32'd0;
+            desc_pps_reg         <= 32'd0;
+            desc_cqp_offset_reg  <= 5'd0;
+            desc_cqp_offset2_reg <= 5'd0;
+            desc_poc_reg         <= {`LV_POC_W{1'b0}};
+            desc_frame_num_reg   <= 16'd0;
+            desc_bs_addr_reg     <= {`LV_ADDR_W{1'b0}};
+            desc_bs_len_reg      <= 32'd0;
+            desc_num_dpb_reg     <= {`LV_DPB_CNT_W{1'b0}};
+            pic_mbs_reg          <= {`LV_MBADDR_W{1'b0}};
+            beat_index_reg       <= 5'd0;
+            beat_have_reg        <= 1'b0;
+            beat_data_reg        <= {`LV_MEM_DW{1'b0}};
+            word_index_reg       <= 2'd0;
+            started_reg          <= 1'b0;
+            started_pos_reg      <= {`LV_POS_W{1'b0}};
+        end else begin
+            started_reg <= 1'b0;
+
+            // Watchdog count
+            if (counting && !paused) begin
+                cycles_reg <= cycles_reg + 1'b1;
+            end
+
+            // AXI errors on the bitstream reads
+            if (bsr_axi_error) begin
+                flags_reg[`LV_ERRF_AXI] <= 1'b1;
+            end
+
+            case (state_reg)
+                ED_IDLE: begin
+                    if (s_start_valid) begin
+                        state_reg      <= ED_DESC_START;
+                        tag_reg        <= s_start_tag;
+                        desc_addr_reg  <= s_start_desc_addr;
+                        wd_limit_reg   <= s_start_wd_limit;
+                        cycles_reg     <= {`LV_CYC_W{1'b0}};
+                        wd_fired_reg   <= 1'b0;
+                        flags_reg      <= {`LV_FLAGS_W{1'b0}};
+                        slice_seen_reg <= 1'b0;
+                        next_mb_reg    <= {`LV_MBADDR_W{1'b0}};
+                        beat_index_reg <= 5'd0;
+                        beat_have_reg  <= 1'b0;
+                    end
+                end
+
+                ED_DESC_START: begin
+                    state_reg <= ED_DESC;
+                end
+
+                ED_DESC: begin
+                    if (desc_take) begin
+                        beat_have_reg  <= 1'b1;
+                        beat_data_reg  <= desc_data;
+                        word_index_reg <= 2'd0;
+                        if (beat_index_reg == 5'd0) begin
+                            desc_flags_reg       <= desc_data[32*1+:`LV_FLAGS_W];
+                            desc_width_reg       <= desc_data[32*2+:`LV_MBX_W];
+                            desc_height_reg      <= desc_data[32*2+16+:`LV_MBY_W];
+                            desc_sps_reg         <= desc_data[32*3+:32];
+                            desc_pps_reg         <= desc_data[32*4+:32];
+                            desc_cqp_offset_reg  <= desc_data[32*5+:5];
+                            desc_cqp_offset2_reg <= desc_data[32*5+8+:5];
+                            desc_poc_reg         <= desc_data[32*6+:32];
+                            desc_frame_num_reg   <= desc_data[32*7+:16];
+                        end
+                        if (beat_index_reg == BEAT_PIC) begin
+                            desc_bs_addr_reg <= {desc_data[32*5+:8], desc_data[32*4+:32]};
+                            desc_bs_len_reg  <= desc_data[32*6+:32];
+                            desc_num_dpb_reg <= desc_data[32*7+:`LV_DPB_CNT_W];
+                        end
+                    end else if (beat_have_reg) begin
+                        if (!beat_words || (rw_take && word_index_reg == beat_last_word)) begin
+                            beat_have_reg  <= 1'b0;
+                            beat_index_reg <= beat_index_reg + 1'b1;
+                            if (beat_index_reg == BEAT_FINAL) begin
+                                state_reg <= ED_BS_START;
+                            end
+                        end else if (rw_take) begin
+                            word_index_reg <= word_index_reg + 1'b1;
+                        end
+                        if (rw_take && beat_index_reg == BEAT_PIC && word_index_reg == 2'd0) begin
+                            started_reg     <= 1'b1;
+                            started_pos_reg <= rec_pos;
+                        end
+                    end
+                    if (beat_index_reg == BEAT_PIC && beat_have_reg) begin
+                        pic_mbs_reg <= pic_area[`LV_MBADDR_W-1:0];
+                    end
+                end
+
+                ED_BS_START: begin
+                    state_reg <= ED_NAL;
+                end
+
+                ED_NAL: begin
+                    if (abort) begin
+                        state_reg <= ED_EOP;
+                    end else if (bw_end) begin
+                        state_reg <= ED_EOP;
+                    end else if (hdr_start) begin
+                        state_reg      <= ED_HDR;
+                        slice_seen_reg <= 1'b1;
+                        slice_mbs_reg  <= rec_mb_count;
+                    end
+                end
+
+                ED_HDR: begin
+                    if (abort) begin
+                        state_reg <= ED_EOP;
+                    end else if (hdr_done) begin
+                        if (hdr_error) begin
+                            flags_reg <= flags_reg | hdr_code;
+                            state_reg <= ED_NEXT;
+                        end else begin
+                            // Skipped slices report done without a start
+                            state_reg <= sd_start ? ED_DATA : ED_NEXT;
+                        end
+                    end
+                end
+
+                ED_DATA: begin
+                    if (abort) begin
+                        state_reg <= ED_EOP;
+                    end else if (sd_done) begin
+                        state_reg <= ED_NEXT;
+                        if (sd_done_error) begin
+                            flags_reg <= flags_reg | sd_done_code;
+                        end
+                        // The next slice starts above the last MB written
+                        if (rec_mb_count != slice_mbs_reg) begin
+                            next_mb_reg <= slice_last_next;
+                        end else begin
+                            next_mb_reg <= sd_first_mb;
+                        end
+                    end
+                end
+
+                ED_NEXT: begin
+                    state_reg <= abort ? ED_EOP : ED_NAL;
+                end
+
+                ED_EOP: begin
+                    if (rw_take) begin
+                        state_reg <= ED_FLUSH;
+                    end
+                end
+
+                ED_FLUSH: begin
+                    state_reg <= ED_WAIT;
+                end
+
+                ED_WAIT: begin
+                    if (rec_flush_done && bsr_idle) begin
+                        state_reg <= ED_DONE;
+                    end
+                end
+
+                ED_DONE: begin
+                    if (m_done_ready) begin
+                        state_reg <= ED_IDLE;
+                    end
+                end
+
+                default: state_reg <= ED_IDLE;
+            endcase
+
+            if (abort) begin
+                wd_fired_reg <= 1'b1;
+                flags_reg[`LV_ERRF_WD_ED] <= 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Outputs
+    // ------------------------------------------------------------------------
+    assign s_start_ready = (state_reg == ED_IDLE);
+    assign started_valid = started_reg;
+    assign started_tag = tag_reg;
+    assign started_pos = started_pos_reg;
+    assign m_done_valid = (state_reg == ED_DONE);
+    assign m_done_tag = tag_reg;
+    assign m_done_flags   = eop_flags |
+        (rec_err_axi ? (`LV_FLAGS_W'd1 << `LV_ERRF_AXI) : `LV_FLAGS_W'd0);
+    assign m_done_mbs = rec_mb_count;
+    assign m_done_cycles = cycles_reg;
+    assign m_done_timeout = wd_fired_reg;
 
 endmodule

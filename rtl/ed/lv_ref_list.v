@@ -294,17 +294,25 @@ module lv_ref_list (
     wire [17:0] add = {1'b0, pred_reg} + {1'b0, diff};
     wire [16:0] no_wrap = (mod_idc == 2'd0) ? (sub[17] ? sub[16:0] + max_pic_num : sub[16:0]) :
         ((add >= {1'b0, max_pic_num}) ? add[16:0] - max_pic_num : add[16:0]);
-    wire [17:0] pic_num = (no_wrap > {1'b0, cur_frame_num}) ?
-        ({1'b0, no_wrap} - {1'b0, max_pic_num}) : {1'b0, no_wrap};
+
+    // Stage 1 holds picNumNoWrap, so the match runs a cycle later
+    reg find_reg;
+    reg find_long_reg;
+    reg find_list_reg;
+    reg find_bad_reg;
+    reg [16:0] find_no_wrap_reg;
+    reg [15:0] find_long_num_reg;
+
+    wire [17:0] pic_num = (find_no_wrap_reg > {1'b0, cur_frame_num}) ?
+        ({1'b0, find_no_wrap_reg} - {1'b0, max_pic_num}) : {1'b0, find_no_wrap_reg};
 
     reg [DPB-1:0] hit;
     reg [3:0] target;
     always @(*) begin
         target = 4'd0;
         for (e = 0; e < DPB; e = e + 1) begin
-            if (mod_idc == 2'd2) begin
-                hit[e] = long_reg[e] && (mod_value[31:16] == 16'd0) &&
-                    (frame_idx_reg[e] == mod_value[15:0]);
+            if (find_long_reg) begin
+                hit[e] = long_reg[e] && (frame_idx_reg[e] == find_long_num_reg);
             end else begin
                 hit[e] = short_reg[e] && (pic_num_reg[e] == pic_num);
             end
@@ -316,14 +324,15 @@ module lv_ref_list (
         end
     end
 
-    // Stage the target, then shift it in
+    // Stage 2 shifts the target in
     reg apply_reg;
     reg apply_list_reg;
     reg [3:0] apply_target_reg;
 
     wire [5:0] cur_idx = ref_idx_reg[mod_list];
     wire idx_over = (cur_idx > {1'b0, list_last_reg[mod_list]});
-    wire mod_bad = (mod_idc != 2'd2 && !diff_range) || (hit == {DPB{1'b0}}) || idx_over;
+    wire long_range = (mod_value[31:16] == 16'd0);
+    wire mod_bad = ((mod_idc == 2'd2) ? !long_range : !diff_range) || idx_over;
 
     integer c;
     reg [POS-1:0] seen;
@@ -339,12 +348,18 @@ module lv_ref_list (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            apply_reg        <= 1'b0;
-            apply_list_reg   <= 1'b0;
-            apply_target_reg <= 4'd0;
-            mod_done_reg     <= 1'b0;
-            mod_error_reg    <= 1'b0;
-            pred_reg         <= 17'd0;
+            apply_reg         <= 1'b0;
+            apply_list_reg    <= 1'b0;
+            find_reg          <= 1'b0;
+            find_long_reg     <= 1'b0;
+            find_list_reg     <= 1'b0;
+            find_bad_reg      <= 1'b0;
+            find_no_wrap_reg  <= 17'd0;
+            find_long_num_reg <= 16'd0;
+            apply_target_reg  <= 4'd0;
+            mod_done_reg      <= 1'b0;
+            mod_error_reg     <= 1'b0;
+            pred_reg          <= 17'd0;
             for (k = 0; k < 2; k = k + 1) begin
                 list_valid_reg[k] <= {POS{1'b0}};
                 list_last_reg[k]  <= 5'd0;
@@ -375,20 +390,30 @@ module lv_ref_list (
                 pred_reg <= {1'b0, cur_frame_num};
             end
 
+            find_reg <= 1'b0;
             if (mod_req) begin
-                if (mod_bad) begin
+                find_reg          <= 1'b1;
+                find_long_reg     <= (mod_idc == 2'd2);
+                find_list_reg     <= mod_list;
+                find_bad_reg      <= mod_bad;
+                find_no_wrap_reg  <= no_wrap;
+                find_long_num_reg <= mod_value[15:0];
+                if (mod_idc != 2'd2) begin
+                    pred_reg <= no_wrap;
+                end
+            end else if (load) begin
+                mod_error_reg <= 1'b0;
+            end
+
+            if (find_reg) begin
+                if (find_bad_reg || (hit == {DPB{1'b0}})) begin
                     mod_error_reg <= 1'b1;
                     mod_done_reg  <= 1'b1;
                 end else begin
                     apply_reg        <= 1'b1;
-                    apply_list_reg   <= mod_list;
+                    apply_list_reg   <= find_list_reg;
                     apply_target_reg <= target;
-                    if (mod_idc != 2'd2) begin
-                        pred_reg <= no_wrap;
-                    end
                 end
-            end else if (load) begin
-                mod_error_reg <= 1'b0;
             end
 
             if (apply_reg) begin
