@@ -370,6 +370,7 @@ class Job:
         self.height = height
         self.frames = frames
         self.ring_entries = ring_entries
+        self.stat_entries = ring_entries
         self.slot_base = slot_base
         self.pictures = []
         self.outcomes = {}
@@ -445,7 +446,8 @@ def finish(job, memory):
             pic.patch(pic)
     ring = job.ring_entries
     job.desc_base = memory.alloc(ring * D["DESC_BYTES"], ring * D["DESC_BYTES"])
-    job.stat_base = memory.alloc(ring * D["STATUS_BYTES"], ring * D["STATUS_BYTES"])
+    job.stat_base = memory.alloc(job.stat_entries * D["STATUS_BYTES"],
+                                 job.stat_entries * D["STATUS_BYTES"])
     if len(job.pictures) > ring:
         raise SystemExit("more pictures than descriptor ring entries")
     for index, pic in enumerate(job.pictures):
@@ -555,13 +557,31 @@ class Bench:
             self.write(ctx_reg(job.ctx, "DESC_SIZE"), job.ring_entries)
             self.write(ctx_reg(job.ctx, "STAT_BASE_LO"), job.stat_base)
             self.write(ctx_reg(job.ctx, "STAT_BASE_HI"), job.stat_base >> 32)
-            self.write(ctx_reg(job.ctx, "STAT_SIZE"), job.ring_entries)
+            self.write(ctx_reg(job.ctx, "STAT_SIZE"), job.stat_entries)
             self.write(ctx_reg(job.ctx, "CTRL"), ctrl)
         self.rc = rc and not self.edge
         ctrl = 1 << D["CTRL_ENABLE"]
         if self.rc:
             ctrl |= (1 << D["CTRL_L2_EN"]) | (1 << D["CTRL_RC_EN"])
         self.write(D["R_CTRL"], ctrl)
+
+    def poll(self, offset, value, mask=0xFFFF_FFFF, cycles=200000):
+        self.commands.append("POLL %04x %08x %08x %d" % (offset, value & 0xFFFF_FFFF, mask,
+                                                        cycles))
+
+    def counters(self):
+        """Status and MB counters against the model; every admitted MB is
+        written back once, decoded or concealed."""
+        statuses = self.model_statuses
+        mbs = 0
+        for job in self.jobs:
+            for pic in job.pictures:
+                status = self.status_of(job, pic)
+                if status.result not in (D["RESULT_REJECTED"], D["RESULT_FLUSHED"]):
+                    mbs += pic.mbs
+        self.read(D["R_PERF_PICS"], len(statuses))
+        self.read(D["R_PERF_MBS"], mbs)
+        self.commands.append("PERF")
 
     def reset(self, cycles=20, access=0):
         """Reset the design: the model starts again with an empty buffer table."""
@@ -640,7 +660,7 @@ class Bench:
         for base in getattr(self, "ring_bases", []):
             out.append((base, base + self.ring_bytes - 1, "W"))
         for job in self.jobs:
-            out.append((job.stat_base, job.stat_base + job.ring_entries * D["STATUS_BYTES"] - 1,
+            out.append((job.stat_base, job.stat_base + job.stat_entries * D["STATUS_BYTES"] - 1,
                         "W"))
             layout = job.layout
             used = 64 * layout.width_mbs

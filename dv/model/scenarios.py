@@ -55,7 +55,7 @@ def prepare(job):
         pic.check = None
 
 
-def run_all(bench, wd_limit=None, irq=False, rc=False):
+def run_all(bench, wd_limit=None, irq=False, rc=False, counters=True):
     """Place, set up, queue everything and wait for every context."""
     bench.place()
     bench.global_setup(wd_limit=wd_limit, irq=irq, rc=rc)
@@ -63,6 +63,8 @@ def run_all(bench, wd_limit=None, irq=False, rc=False):
         bench.produce(job)
     for job in bench.jobs:
         bench.wait(job)
+    if counters:
+        bench.counters()
 
 
 def simple(*cases, irq=False, sync=False, rc=False):
@@ -71,6 +73,63 @@ def simple(*cases, irq=False, sync=False, rc=False):
             prepare(bench.add_job(case, ctx, sync=sync))
         run_all(bench, irq=irq, rc=rc)
     return scenario
+
+
+def sync_modes(bench):
+    # a sync context beside an async one, and a sync context with one picture
+    prepare(bench.add_job("p_cabac", 0, sync=True))
+    prepare(bench.add_job("p_cavlc", 1))
+    single = bench.add_job("i_cavlc", 2, sync=True)
+    prepare(single)
+    bench.place()
+    bench.global_setup()
+    bench.produce(bench.jobs[0])
+    bench.produce(bench.jobs[1])
+    bench.produce(single, 1)
+    for job in bench.jobs:
+        bench.wait(job)
+    bench.produce(single)
+    bench.wait(single)
+    bench.counters()
+
+
+MULTI = ["i_cabac", "p_cavlc", "odd_48x32", "one_mb_wide", "p_cabac", "i_cavlc",
+         "qp51", "odd_80x48"]
+
+
+def multi_ctx(bench):
+    count = 16 if bench.edge else D["MAX_CTX"]
+    for ctx in range(count):
+        prepare(bench.add_job(MULTI[ctx % len(MULTI)], ctx, sync=(ctx % 3 == 1)))
+    run_all(bench)
+
+
+def err_flush(bench):
+    # a status ring of two entries holds admission after two pictures, so the
+    # flush meets a known queue: three descriptors flushed without being read
+    job = bench.add_job("p_cavlc", 0)
+    prepare(job)
+    job.stat_entries = 2
+    bench.place()
+    bench.global_setup()
+    for pic in job.pictures[:2]:
+        bench.model.queue(0, host.tlm.Descriptor.from_bytes(pic.descriptor))
+    bench.model.run()
+    for pic in job.pictures[2:]:
+        bench.model.queue(0, host.tlm.Descriptor.from_bytes(pic.descriptor))
+    bench.model.flush(0)
+    bench.produced[0] = len(job.pictures)
+    bench.write(host.ctx_reg(0, "DESC_PROD"), len(job.pictures))
+    bench.poll(host.ctx_reg(0, "STAT_WR"), 2, 0xFFFF)
+    bench.commands.append("IDLE 2000")
+    bench.read(host.ctx_reg(0, "DESC_CONS"), 2, 0xFFFF)
+    ctrl = (1 << D["CC_ENABLE"]) | (1 << D["CC_FLUSH"])
+    bench.write(host.ctx_reg(0, "CTRL"), ctrl)
+    bench.read(host.ctx_reg(0, "STATE"), 1 << D["CS_FLUSHING"], 1 << D["CS_FLUSHING"])
+    bench.wait(job)
+    bench.poll(host.ctx_reg(0, "CTRL"), 0, ctrl)
+    bench.read(host.ctx_reg(0, "DESC_CONS"), len(job.pictures), 0xFFFF)
+    bench.read(host.ctx_reg(0, "STATE"), 0)
 
 
 # ----------------------------------------------------------------------------
@@ -323,4 +382,7 @@ SCENARIOS = {
     "reset_first_access": reset_first_access,
     "random_state": simple("i_cabac"),
     "rc": simple("p_cabac", "slices_cavlc", "b_spatial_cabac", rc=True),
+    "sync_modes": sync_modes,
+    "multi_ctx": multi_ctx,
+    "err_flush": err_flush,
 }

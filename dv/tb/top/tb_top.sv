@@ -645,6 +645,22 @@ module tb_top;
         $fclose(fd);
     endtask
 
+    // performance counters of the specification, read low word first
+    task automatic report_counters();
+        logic [31:0] busy;
+        logic [31:0] mbs;
+        logic [31:0] low;
+        logic [31:0] high;
+        logic [31:0] pics;
+        reg_read(`LV_R_PERF_RE_BUSY, busy);
+        reg_read(`LV_R_PERF_MBS, mbs);
+        reg_read(`LV_R_PERF_PICS, pics);
+        reg_read(`LV_R_PERF_BINS_LO, low);
+        reg_read(`LV_R_PERF_BINS_HI, high);
+        $display("PERF counters: re_busy=%0d mbs=%0d pics=%0d bins=%0d re_cycles_per_mb=%0.1f",
+                 busy, mbs, pics, {high, low}, mbs == 0 ? 0.0 : real'(busy) / real'(mbs));
+    endtask
+
     task automatic run_script(string path);
         int fd;
         int count;
@@ -681,6 +697,24 @@ module tb_top;
             end else if (command == "PICW") begin
                 count = $fscanf(fd, "%d", a);
                 check_picture(int'(a), 1'b0);
+            end else if (command == "POLL") begin
+                // POLL addr value mask cycles: read until the masked value matches
+                count = $fscanf(fd, "%h %h %h %d", a, b, c, d);
+                begin
+                    longint start;
+                    start = cycles;
+                    reg_read(a[15:0], value);
+                    while (((value ^ b[31:0]) & c[31:0]) != 0 && cycles - start < longint'(d)) begin
+                        repeat (poll_gap) @(posedge clk);
+                        reg_read(a[15:0], value);
+                    end
+                    if (((value ^ b[31:0]) & c[31:0]) != 0)
+                        fail($sformatf("poll %h: %h after %0d cycles, waiting for %h mask %h",
+                                       a[15:0], value, d, b[31:0], c[31:0]));
+                    else pass();
+                end
+            end else if (command == "PERF") begin
+                report_counters();
             end else if (command == "IDLE") begin
                 count = $fscanf(fd, "%d", a);
                 repeat (int'(a)) @(posedge clk);
