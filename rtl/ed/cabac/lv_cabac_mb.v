@@ -713,7 +713,6 @@ module lv_cabac_mb #(
                     if (bin0) begin
                         skip_next  = 1'b1;
                         kind_next  = is_bslice ? `LV_KIND_B_SKIP : `LV_KIND_P_SKIP;
-                        pred0_next = is_bslice ? `LV_PRED_DIRECT : `LV_PRED_L0;
                         state_next = S_EMIT;
                         emit_next  = 7'd0;
                     end else begin
