@@ -243,7 +243,14 @@ module lv_ed_chk (
     input wire [             5:0] cavlc_consume,
     input wire [             3:0] state_reg,
     input wire                    own_eop,
-    input wire                    rw_take
+    input wire                    rw_take,
+    input wire                    cabac,
+    input wire                    cabac_done,
+    input wire                    cabac_rw_valid,
+    input wire                    cavlc_done,
+    input wire                    cavlc_rw_valid,
+    input wire                    hdr_done,
+    input wire                    hdr_rw_valid
 );
 
     // Start and done handshakes
@@ -258,6 +265,14 @@ module lv_ed_chk (
     // One window consumer at a time
     a_one_consumer: assert property (@(posedge clk) disable iff (!rst_n)
         ((hdr_consume != 6'd0) + (cabac_consume != 6'd0) + (cavlc_consume != 6'd0)) <= 2'd1);
+
+    // A parser reports done only once its last record word is out
+    a_cabac_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+        (cabac && cabac_done) |-> !cabac_rw_valid);
+    a_cavlc_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+        (!cabac && cavlc_done) |-> !cavlc_rw_valid);
+    a_hdr_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+        hdr_done |-> !hdr_rw_valid);
 
     // A picture reports done only with its records all acknowledged
     a_done_acked: assert property (@(posedge clk) disable iff (!rst_n)

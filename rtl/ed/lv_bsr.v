@@ -121,11 +121,12 @@ module lv_bsr (
     // ------------------------------------------------------------------------
     // Reorder buffer, slot-major, eight beats per slot
     // ------------------------------------------------------------------------
-    wire       r_take = m_bs_rvalid;
+    wire       r_take = m_bs_rvalid && rst_n;
     wire [4:0] r_index = {m_bs_rid, slot_wr_beat_reg[m_bs_rid]};
     wire       r_okay = (m_bs_rresp == `LV_RESP_OKAY);
 
-    assign m_bs_rready = 1'b1;
+    // Every burst has its slot reserved, so data is always taken outside reset
+    assign m_bs_rready = rst_n;
     assign axi_error   = r_take && !r_okay;
 
     // Buffer read toward the beat FIFO

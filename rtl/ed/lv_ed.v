@@ -733,7 +733,7 @@ module lv_ed #(
     // ------------------------------------------------------------------------
     // Outputs
     // ------------------------------------------------------------------------
-    assign s_start_ready = (state_reg == ED_IDLE);
+    assign s_start_ready = rst_n && (state_reg == ED_IDLE);
     assign started_valid = started_reg;
     assign started_tag = tag_reg;
     assign started_pos = started_pos_reg;

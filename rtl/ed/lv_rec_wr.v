@@ -439,7 +439,7 @@ module lv_rec_wr (
         .count  (b_count)
     );
 
-    assign m_rec_bready = 1'b1;
+    assign m_rec_bready = rst_n;
 
     always @(posedge clk) begin
         if (!rst_n) begin
