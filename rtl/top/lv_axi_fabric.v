@@ -109,7 +109,7 @@ module lv_axi_fabric #(
     integer ci_loop5;
     integer i;
 
-    // Ports stay closed in the first cycle after reset
+    // Ports stay closed during reset and in the first cycle after it
     reg live_reg;
 
     always @(posedge clk) begin
@@ -177,12 +177,15 @@ module lv_axi_fabric #(
         .s_valid(ar_grant_valid),
         .s_ready(ar_out_ready),
         .s_data (ar_in_data),
-        .m_valid(m_axi_arvalid),
+        .m_valid(ar_out_valid),
         .m_ready(m_axi_arready),
         .m_data (ar_out_data)
     );
 
+    wire             ar_out_valid;
     wire [LEN_W-1:0] ar_out_len = ar_out_data[LEN_W-1:0];
+
+    assign m_axi_arvalid = ar_out_valid && rst_n;
 
     assign m_axi_arid    = ar_out_data[AR_W-1-:ID_W];
     assign m_axi_araddr  = ar_out_data[LEN_W+:ADDR_W];
@@ -204,7 +207,7 @@ module lv_axi_fabric #(
 
     wire             r_in_ready;
 
-    assign m_axi_rready = r_in_ready && live_reg;
+    assign m_axi_rready = r_in_ready && live_reg && rst_n;
 
     lv_reg_slice #(
         .WIDTH(RIN_W)
@@ -401,12 +404,15 @@ module lv_axi_fabric #(
         .s_valid(aw_grant_valid && worder_ready),
         .s_ready(aw_out_ready),
         .s_data (aw_in_data),
-        .m_valid(m_axi_awvalid),
+        .m_valid(aw_out_valid),
         .m_ready(m_axi_awready),
         .m_data (aw_out_data)
     );
 
+    wire             aw_out_valid;
     wire [LEN_W-1:0] aw_out_len = aw_out_data[LEN_W-1:0];
+
+    assign m_axi_awvalid = aw_out_valid && rst_n;
 
     assign m_axi_awid    = aw_out_data[AR_W-1-:ID_W];
     assign m_axi_awaddr  = aw_out_data[LEN_W+:ADDR_W];
@@ -509,6 +515,9 @@ module lv_axi_fabric #(
     endgenerate
 
     wire [WOUT_W-1:0] wout_data;
+    wire              w_out_valid;
+
+    assign m_axi_wvalid = w_out_valid && rst_n;
 
     lv_reg_slice #(
         .WIDTH(WOUT_W)
@@ -518,7 +527,7 @@ module lv_axi_fabric #(
         .s_valid(wconv_valid),
         .s_ready(wconv_ready),
         .s_data (wconv_data),
-        .m_valid(m_axi_wvalid),
+        .m_valid(w_out_valid),
         .m_ready(m_axi_wready),
         .m_data (wout_data)
     );
@@ -538,7 +547,7 @@ module lv_axi_fabric #(
 
     wire             b_in_ready;
 
-    assign m_axi_bready = b_in_ready && live_reg;
+    assign m_axi_bready = b_in_ready && live_reg && rst_n;
 
     lv_reg_slice #(
         .WIDTH(B_W)

@@ -115,6 +115,8 @@ module lv_regs #(
     // ------------------------------------------------------------------------
     // Write channel holding registers
     // ------------------------------------------------------------------------
+    // Every handshake output is gated by rst_n, so no transfer completes in
+    // the first cycle of a reset while the registers still hold old values.
     reg              live_reg;
     reg              aw_held_reg;
     reg     [AW-1:0] aw_addr_reg;
@@ -128,9 +130,9 @@ module lv_regs #(
     wire             w_take = s_axil_wvalid && s_axil_wready;
     wire             wr_exec = aw_held_reg && w_held_reg && !b_valid_reg;
 
-    assign s_axil_awready = live_reg && !aw_held_reg;
-    assign s_axil_wready  = live_reg && !w_held_reg;
-    assign s_axil_bvalid  = b_valid_reg;
+    assign s_axil_awready = rst_n && live_reg && !aw_held_reg;
+    assign s_axil_wready  = rst_n && live_reg && !w_held_reg;
+    assign s_axil_bvalid  = rst_n && b_valid_reg;
     assign s_axil_bresp   = b_error_reg ? `LV_RESP_SLVERR : `LV_RESP_OKAY;
 
     always @(posedge clk) begin
@@ -577,7 +579,7 @@ module lv_regs #(
         end
     end
 
-    assign irq = irq_reg;
+    assign irq = rst_n && irq_reg;
 
     // ------------------------------------------------------------------------
     // Performance counters
@@ -639,8 +641,8 @@ module lv_regs #(
 
     wire          ar_take = s_axil_arvalid && s_axil_arready;
 
-    assign s_axil_arready = live_reg && !rd_busy_reg;
-    assign s_axil_rvalid  = r_valid_reg;
+    assign s_axil_arready = rst_n && live_reg && !rd_busy_reg;
+    assign s_axil_rvalid  = rst_n && r_valid_reg;
     assign s_axil_rdata   = r_data_reg;
     assign s_axil_rresp   = r_error_reg ? `LV_RESP_SLVERR : `LV_RESP_OKAY;
 
