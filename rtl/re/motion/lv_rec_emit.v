@@ -139,7 +139,7 @@ module lv_rec_emit (
         for (bank = 0; bank < 4; bank = bank + 1) begin
             bank_offset = bank[1:0] - read_index[1:0];
             bank_word = read_index + {7'd0, bank_offset};
-            rows[7*bank+:7] = {job_half_reg, bank_word[7:2]};
+            rows[7*bank+:7] = {take_job ? s_job_data[261] : job_half_reg, bank_word[7:2]};
         end
     end
     assign bank_rd_en  = {4{read_go}};

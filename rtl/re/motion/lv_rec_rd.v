@@ -181,6 +181,8 @@ module lv_rec_rd (
     wire [3:0] head_type = head_word[`LV_REC_TYPE];
     wire [8:0] head_len = head_word[`LV_REC_LEN];
     wire [8:0] head_span = (head_len == 9'd0) ? 9'd1 : head_len;
+    wire [`LV_POS_W-1:0] eop_sum = consumed_pos_reg + 32'd39;
+    wire [`LV_POS_W-1:0] eop_end_pos = {eop_sum[31:5], 5'd0};
     wire [2:0] words_left_in_beat = 3'd4 - {1'b0, word_ptr_reg};
 
     // ------------------------------------------------------------------------
@@ -681,8 +683,14 @@ module lv_rec_rd (
             error_map        <= {`LV_ERRMAP_W{1'b0}};
             ref_used         <= {`LV_MAX_DPB{1'b0}};
         end else begin
-            total_reg        <= width_reg * height_reg;
-            consumed_pos_reg <= consumed_pos_reg + {26'd0, consumed, 3'd0};
+            total_reg <= width_reg * height_reg;
+            // The pad words after the end of picture are consumed with it, so
+            // the next picture starts on a 32-byte boundary.
+            if (header_go && head_eop) begin
+                consumed_pos_reg <= eop_end_pos;
+            end else begin
+                consumed_pos_reg <= consumed_pos_reg + {26'd0, consumed, 3'd0};
+            end
 
             if (header_go) begin
                 rec_type_reg   <= head_type;
