@@ -195,7 +195,7 @@ module lv_cavlc #(
         .count_wr_slot (resid_slot),
         .count_wr_value(count_wr_value),
         .mb_end        (mb_end),
-        .mb_end_pcm    (pcm_mb)
+        .mb_end_pcm    (pcm_mb && (state_reg != S_SKIP_MB))
     );
 
     wire        resid_busy;
@@ -391,7 +391,7 @@ module lv_cavlc #(
             default: begin
                 type_intra = (eg_code >= 32'd23);
                 intra_type = eg_code[5:0] - 6'd23;
-                type_bad   = (eg_code > 32'd45);
+                type_bad   = (eg_code > 32'd48);
             end
         endcase
     end
@@ -480,7 +480,7 @@ module lv_cavlc #(
     wire [7:0] qp_sum = {2'd0, qp_reg} + eg_signed[7:0];
     wire [7:0] qp_wrapped = qp_sum[7] ? (qp_sum + 8'd52) :
         (qp_sum >= 8'd52) ? (qp_sum - 8'd52) : qp_sum;
-    wire qpd_bad = eg_code > 32'd51;
+    wire qpd_bad = (eg_code > 32'd52) || (eg_code == 32'd51);
     wire mvd_bad = eg_code > 32'd65534;
 
     // ------------------------------------------------------------------------
