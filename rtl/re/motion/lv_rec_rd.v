@@ -181,7 +181,10 @@ module lv_rec_rd (
     wire [3:0] head_type = head_word[`LV_REC_TYPE];
     wire [8:0] head_len = head_word[`LV_REC_LEN];
     wire [8:0] head_span = (head_len == 9'd0) ? 9'd1 : head_len;
+    // The low bits of the rounded end position are dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [`LV_POS_W-1:0] eop_sum = consumed_pos_reg + 32'd39;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [`LV_POS_W-1:0] eop_end_pos = {eop_sum[31:5], 5'd0};
     wire [2:0] words_left_in_beat = 3'd4 - {1'b0, word_ptr_reg};
 
