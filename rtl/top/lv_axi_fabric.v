@@ -168,6 +168,7 @@ module lv_axi_fabric #(
         s_rd_arlen[ar_index*LEN_W+:LEN_W]
     };
     wire [AR_W-1:0] ar_out_data;
+    wire ar_out_valid;
 
     lv_reg_slice #(
         .WIDTH(AR_W)
@@ -182,7 +183,6 @@ module lv_axi_fabric #(
         .m_data (ar_out_data)
     );
 
-    wire             ar_out_valid;
     wire [LEN_W-1:0] ar_out_len = ar_out_data[LEN_W-1:0];
 
     assign m_axi_arvalid = ar_out_valid && rst_n;
@@ -395,6 +395,7 @@ module lv_axi_fabric #(
         s_wr_awlen[aw_index*LEN_W+:LEN_W]
     };
     wire [AR_W-1:0] aw_out_data;
+    wire aw_out_valid;
 
     lv_reg_slice #(
         .WIDTH(AR_W)
@@ -409,7 +410,6 @@ module lv_axi_fabric #(
         .m_data (aw_out_data)
     );
 
-    wire             aw_out_valid;
     wire [LEN_W-1:0] aw_out_len = aw_out_data[LEN_W-1:0];
 
     assign m_axi_awvalid = aw_out_valid && rst_n;
