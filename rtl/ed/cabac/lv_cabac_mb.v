@@ -3,6 +3,7 @@
 // ============================================================================
 `include "lv_defs.vh"
 `include "lv_cabac_ops.vh"
+`include "lv_cabac_mb_defs.vh"
 
 module lv_cabac_mb #(
     parameter MAX_WIDTH_MBS = 480
@@ -77,134 +78,51 @@ module lv_cabac_mb #(
     // ------------------------------------------------------------------------
     // States
     // ------------------------------------------------------------------------
-    localparam ST_W = 5;
-    localparam S_IDLE = 5'd0;
-    localparam S_CTX_INIT = 5'd1;
-    localparam S_ENG_INIT = 5'd2;
-    localparam S_MB_NBR = 5'd3;
-    localparam S_SKIP = 5'd4;
-    localparam S_MBTYPE = 5'd5;
-    localparam S_ISUF = 5'd6;
-    localparam S_I_TERM = 5'd7;
-    localparam S_I16 = 5'd8;
-    localparam S_T8_PRE = 5'd9;
-    localparam S_PRED_FLAG = 5'd10;
-    localparam S_REM = 5'd11;
-    localparam S_CHROMA = 5'd12;
-    localparam S_SUB = 5'd13;
-    localparam S_REF = 5'd14;
-    localparam S_MVD = 5'd15;
-    localparam S_MVD_SUF = 5'd16;
-    localparam S_MVD_SIGN = 5'd17;
-    localparam S_CBP = 5'd18;
-    localparam S_T8_POST = 5'd19;
-    localparam S_QPD = 5'd20;
-    localparam S_EMIT = 5'd21;
-    localparam S_RESID = 5'd22;
-    localparam S_EOS = 5'd23;
-    localparam S_PCM_ALIGN = 5'd24;
-    localparam S_PCM_DATA = 5'd25;
-    localparam S_PCM_INIT = 5'd26;
-    localparam S_ERR = 5'd27;
-    localparam S_DONE = 5'd28;
+    localparam ST_W = `LV_MBS_W;
+    localparam S_IDLE = `LV_MBS_IDLE;
+    localparam S_CTX_INIT = `LV_MBS_CTX_INIT;
+    localparam S_ENG_INIT = `LV_MBS_ENG_INIT;
+    localparam S_MB_NBR = `LV_MBS_MB_NBR;
+    localparam S_SKIP = `LV_MBS_SKIP;
+    localparam S_MBTYPE = `LV_MBS_MBTYPE;
+    localparam S_ISUF = `LV_MBS_ISUF;
+    localparam S_I_TERM = `LV_MBS_I_TERM;
+    localparam S_I16 = `LV_MBS_I16;
+    localparam S_T8_PRE = `LV_MBS_T8_PRE;
+    localparam S_PRED_FLAG = `LV_MBS_PRED_FLAG;
+    localparam S_REM = `LV_MBS_REM;
+    localparam S_CHROMA = `LV_MBS_CHROMA;
+    localparam S_SUB = `LV_MBS_SUB;
+    localparam S_REF = `LV_MBS_REF;
+    localparam S_MVD = `LV_MBS_MVD;
+    localparam S_MVD_SUF = `LV_MBS_MVD_SUF;
+    localparam S_MVD_SIGN = `LV_MBS_MVD_SIGN;
+    localparam S_CBP = `LV_MBS_CBP;
+    localparam S_T8_POST = `LV_MBS_T8_POST;
+    localparam S_QPD = `LV_MBS_QPD;
+    localparam S_EMIT = `LV_MBS_EMIT;
+    localparam S_RESID = `LV_MBS_RESID;
+    localparam S_EOS = `LV_MBS_EOS;
+    localparam S_PCM_ALIGN = `LV_MBS_PCM_ALIGN;
+    localparam S_PCM_DATA = `LV_MBS_PCM_DATA;
+    localparam S_PCM_INIT = `LV_MBS_PCM_INIT;
+    localparam S_ERR = `LV_MBS_ERR;
+    localparam S_DONE = `LV_MBS_DONE;
 
     // Neighbor entry fields
-    localparam NB_SKIP = 0;
-    localparam NB_INXN = 1;
-    localparam NB_BDIR = 2;
-    localparam NB_T8 = 3;
-    localparam NB_CNZ = 4;
-    localparam NB_CBPL = 5;
-    localparam NB_CBPC = 9;
-    localparam NB_LDC = 11;
-    localparam NB_CDC = 12;
-    localparam NB_LUMA = 14;
-    localparam NB_CAC = 18;
-    localparam NB_MVD = 22;
-    localparam NB_REF = 118;
-    localparam NB_W = 122;
+    localparam NB_LDC = `LV_NB_LDC;
+    localparam NB_CDC = `LV_NB_CDC;
+    localparam NB_LUMA = `LV_NB_LUMA;
+    localparam NB_CAC = `LV_NB_CAC;
+    localparam NB_W = `LV_NB_W;
 
-    localparam ADDR_W = (MAX_WIDTH_MBS <= 2) ? 1 : $clog2(MAX_WIDTH_MBS);
 
     localparam MVD_MAX = 17'd32767;
 
     // ------------------------------------------------------------------------
     // Helpers
     // ------------------------------------------------------------------------
-    // {part, pred0, pred1} of a B mb_type 1 to 22
-    function [5:0] b_type_info;
-        input [4:0] mb_type;
-        reg [4:0] pair;
-        begin
-            if (mb_type == 5'd22) begin
-                b_type_info = {`LV_PART_8X8, `LV_PRED_DIRECT, `LV_PRED_DIRECT};
-            end else if (mb_type <= 5'd3) begin
-                b_type_info = {`LV_PART_16X16, mb_type[1:0], `LV_PRED_DIRECT};
-            end else begin
-                pair = (mb_type - 5'd4) >> 1;
-                b_type_info[5:4] = mb_type[0] ? `LV_PART_8X16 : `LV_PART_16X8;
-                case (pair)
-                    5'd0:    b_type_info[3:0] = {`LV_PRED_L0, `LV_PRED_L0};
-                    5'd1:    b_type_info[3:0] = {`LV_PRED_L1, `LV_PRED_L1};
-                    5'd2:    b_type_info[3:0] = {`LV_PRED_L0, `LV_PRED_L1};
-                    5'd3:    b_type_info[3:0] = {`LV_PRED_L1, `LV_PRED_L0};
-                    5'd4:    b_type_info[3:0] = {`LV_PRED_L0, `LV_PRED_BI};
-                    5'd5:    b_type_info[3:0] = {`LV_PRED_L1, `LV_PRED_BI};
-                    5'd6:    b_type_info[3:0] = {`LV_PRED_BI, `LV_PRED_L0};
-                    5'd7:    b_type_info[3:0] = {`LV_PRED_BI, `LV_PRED_L1};
-                    default: b_type_info[3:0] = {`LV_PRED_BI, `LV_PRED_BI};
-                endcase
-            end
-        end
-    endfunction
-
-    // {shape, pred} of a B sub_mb_type
-    function [3:0] b_sub_info;
-        input [3:0] sub_type;
-        begin
-            case (sub_type)
-                4'd0:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_DIRECT};
-                4'd1:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_L0};
-                4'd2:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_L1};
-                4'd3:    b_sub_info = {`LV_SHAPE_8X8, `LV_PRED_BI};
-                4'd4:    b_sub_info = {`LV_SHAPE_8X4, `LV_PRED_L0};
-                4'd5:    b_sub_info = {`LV_SHAPE_4X8, `LV_PRED_L0};
-                4'd6:    b_sub_info = {`LV_SHAPE_8X4, `LV_PRED_L1};
-                4'd7:    b_sub_info = {`LV_SHAPE_4X8, `LV_PRED_L1};
-                4'd8:    b_sub_info = {`LV_SHAPE_8X4, `LV_PRED_BI};
-                4'd9:    b_sub_info = {`LV_SHAPE_4X8, `LV_PRED_BI};
-                4'd10:   b_sub_info = {`LV_SHAPE_4X4, `LV_PRED_L0};
-                4'd11:   b_sub_info = {`LV_SHAPE_4X4, `LV_PRED_L1};
-                default: b_sub_info = {`LV_SHAPE_4X4, `LV_PRED_BI};
-            endcase
-        end
-    endfunction
-
-    // First set bit of an 8-bit mask at or above a position, 8 when none
-    function [3:0] first_from;
-        input [7:0] mask;
-        input [3:0] from;
-        integer j;
-        reg found;
-        begin
-            first_from = 4'd8;
-            found = 1'b0;
-            for (j = 0; j < 8; j = j + 1) begin
-                if (!found && mask[j] && (j >= from)) begin
-                    first_from = j[3:0];
-                    found = 1'b1;
-                end
-            end
-        end
-    endfunction
-
-    // Saturated magnitude kept for the mvd context
-    function [5:0] mvd_mag;
-        input [16:0] magnitude;
-        begin
-            mvd_mag = (magnitude > 17'd33) ? 6'd33 : magnitude[5:0];
-        end
-    endfunction
+    `include "lv_cabac_mb_func.vh"
 
     // ------------------------------------------------------------------------
     // Registers
@@ -314,27 +232,7 @@ module lv_cabac_mb #(
     assign engine_start = (state_reg == S_IDLE) && sd_start && advance;
     assign fetch_enable = (state_reg != S_IDLE) && (state_reg != S_DONE) && (state_reg != S_ERR);
 
-    // Lists used by each partition, bit list*4+index
-    function [7:0] use_mask;
-        input [1:0] part;
-        input [1:0] pred0;
-        input [1:0] pred1;
-        input [15:0] subs;
-        integer j;
-        begin
-            for (j = 0; j < 8; j = j + 1) begin
-                if (part == `LV_PART_8X8) begin
-                    use_mask[j] = subs[4*(j%4)+(j/4)];
-                end else if (j % 4 == 0) begin
-                    use_mask[j] = pred0[j/4];
-                end else if ((j % 4 == 1) && (part != `LV_PART_16X16)) begin
-                    use_mask[j] = pred1[j/4];
-                end else begin
-                    use_mask[j] = 1'b0;
-                end
-            end
-        end
-    endfunction
+
 
     wire [7:0] nref_mask = {{4{nref1_reg != 5'd0}}, {4{nref0_reg != 5'd0}}};
 
@@ -356,47 +254,7 @@ module lv_cabac_mb #(
         end
     end
 
-    // {x, y, width - 1, height - 1} of a partition in 4x4 units
-    function [7:0] part_loc;
-        input [1:0] part;
-        input [15:0] subs;
-        input [1:0] index;
-        input [1:0] sub;
-        reg [1:0] shape;
-        begin
-            shape = subs[4*index+2+:2];
-            case (part)
-                `LV_PART_16X16: part_loc = {2'd0, 2'd0, 2'd3, 2'd3};
-                `LV_PART_16X8:  part_loc = {2'd0, index[0], 1'b0, 2'd3, 2'd1};
-                `LV_PART_8X16:  part_loc = {index[0], 1'b0, 2'd0, 2'd1, 2'd3};
-                default: begin
-                    case (shape)
-                        `LV_SHAPE_8X8: part_loc = {index[0], 1'b0, index[1], 1'b0, 2'd1, 2'd1};
-                        `LV_SHAPE_8X4: part_loc = {index[0], 1'b0, index[1], sub[0], 2'd1, 2'd0};
-                        `LV_SHAPE_4X8: part_loc = {index[0], sub[0], index[1], 1'b0, 2'd0, 2'd1};
-                        default:       part_loc = {index[0], sub[0], index[1], sub[1], 2'd0, 2'd0};
-                    endcase
-                end
-            endcase
-        end
-    endfunction
 
-    function [2:0] sub_count;
-        input [1:0] part;
-        input [15:0] subs;
-        input [1:0] index;
-        begin
-            if (part != `LV_PART_8X8) begin
-                sub_count = 3'd1;
-            end else begin
-                case (subs[4*index+2+:2])
-                    `LV_SHAPE_8X8: sub_count = 3'd1;
-                    `LV_SHAPE_4X4: sub_count = 3'd4;
-                    default:       sub_count = 3'd2;
-                endcase
-            end
-        end
-    endfunction
 
     // ------------------------------------------------------------------------
     // Next state
@@ -470,80 +328,47 @@ module lv_cabac_mb #(
     reg signed [     7:0] qp_sum;
     reg        [     5:0] qpd_value;
     reg                   need_resid;
-    reg        [NB_W-1:0] entry_bottom;
-    reg        [NB_W-1:0] entry_right;
-    // Only the bottom row and right column of the flags go to the neighbors.
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg        [    15:0] cbf_luma_mb;
-    reg        [     7:0] cbf_cac_mb;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg                   cbf_dc_mb;
-    reg        [     1:0] cbf_cdc_mb;
+    wire       [NB_W-1:0] entry_bottom;
+    wire       [NB_W-1:0] entry_right;
     reg                   resid_ran_reg;
     reg                   resid_ran_next;
-    integer               e;
-    integer               c;
-    integer               l;
     integer               bx;
     integer               by;
     integer               n;
 
-    // Neighbor entries of the current MB, bottom row and right column
-    always @* begin
-        if (pcm_reg) begin
-            cbf_luma_mb = 16'hFFFF;
-            cbf_dc_mb   = 1'b1;
-            cbf_cdc_mb  = 2'b11;
-            cbf_cac_mb  = 8'hFF;
-        end else if (resid_ran_reg) begin
-            cbf_luma_mb = resid_cbf_luma;
-            cbf_dc_mb   = resid_cbf_luma_dc;
-            cbf_cdc_mb  = resid_cbf_chroma_dc;
-            cbf_cac_mb  = resid_cbf_chroma_ac;
-        end else begin
-            cbf_luma_mb = 16'h0;
-            cbf_dc_mb   = 1'b0;
-            cbf_cdc_mb  = 2'b00;
-            cbf_cac_mb  = 8'h0;
-        end
-        entry_bottom = {NB_W{1'b0}};
-        entry_bottom[NB_SKIP] = skip_reg;
-        entry_bottom[NB_INXN] = inxn_reg;
-        entry_bottom[NB_BDIR] = bdir_reg;
-        entry_bottom[NB_T8] = t8_reg;
-        entry_bottom[NB_CNZ] = intra_reg && !pcm_reg && (chroma_mode_reg != 2'd0);
-        entry_bottom[NB_CBPL+:4] = pcm_reg ? 4'hF : cbp_luma_reg;
-        entry_bottom[NB_CBPC+:2] = pcm_reg ? 2'd2 : cbp_chroma_reg;
-        entry_bottom[NB_LDC] = cbf_dc_mb;
-        entry_bottom[NB_CDC+:2] = cbf_cdc_mb;
-        entry_right = entry_bottom;
-        entry_bottom[NB_LUMA+:4] = cbf_luma_mb[15:12];
-        entry_right[NB_LUMA+:4] = {
-            cbf_luma_mb[15], cbf_luma_mb[11], cbf_luma_mb[7], cbf_luma_mb[3]
-        };
-        entry_bottom[NB_CAC+:4] = {cbf_cac_mb[7], cbf_cac_mb[6], cbf_cac_mb[3], cbf_cac_mb[2]};
-        entry_right[NB_CAC+:4] = {cbf_cac_mb[7], cbf_cac_mb[5], cbf_cac_mb[3], cbf_cac_mb[1]};
-        for (l = 0; l < 2; l = l + 1) begin
-            for (e = 0; e < 4; e = e + 1) begin
-                for (c = 0; c < 2; c = c + 1) begin
-                    entry_bottom[NB_MVD+((l*4+e)*2+c)*6+:6] = absmvd_reg[((l*16+12+e)*2+c)*6+:6];
-                    entry_right[NB_MVD+((l*4+e)*2+c)*6+:6]  = absmvd_reg[((l*16+e*4+3)*2+c)*6+:6];
-                end
-            end
-            for (e = 0; e < 2; e = e + 1) begin
-                entry_bottom[NB_REF+l*2+e] = refgt0_reg[l*4+2+e];
-                entry_right[NB_REF+l*2+e]  = refgt0_reg[l*4+e*2+1];
-            end
-        end
-    end
+    // ------------------------------------------------------------------------
+    // Neighbor entries and line buffer
+    // ------------------------------------------------------------------------
+    lv_cabac_mb_nbr #(
+        .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
+    ) u_nbr (
+        .clk                (clk),
+        .skip               (skip_reg),
+        .inxn               (inxn_reg),
+        .bdir               (bdir_reg),
+        .t8x8               (t8_reg),
+        .intra              (intra_reg),
+        .pcm                (pcm_reg),
+        .chroma_mode        (chroma_mode_reg),
+        .cbp_luma           (cbp_luma_reg),
+        .cbp_chroma         (cbp_chroma_reg),
+        .resid_ran          (resid_ran_reg),
+        .resid_cbf_luma     (resid_cbf_luma),
+        .resid_cbf_luma_dc  (resid_cbf_luma_dc),
+        .resid_cbf_chroma_dc(resid_cbf_chroma_dc),
+        .resid_cbf_chroma_ac(resid_cbf_chroma_ac),
+        .absmvd             (absmvd_reg),
+        .refgt0             (refgt0_reg),
+        .wr_en              (line_wr_en && advance),
+        .wr_col             (mb_x_reg),
+        .rd_en              (line_rd_en && advance),
+        .rd_col             (line_rd_col),
+        .entry_bottom       (entry_bottom),
+        .entry_right        (entry_right),
+        .rd_data            (line_rd_data)
+    );
 
-    // Byte order of PCM samples: the first sample in the low byte
-    function [31:0] byte_swap;
-        input [31:0] word;
-        begin
-            byte_swap = {word[7:0], word[15:8], word[23:16], word[31:24]};
-        end
-    endfunction
+
 
     // Emission order: header, word 1, word 2, vector pairs
     wire [ 5:0] mvd_words = {1'b0, nmvd_reg[5:1]} + {5'd0, nmvd_reg[0]};
@@ -1372,211 +1197,33 @@ module lv_cabac_mb #(
     // ------------------------------------------------------------------------
     // Operation and context of the next bin
     // ------------------------------------------------------------------------
-    wire [NB_W-1:0] above_ctx = (state_next == S_MB_NBR) ? above_now :
-        ((state_reg == S_MB_NBR) ? above_now : above_reg);
+    wire [NB_W-1:0] above_ctx = ((state_next == S_MB_NBR) || (state_reg == S_MB_NBR)) ?
+        above_now : above_reg;
 
-    // The partition size bits of the location are not needed for contexts.
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [7:0] next_loc;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg [1:0] loc_x;
-    reg [1:0] loc_y;
-    reg [1:0] loc_x_left;
-    reg [1:0] loc_y_above;
-    reg [5:0] mvd_left;
-    reg [5:0] mvd_above;
-    reg [6:0] mvd_sum;
-    reg cond_left;
-    reg cond_above;
-    reg [9:0] i_base;
-    reg [1:0] b8;
-    integer list_next;
-
-    always @* begin
-        op_mode_next = `LV_OP_NONE;
-        ctx_next     = 10'd0;
-        next_loc     = part_loc(part_next, subs_next, pos_next[1:0], sub_next);
-        loc_x        = next_loc[7:6];
-        loc_y        = next_loc[5:4];
-        loc_x_left   = loc_x - 2'd1;
-        loc_y_above  = loc_y - 2'd1;
-        list_next    = {31'd0, pos_next[2]};
-        mvd_left     = 6'd0;
-        mvd_above    = 6'd0;
-        mvd_sum      = 7'd0;
-        cond_left    = 1'b0;
-        cond_above   = 1'b0;
-        b8           = bin_idx_next[1:0];
-        i_base       = is_islice ? 10'd5 : (is_bslice ? 10'd32 : 10'd17);
-
-        case (state_next)
-            S_ENG_INIT, S_PCM_INIT: op_mode_next = `LV_OP_INIT;
-            S_PCM_ALIGN:            op_mode_next = `LV_OP_ALIGN;
-            S_PCM_DATA:             op_mode_next = `LV_OP_RAW32;
-            S_I_TERM, S_EOS:        op_mode_next = `LV_OP_TERM;
-            S_MVD_SIGN:             op_mode_next = `LV_OP_BYP1;
-            S_MVD_SUF: begin
-                op_mode_next = (unary_next || (fixed_left_next >= 5'd2)) ? `LV_OP_BYP2 :
-                    `LV_OP_BYP1;
-            end
-            S_SKIP: begin
-                op_mode_next = `LV_OP_REG;
-                cond_left = avail_left && !left_reg[NB_SKIP];
-                cond_above = avail_above && !above_ctx[NB_SKIP];
-                ctx_next = (is_bslice ? 10'd24 : 10'd11) + {9'd0, cond_left} + {9'd0, cond_above};
-            end
-            S_MBTYPE: begin
-                op_mode_next = `LV_OP_REG;
-                if (is_islice) begin
-                    cond_left  = avail_left && !left_reg[NB_INXN];
-                    cond_above = avail_above && !above_ctx[NB_INXN];
-                    ctx_next   = 10'd3 + {9'd0, cond_left} + {9'd0, cond_above};
-                end else if (!is_bslice) begin
-                    case (bin_idx_next)
-                        6'd0:    ctx_next = 10'd14;
-                        6'd1:    ctx_next = 10'd15;
-                        default: ctx_next = value_next[0] ? 10'd17 : 10'd16;
-                    endcase
-                end else begin
-                    cond_left  = avail_left && !left_reg[NB_SKIP] && !left_reg[NB_BDIR];
-                    cond_above = avail_above && !above_ctx[NB_SKIP] && !above_ctx[NB_BDIR];
-                    case (bin_idx_next)
-                        6'd0:    ctx_next = 10'd27 + {9'd0, cond_left} + {9'd0, cond_above};
-                        6'd1:    ctx_next = 10'd30;
-                        6'd2:    ctx_next = value_next[0] ? 10'd31 : 10'd32;
-                        default: ctx_next = 10'd32;
-                    endcase
-                end
-            end
-            S_ISUF: begin
-                op_mode_next = `LV_OP_REG;
-                ctx_next     = is_bslice ? 10'd32 : 10'd17;
-            end
-            S_I16: begin
-                op_mode_next = `LV_OP_REG;
-                case (bin_idx_next)
-                    6'd0:    ctx_next = i_base + 10'd1;
-                    6'd1:    ctx_next = i_base + 10'd2;
-                    6'd2:    ctx_next = i_base + 10'd2 + {9'd0, is_islice};
-                    6'd3:    ctx_next = i_base + 10'd3 + {9'd0, is_islice};
-                    default: ctx_next = i_base + 10'd3 + {8'd0, is_islice, 1'b0};
-                endcase
-            end
-            S_T8_PRE, S_T8_POST: begin
-                op_mode_next = `LV_OP_REG;
-                cond_left    = avail_left && left_reg[NB_T8];
-                cond_above   = avail_above && above_ctx[NB_T8];
-                ctx_next     = 10'd399 + {9'd0, cond_left} + {9'd0, cond_above};
-            end
-            S_PRED_FLAG: begin
-                op_mode_next = `LV_OP_REG;
-                ctx_next     = 10'd68;
-            end
-            S_REM: begin
-                op_mode_next = `LV_OP_REG;
-                ctx_next     = 10'd69;
-            end
-            S_CHROMA: begin
-                op_mode_next = `LV_OP_REG;
-                cond_left = avail_left && left_reg[NB_CNZ];
-                cond_above = avail_above && above_ctx[NB_CNZ];
-                ctx_next     = (bin_idx_next == 6'd0) ?
-                    (10'd64 + {9'd0, cond_left} + {9'd0, cond_above}) : 10'd67;
-            end
-            S_SUB: begin
-                op_mode_next = `LV_OP_REG;
-                if (!is_bslice) begin
-                    ctx_next = 10'd21 + {4'd0, bin_idx_next};
-                end else begin
-                    case (bin_idx_next)
-                        6'd0:    ctx_next = 10'd36;
-                        6'd1:    ctx_next = 10'd37;
-                        6'd2:    ctx_next = value_next[0] ? 10'd38 : 10'd39;
-                        default: ctx_next = 10'd39;
-                    endcase
-                end
-            end
-            S_REF: begin
-                op_mode_next = `LV_OP_REG;
-                if (loc_x != 2'd0) begin
-                    cond_left = refgt0_next[4*list_next+{30'd0, loc_y[1], 1'b0}];
-                end else begin
-                    cond_left = avail_left && left_reg[NB_REF+2*list_next+{31'd0, loc_y[1]}];
-                end
-                if (loc_y != 2'd0) begin
-                    cond_above = refgt0_next[4*list_next+{31'd0, loc_x[1]}];
-                end else begin
-                    cond_above = avail_above && above_ctx[NB_REF+2*list_next+{31'd0, loc_x[1]}];
-                end
-                case (bin_idx_next)
-                    6'd0:    ctx_next = 10'd54 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
-                    6'd1:    ctx_next = 10'd58;
-                    default: ctx_next = 10'd59;
-                endcase
-            end
-            S_MVD: begin
-                op_mode_next = `LV_OP_REG;
-                if (loc_x != 2'd0) begin
-                    mvd_left = absmvd_next[((list_next*16+{30'd0, loc_y}*4+{30'd0, loc_x_left})*2+
-                        {31'd0, comp_next})*6+:6];
-                end else if (avail_left) begin
-                    mvd_left = left_reg[NB_MVD+((list_next*4+{30'd0, loc_y})*2+{31'd0, comp_next})*6+:6];
-                end
-                if (loc_y != 2'd0) begin
-                    mvd_above = absmvd_next[((list_next*16+{30'd0, loc_y_above}*4+{30'd0, loc_x})*2+
-                        {31'd0, comp_next})*6+:6];
-                end else if (avail_above) begin
-                    mvd_above = above_ctx[NB_MVD+((list_next*4+{30'd0, loc_x})*2+{31'd0, comp_next})*6+:6];
-                end
-                mvd_sum = {1'b0, mvd_left} + {1'b0, mvd_above};
-                case (bin_idx_next)
-                    6'd0: begin
-                        ctx_next = (comp_next ? 10'd47 : 10'd40) +
-                            ((mvd_sum < 7'd3) ? 10'd0 : ((mvd_sum > 7'd32) ? 10'd2 : 10'd1));
-                    end
-                    6'd1:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd3;
-                    6'd2:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd4;
-                    6'd3:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd5;
-                    default: ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd6;
-                endcase
-            end
-            S_CBP: begin
-                op_mode_next = `LV_OP_REG;
-                if (bin_idx_next < 6'd4) begin
-                    if (b8[0]) begin
-                        cond_left = !cbp_luma_next[{b8[1], 1'b0}];
-                    end else begin
-                        cond_left = avail_left && !left_reg[NB_CBPL+{b8[1], 1'b1}];
-                    end
-                    if (b8[1]) begin
-                        cond_above = !cbp_luma_next[{1'b0, b8[0]}];
-                    end else begin
-                        cond_above = avail_above && !above_ctx[NB_CBPL+{1'b1, b8[0]}];
-                    end
-                    ctx_next = 10'd73 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
-                end else if (bin_idx_next == 6'd4) begin
-                    cond_left  = avail_left && (left_reg[NB_CBPC+:2] != 2'd0);
-                    cond_above = avail_above && (above_ctx[NB_CBPC+:2] != 2'd0);
-                    ctx_next   = 10'd77 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
-                end else begin
-                    cond_left  = avail_left && (left_reg[NB_CBPC+:2] == 2'd2);
-                    cond_above = avail_above && (above_ctx[NB_CBPC+:2] == 2'd2);
-                    ctx_next   = 10'd81 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
-                end
-            end
-            S_QPD: begin
-                op_mode_next = `LV_OP_REG;
-                case (bin_idx_next)
-                    6'd0:    ctx_next = 10'd60 + {9'd0, prev_qpd_nz_next};
-                    6'd1:    ctx_next = 10'd62;
-                    default: ctx_next = 10'd63;
-                endcase
-            end
-            default: begin
-                op_mode_next = `LV_OP_NONE;
-            end
-        endcase
-    end
+    lv_cabac_mb_ctx u_ctx (
+        .state_next      (state_next),
+        .bin_idx_next    (bin_idx_next),
+        .value_bit       (value_next[0]),
+        .is_islice       (is_islice),
+        .is_bslice       (is_bslice),
+        .avail_left      (avail_left),
+        .avail_above     (avail_above),
+        .left_entry      (left_reg),
+        .above_entry     (above_ctx),
+        .part_next       (part_next),
+        .subs_next       (subs_next),
+        .pos_next        (pos_next[2:0]),
+        .sub_next        (sub_next),
+        .comp_next       (comp_next),
+        .absmvd_next     (absmvd_next),
+        .refgt0_next     (refgt0_next),
+        .cbp_luma_next   (cbp_luma_next),
+        .unary_next      (unary_next),
+        .fixed_left_next (fixed_left_next),
+        .prev_qpd_nz_next(prev_qpd_nz_next),
+        .op_mode_next    (op_mode_next),
+        .ctx_next        (ctx_next)
+    );
 
     assign resid_start = resid_start_next;
     assign resid_selected = (state_next == S_RESID);
@@ -1584,21 +1231,7 @@ module lv_cabac_mb #(
         ((state_reg == S_ERR) && (emit_reg == 7'd1));
     assign resid_running = (state_reg == S_RESID);
 
-    // ------------------------------------------------------------------------
-    // Line buffer, one entry per MB column
-    // ------------------------------------------------------------------------
-    lv_ram_tp #(
-        .WIDTH(NB_W),
-        .DEPTH(MAX_WIDTH_MBS)
-    ) u_line (
-        .clk    (clk),
-        .wr_en  (line_wr_en && advance),
-        .wr_addr(mb_x_reg[ADDR_W-1:0]),
-        .wr_data(entry_bottom),
-        .rd_en  (line_rd_en && advance),
-        .rd_addr(line_rd_col[ADDR_W-1:0]),
-        .rd_data(line_rd_data)
-    );
+
 
     // ------------------------------------------------------------------------
     // Registers
