@@ -6,5 +6,6 @@ lv_expgolomb.v
 lv_bsr.v
 lv_rec_wr.v
 lv_ref_list.v
+lv_slice_rec.v
 lv_slice_hdr.v
 lv_ed.v

@@ -323,15 +323,32 @@ module lv_bsr (
     assign desc_data = beat_head_data;
 
     // ------------------------------------------------------------------------
-    // Byte extraction, one byte a cycle
+    // Byte extraction, up to four bytes a cycle
     // ------------------------------------------------------------------------
-    reg        byte_started_reg;
-    reg  [4:0] byte_index_reg;
+    reg byte_started_reg;
+    reg [4:0] byte_index_reg;
     wire [4:0] byte_pos = byte_started_reg ? byte_index_reg : beat_head_lo;
-    wire       byte_valid = beat_fifo_m_valid && !job_desc_reg && !abort_reg;
+    wire byte_valid = beat_fifo_m_valid && !job_desc_reg && !abort_reg;
     wire [7:0] byte_data = beat_head_data[{byte_pos, 3'd0}+:8];
-    wire       byte_take;
-    wire       byte_beat_end = (byte_pos == beat_head_hi);
+    wire [2:0] take_count;
+    wire byte_take = (take_count != 3'd0);
+    wire [5:0] beat_left = {1'b0, beat_head_hi} - {1'b0, byte_pos} + 6'd1;
+    wire byte_beat_end = ({3'd0, take_count} == beat_left);
+
+    // Up to four bytes from the read point, first byte in the top bits
+    wire [`LV_MEM_DW+23:0] beat_padded = {24'd0, beat_head_data};
+    wire [31:0] quad_raw = beat_padded[{1'b0, byte_pos, 3'd0}+:32];
+    wire [31:0] quad_data = {quad_raw[7:0], quad_raw[15:8], quad_raw[23:16], quad_raw[31:24]};
+    wire [2:0] quad_count = (beat_left > 6'd4) ? 3'd4 : beat_left[2:0];
+    wire [3:0] quad_nonzero = {
+        quad_data[7:0] != 8'd0,
+        quad_data[15:8] != 8'd0,
+        quad_data[23:16] != 8'd0,
+        quad_data[31:24] != 8'd0
+    };
+    wire [3:0] quad_used = 4'b1111 >> (3'd4 - quad_count);
+    wire quad_clean = ((quad_nonzero | ~quad_used) == 4'b1111);
+    wire [31:0] quad_masked = quad_data & ~(32'hFFFF_FFFF >> {quad_count, 3'd0});
 
     assign byte_last_taken = byte_take && byte_beat_end && beat_head_last;
     assign beat_fifo_pop = (desc_valid && desc_ready) || (byte_take && byte_beat_end) ||
@@ -345,7 +362,7 @@ module lv_bsr (
             byte_started_reg <= 1'b0;
         end else if (byte_take) begin
             byte_started_reg <= !byte_beat_end;
-            byte_index_reg   <= byte_pos + 1'b1;
+            byte_index_reg   <= byte_pos + {2'd0, take_count};
         end
     end
 
@@ -371,6 +388,7 @@ module lv_bsr (
     reg [31:0] tok_data_next;
     reg tok_end_next;
     reg scan_take;
+    reg [2:0] scan_count;
 
     wire win_active;
     wire tok_accept;
@@ -402,6 +420,7 @@ module lv_bsr (
         tok_data_next   = 32'd0;
         tok_end_next    = 1'b0;
         scan_take       = 1'b0;
+        scan_count      = 3'd1;
         nal_open        = 1'b0;
 
         if (scan_advance) begin
@@ -441,7 +460,15 @@ module lv_bsr (
                 end
 
                 SCAN_PAYLOAD: begin
-                    if (byte_valid) begin
+                    if (byte_valid && quad_clean && raw_zeros_reg == 2'd0 &&
+                        pend_zeros_reg == 16'd0) begin
+                        // Runs of nonzero bytes pass four at a time
+                        scan_take      = 1'b1;
+                        scan_count     = quad_count;
+                        tok_load       = 1'b1;
+                        tok_count_next = quad_count;
+                        tok_data_next  = quad_masked;
+                    end else if (byte_valid) begin
                         if (byte_data == 8'h00 && raw_zeros_reg >= 2'd2) begin
                             // Three zero bytes: trailing zeros before the next start code
                             scan_take       = 1'b1;
@@ -492,7 +519,7 @@ module lv_bsr (
         end
     end
 
-    assign byte_take = scan_take;
+    assign take_count = scan_take ? scan_count : 3'd0;
 
     always @(posedge clk) begin
         if (!rst_n) begin

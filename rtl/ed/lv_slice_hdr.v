@@ -104,9 +104,7 @@ module lv_slice_hdr (
     localparam [5:0] S_BETA = 6'd39;
     localparam [5:0] S_ALIGN = 6'd40;
     localparam [5:0] S_CHECK = 6'd41;
-    localparam [5:0] S_REC_HDR = 6'd42;
-    localparam [5:0] S_REC_LIST = 6'd43;
-    localparam [5:0] S_REC_WT = 6'd44;
+    localparam [5:0] S_REC = 6'd42;
     localparam [5:0] S_START = 6'd45;
     localparam [5:0] S_ERR = 6'd46;
     localparam [5:0] S_SKIP = 6'd47;
@@ -168,10 +166,6 @@ module lv_slice_hdr (
     reg [3:0] alpha_reg;
     reg [3:0] beta_reg;
     reg [`LV_FLAGS_W-1:0] code_reg;
-    reg [1:0] word_reg;
-    reg wt_read_reg;
-    reg wt_data_reg;
-    reg [5:0] wt_addr_reg;
 
     wire is_p = (slice_type_reg == `LV_SLICE_P);
     wire is_b = (slice_type_reg == `LV_SLICE_B);
@@ -331,28 +325,6 @@ module lv_slice_hdr (
     );
 
     // ------------------------------------------------------------------------
-    // Weight words, one per reference, read back for the record
-    // ------------------------------------------------------------------------
-    wire [50:0] wt_read_data;
-    wire wt_store = (state_reg == S_WT_STORE);
-    wire [ 5:0] wt_count = explicit ? ({1'b0, nref0_reg} + 6'd1 +
-        (is_b ? {1'b0, nref1_reg} + 6'd1 : 6'd0)) : 6'd0;
-    wire wt_last_read = (wt_addr_reg == (is_b ? {1'b1, nref1_reg} : {1'b0, nref0_reg}));
-
-    lv_ram_tp #(
-        .WIDTH(51),
-        .DEPTH(64)
-    ) u_weights (
-        .clk    (clk),
-        .wr_en  (wt_store),
-        .wr_addr({wt_list_reg, wt_index_reg}),
-        .wr_data(wt_word_reg),
-        .rd_en  (wt_read_reg),
-        .rd_addr(wt_addr_reg),
-        .rd_data(wt_read_data)
-    );
-
-    // ------------------------------------------------------------------------
     // Next states shared by several fields
     // ------------------------------------------------------------------------
     wire [5:0] st_after_dbk = pic_cabac ? S_ALIGN : S_CHECK;
@@ -376,209 +348,181 @@ module lv_slice_hdr (
     assign wt_default[`LV_WT_CR_W]   = 9'd1 << chroma_denom_reg;
     assign wt_default[`LV_WT_CR_O]   = 8'd0;
 
-    wire [ 4:0] wt_index_last = wt_list_reg ? nref1_reg : nref0_reg;
+    wire [4:0] wt_index_last = wt_list_reg ? nref1_reg : nref0_reg;
 
     // ------------------------------------------------------------------------
-    // Record words
+    // Slice and error records
     // ------------------------------------------------------------------------
-    wire [63:0] slice_word;
-    assign slice_word[`LV_REC_TYPE]           = `LV_REC_SLICE;
-    assign slice_word[`LV_REC_LEN]            = `LV_SLC_LIST_WORDS + {3'd0, wt_count};
-    assign slice_word[`LV_SLC_FIRST_MB]       = first_mb_reg;
-    assign slice_word[`LV_SLC_TYPE]           = slice_type_reg;
-    assign slice_word[`LV_SLC_DBK_IDC]        = dbk_idc_reg;
-    assign slice_word[`LV_SLC_ALPHA]          = alpha_reg;
-    assign slice_word[`LV_SLC_BETA]           = beta_reg;
-    assign slice_word[`LV_SLC_DIRECT_SPATIAL] = direct_reg;
-    assign slice_word[`LV_SLC_NREF0]          = is_i ? 5'd0 : nref0_reg;
-    assign slice_word[`LV_SLC_NREF1]          = is_b ? nref1_reg : 5'd0;
-    assign slice_word[`LV_SLC_WMODE]          = wmode;
-    assign slice_word[`LV_SLC_LUMA_DENOM]     = explicit ? luma_denom_reg : 3'd0;
-    assign slice_word[`LV_SLC_CHROMA_DENOM]   = explicit ? chroma_denom_reg : 3'd0;
-    assign slice_word[2:0]                    = 3'd0;
+    wire rec_done;
+    reg rec_slice;
+    reg rec_error;
+    reg [`LV_FLAGS_W-1:0] fail_code;
 
-    wire [63:0] error_word;
-    assign error_word[`LV_REC_TYPE]    = `LV_REC_ERR;
-    assign error_word[`LV_REC_LEN]     = 9'd1;
-    assign error_word[`LV_ERR_MB_ADDR] = first_mb_reg;
-    assign error_word[33:16]           = 18'd0;
-    assign error_word[`LV_ERR_CODE]    = code_reg;
+    lv_slice_rec u_slice_rec (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .wt_wr         (state_reg == S_WT_STORE),
+        .wt_wr_addr    ({wt_list_reg, wt_index_reg}),
+        .wt_wr_data    (wt_word_reg),
+        .rec_slice     (rec_slice),
+        .rec_error     (rec_error),
+        .err_code      (fail_code),
+        .rec_done      (rec_done),
+        .first_mb      (first_mb_reg),
+        .slice_type    (slice_type_reg),
+        .dbk_idc       (dbk_idc_reg),
+        .alpha         (alpha_reg),
+        .beta          (beta_reg),
+        .direct_spatial(direct_reg),
+        .nref0         (nref0_reg),
+        .nref1         (nref1_reg),
+        .wmode         (wmode),
+        .luma_denom    (luma_denom_reg),
+        .chroma_denom  (chroma_denom_reg),
+        .list0         (list0),
+        .list1         (list1),
+        .m_rw_valid    (m_rw_valid),
+        .m_rw_ready    (m_rw_ready),
+        .m_rw_data     (m_rw_data),
+        .m_rw_last     (m_rw_last)
+    );
 
-    wire [127:0] list0_out = is_i ? 128'd0 : list0;
-    wire [127:0] list1_out = is_b ? list1 : 128'd0;
-    reg  [ 63:0] list_word;
+    // ------------------------------------------------------------------------
+    // Range check of the field just read
+    // ------------------------------------------------------------------------
+    wire [`LV_FLAGS_W-1:0] hdr_fail = `LV_FLAGS_W'd1 << `LV_ERRF_SLICE_HDR;
+    wire [2:0] type_mod = (value_reg >= 32'd5) ? value_reg[2:0] - 3'd5 : value_reg[2:0];
+    wire idr_nal = (bw_nal_type == NAL_IDR);
+    wire all_ones = (value_reg == ((32'd1 << align_count_reg) - 32'd1));
+    wire qp_bad = (qp_sum < 34'sd0) || (qp_sum > 34'sd51);
+
+    reg field_bad;
+    reg [`LV_FLAGS_W-1:0] field_code;
     always @(*) begin
-        case (word_reg)
-            2'd0: list_word = list0_out[63:0];
-            2'd1: list_word = list0_out[127:64];
-            2'd2: list_word = list1_out[63:0];
-            default: list_word = list1_out[127:64];
+        field_code = hdr_fail;
+        case (state_reg)
+            S_FIRST_MB: begin
+                field_bad = (value_reg >= {15'd0, pic_mbs}) || (value_reg < {15'd0, min_first_mb});
+                if (value_reg < {15'd0, pic_mbs}) begin
+                    field_code = `LV_FLAGS_W'd1 << `LV_ERRF_MB_ORDER;
+                end
+            end
+            S_SLICE_TYPE:
+            field_bad = (value_reg > 32'd9) || (type_mod > 3'd2) || (idr_nal && type_mod != 3'd2) ||
+                (bw_nal_type != nal_type);
+            S_PPS_ID: begin
+                field_bad  = (value_reg != {24'd0, pps_id});
+                field_code = hdr_fail | (`LV_FLAGS_W'd1 << `LV_ERRF_PPS_ID);
+            end
+            S_FRAME_NUM: field_bad = (value_reg[15:0] != pic_frame_num);
+            // Field pictures are outside the progressive subset
+            S_FIELD_PIC: field_bad = value_reg[0];
+            S_IDR_ID: field_bad = !ue_small;
+            S_REDUNDANT: field_bad = (value_reg > 32'd127);
+            S_NREF0, S_NREF1: field_bad = (value_reg > 32'd15);
+            S_MOD_IDC: field_bad = (value_reg > 32'd3);
+            S_WT_LDENOM, S_WT_CDENOM: field_bad = (value_reg > 32'd7);
+            S_WT_LW, S_WT_LO, S_WT_CW, S_WT_CO: field_bad = !se_byte;
+            S_MMCO: field_bad = (value_reg > 32'd6);
+            S_CABAC_INIT, S_DBK_IDC: field_bad = (value_reg > 32'd2);
+            S_QP: field_bad = qp_bad;
+            S_ALPHA, S_BETA: field_bad = !se_dbk;
+            // cabac_alignment_one_bit must all be one
+            S_ALIGN: field_bad = !all_ones;
+            default: field_bad = 1'b0;
         endcase
     end
 
-    assign m_rw_valid = (state_reg == S_REC_HDR) || (state_reg == S_REC_LIST) ||
-        (state_reg == S_ERR) || (state_reg == S_REC_WT && wt_data_reg);
-    assign m_rw_data = (state_reg == S_REC_HDR) ? slice_word : (state_reg == S_REC_LIST) ?
-        list_word : (state_reg == S_ERR) ? error_word : {13'd0, wt_read_data};
-    assign m_rw_last = (state_reg == S_ERR) || (state_reg == S_REC_WT && wt_last_read) ||
-        (state_reg == S_REC_LIST && word_reg == 2'd3 && !explicit);
+    // ------------------------------------------------------------------------
+    // State after a field
+    // ------------------------------------------------------------------------
+    wire list_more = is_b && !mod_list_reg;
+    wire weight_more = (wt_index_reg != wt_index_last) || (is_b && !wt_list_reg);
+
+    reg [5:0] field_next;
+    always @(*) begin
+        case (state_reg)
+            S_FIRST_MB: field_next = S_SLICE_TYPE;
+            S_SLICE_TYPE: field_next = S_PPS_ID;
+            S_PPS_ID: field_next = S_FRAME_NUM;
+            S_FRAME_NUM: field_next = frame_mbs_only ? st_after_field : S_FIELD_PIC;
+            S_FIELD_PIC: field_next = st_after_field;
+            S_IDR_ID: field_next = st_after_idr;
+            S_POC_LSB: field_next = bottom_present ? S_DPOC_BOTTOM : st_after_poc;
+            S_DPOC0: field_next = bottom_present ? S_DPOC1 : st_after_poc;
+            S_DPOC_BOTTOM, S_DPOC1: field_next = st_after_poc;
+            // Redundant coded slices are not decoded
+            S_REDUNDANT: field_next = (value_reg != 32'd0) ? S_SKIP : st_after_red;
+            S_DIRECT: field_next = S_OVERRIDE;
+            S_OVERRIDE: field_next = value_reg[0] ? S_NREF0 : S_LIST_WAIT;
+            S_NREF0: field_next = is_b ? S_NREF1 : S_LIST_WAIT;
+            S_NREF1: field_next = S_LIST_WAIT;
+            S_MOD_FLAG:
+            field_next = value_reg[0] ? S_MOD_IDC : list_more ? S_MOD_FLAG : st_after_lists;
+            S_MOD_IDC:
+            field_next = (value_reg != 32'd3) ? S_MOD_VALUE : list_more ? S_MOD_FLAG :
+                st_after_lists;
+            S_MOD_VALUE: field_next = S_MOD_WAIT;
+            S_WT_LDENOM: field_next = S_WT_CDENOM;
+            S_WT_CDENOM: field_next = S_WT_LFLAG;
+            S_WT_LFLAG: field_next = value_reg[0] ? S_WT_LW : S_WT_CFLAG;
+            S_WT_LW: field_next = S_WT_LO;
+            S_WT_LO: field_next = S_WT_CFLAG;
+            S_WT_CFLAG: field_next = value_reg[0] ? S_WT_CW : S_WT_STORE;
+            S_WT_CW: field_next = S_WT_CO;
+            S_WT_CO: field_next = wt_cr_reg ? S_WT_STORE : S_WT_CW;
+            S_MARK_IDR: field_next = st_after_marking;
+            S_MARK_ADAPT: field_next = value_reg[0] ? S_MMCO : st_after_marking;
+            S_MMCO: begin
+                case (value_reg[2:0])
+                    3'd0: field_next = st_after_marking;
+                    3'd5: field_next = S_MMCO;
+                    default: field_next = S_MMCO_A;
+                endcase
+            end
+            S_MMCO_A: field_next = (mmco_reg == 3'd3) ? S_MMCO_B : S_MMCO;
+            S_MMCO_B: field_next = S_MMCO;
+            S_CABAC_INIT: field_next = S_QP;
+            S_QP: field_next = dbk_ctrl ? S_DBK_IDC : st_after_dbk;
+            S_DBK_IDC: field_next = (value_reg == 32'd1) ? st_after_dbk : S_ALPHA;
+            S_ALPHA: field_next = S_BETA;
+            S_BETA: field_next = st_after_dbk;
+            S_ALIGN: field_next = S_CHECK;
+            default: field_next = S_IDLE;
+        endcase
+    end
 
     // ------------------------------------------------------------------------
     // Parser state machine
     // ------------------------------------------------------------------------
-    reg  [            5:0] state_next;
-    reg  [`LV_FLAGS_W-1:0] fail_code;
-    reg                    fail;
-
-    wire [`LV_FLAGS_W-1:0] hdr_fail = `LV_FLAGS_W'd1 << `LV_ERRF_SLICE_HDR;
-    wire [            2:0] type_mod = (value_reg >= 32'd5) ? value_reg[2:0] - 3'd5 : value_reg[2:0];
-    wire                   field_act = act_reg;
+    reg [5:0] state_next;
+    reg       fail;
 
     always @(*) begin
         state_next     = state_reg;
         fail           = 1'b0;
         fail_code      = hdr_fail;
+        rec_slice      = 1'b0;
         list_load      = 1'b0;
         mod_list_start = 1'b0;
         mod_req        = 1'b0;
 
         if (decode_bad) begin
             fail = 1'b1;
+        end else if (act_reg) begin
+            if (field_bad) begin
+                fail      = 1'b1;
+                fail_code = field_code;
+            end else begin
+                state_next     = field_next;
+                mod_req        = (state_reg == S_MOD_VALUE);
+                mod_list_start = list_more && (field_next == S_MOD_FLAG);
+            end
         end else begin
             case (state_reg)
                 S_IDLE: begin
                     if (hdr_start) begin
                         state_next = S_FIRST_MB;
-                    end
-                end
-
-                S_FIRST_MB: begin
-                    if (field_act) begin
-                        if (value_reg >= {15'd0, pic_mbs}) begin
-                            fail = 1'b1;
-                        end else if (value_reg < {15'd0, min_first_mb}) begin
-                            fail      = 1'b1;
-                            fail_code = `LV_FLAGS_W'd1 << `LV_ERRF_MB_ORDER;
-                        end else begin
-                            state_next = S_SLICE_TYPE;
-                        end
-                    end
-                end
-
-                S_SLICE_TYPE: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd9 || type_mod > 3'd2 ||
-                            ((bw_nal_type == NAL_IDR) && type_mod != 3'd2) ||
-                            (bw_nal_type != nal_type)) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_PPS_ID;
-                        end
-                    end
-                end
-
-                S_PPS_ID: begin
-                    if (field_act) begin
-                        if (value_reg != {24'd0, pps_id}) begin
-                            fail      = 1'b1;
-                            fail_code = hdr_fail | (`LV_FLAGS_W'd1 << `LV_ERRF_PPS_ID);
-                        end else begin
-                            state_next = S_FRAME_NUM;
-                        end
-                    end
-                end
-
-                S_FRAME_NUM: begin
-                    if (field_act) begin
-                        if (value_reg[15:0] != pic_frame_num) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = frame_mbs_only ? st_after_field : S_FIELD_PIC;
-                        end
-                    end
-                end
-
-                S_FIELD_PIC: begin
-                    if (field_act) begin
-                        // Field pictures are outside the progressive subset
-                        if (value_reg[0]) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = st_after_field;
-                        end
-                    end
-                end
-
-                S_IDR_ID: begin
-                    if (field_act) begin
-                        if (!ue_small) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = st_after_idr;
-                        end
-                    end
-                end
-
-                S_POC_LSB: begin
-                    if (field_act) begin
-                        state_next = bottom_present ? S_DPOC_BOTTOM : st_after_poc;
-                    end
-                end
-
-                S_DPOC_BOTTOM, S_DPOC1: begin
-                    if (field_act) begin
-                        state_next = st_after_poc;
-                    end
-                end
-
-                S_DPOC0: begin
-                    if (field_act) begin
-                        state_next = bottom_present ? S_DPOC1 : st_after_poc;
-                    end
-                end
-
-                S_REDUNDANT: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd127) begin
-                            fail = 1'b1;
-                        end else if (value_reg != 32'd0) begin
-                            // Redundant coded slices are not decoded
-                            state_next = S_SKIP;
-                        end else begin
-                            state_next = st_after_red;
-                        end
-                    end
-                end
-
-                S_DIRECT: begin
-                    if (field_act) begin
-                        state_next = S_OVERRIDE;
-                    end
-                end
-
-                S_OVERRIDE: begin
-                    if (field_act) begin
-                        state_next = value_reg[0] ? S_NREF0 : S_LIST_WAIT;
-                    end
-                end
-
-                S_NREF0: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd15) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = is_b ? S_NREF1 : S_LIST_WAIT;
-                        end
-                    end
-                end
-
-                S_NREF1: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd15) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_LIST_WAIT;
-                        end
                     end
                 end
 
@@ -590,274 +534,50 @@ module lv_slice_hdr (
                     end
                 end
 
-                S_MOD_FLAG: begin
-                    if (field_act) begin
-                        if (value_reg[0]) begin
-                            state_next = S_MOD_IDC;
-                        end else if (is_b && !mod_list_reg) begin
-                            mod_list_start = 1'b1;
-                            state_next     = S_MOD_FLAG;
-                        end else begin
-                            state_next = st_after_lists;
-                        end
-                    end
-                end
-
-                S_MOD_IDC: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd3) begin
-                            fail = 1'b1;
-                        end else if (value_reg == 32'd3) begin
-                            if (is_b && !mod_list_reg) begin
-                                mod_list_start = 1'b1;
-                                state_next     = S_MOD_FLAG;
-                            end else begin
-                                state_next = st_after_lists;
-                            end
-                        end else begin
-                            state_next = S_MOD_VALUE;
-                        end
-                    end
-                end
-
-                S_MOD_VALUE: begin
-                    if (field_act) begin
-                        mod_req    = 1'b1;
-                        state_next = S_MOD_WAIT;
-                    end
-                end
-
                 S_MOD_WAIT: begin
                     if (mod_done) begin
-                        if (mod_error) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_MOD_IDC;
-                        end
+                        fail       = mod_error;
+                        state_next = S_MOD_IDC;
                     end
                 end
 
-                S_WT_LDENOM: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd7) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_WT_CDENOM;
-                        end
-                    end
-                end
-
-                S_WT_CDENOM: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd7) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_WT_LFLAG;
-                        end
-                    end
-                end
-
-                S_WT_LFLAG: begin
-                    if (field_act) begin
-                        state_next = value_reg[0] ? S_WT_LW : S_WT_CFLAG;
-                    end
-                end
-
-                S_WT_LW: begin
-                    if (field_act) begin
-                        if (!se_byte) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_WT_LO;
-                        end
-                    end
-                end
-
-                S_WT_LO: begin
-                    if (field_act) begin
-                        if (!se_byte) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_WT_CFLAG;
-                        end
-                    end
-                end
-
-                S_WT_CFLAG: begin
-                    if (field_act) begin
-                        state_next = value_reg[0] ? S_WT_CW : S_WT_STORE;
-                    end
-                end
-
-                S_WT_CW: begin
-                    if (field_act) begin
-                        if (!se_byte) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_WT_CO;
-                        end
-                    end
-                end
-
-                S_WT_CO: begin
-                    if (field_act) begin
-                        if (!se_byte) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = wt_cr_reg ? S_WT_STORE : S_WT_CW;
-                        end
-                    end
-                end
-
-                S_WT_STORE: begin
-                    if (wt_index_reg != wt_index_last) begin
-                        state_next = S_WT_LFLAG;
-                    end else if (is_b && !wt_list_reg) begin
-                        state_next = S_WT_LFLAG;
-                    end else begin
-                        state_next = st_marking;
-                    end
-                end
-
-                S_MARK_IDR: begin
-                    if (field_act) begin
-                        state_next = st_after_marking;
-                    end
-                end
-
-                S_MARK_ADAPT: begin
-                    if (field_act) begin
-                        state_next = value_reg[0] ? S_MMCO : st_after_marking;
-                    end
-                end
-
-                S_MMCO: begin
-                    if (field_act) begin
-                        case (value_reg)
-                            32'd0: state_next = st_after_marking;
-                            32'd1, 32'd2, 32'd3, 32'd4, 32'd6: state_next = S_MMCO_A;
-                            32'd5: state_next = S_MMCO;
-                            default: fail = 1'b1;
-                        endcase
-                    end
-                end
-
-                S_MMCO_A: begin
-                    if (field_act) begin
-                        state_next = (mmco_reg == 3'd3) ? S_MMCO_B : S_MMCO;
-                    end
-                end
-
-                S_MMCO_B: begin
-                    if (field_act) begin
-                        state_next = S_MMCO;
-                    end
-                end
-
-                S_CABAC_INIT: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd2) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_QP;
-                        end
-                    end
-                end
-
-                S_QP: begin
-                    if (field_act) begin
-                        if (qp_sum < 34'sd0 || qp_sum > 34'sd51) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = dbk_ctrl ? S_DBK_IDC : st_after_dbk;
-                        end
-                    end
-                end
-
-                S_DBK_IDC: begin
-                    if (field_act) begin
-                        if (value_reg > 32'd2) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = (value_reg == 32'd1) ? st_after_dbk : S_ALPHA;
-                        end
-                    end
-                end
-
-                S_ALPHA: begin
-                    if (field_act) begin
-                        if (!se_dbk) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_BETA;
-                        end
-                    end
-                end
-
-                S_BETA: begin
-                    if (field_act) begin
-                        if (!se_dbk) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = st_after_dbk;
-                        end
-                    end
-                end
-
-                S_ALIGN: begin
-                    if (field_act) begin
-                        // cabac_alignment_one_bit must all be one
-                        if (value_reg != ((32'd1 << align_count_reg) - 32'd1)) begin
-                            fail = 1'b1;
-                        end else begin
-                            state_next = S_CHECK;
-                        end
-                    end
-                end
+                S_WT_STORE: state_next = weight_more ? S_WT_LFLAG : st_marking;
 
                 S_CHECK: begin
                     if (bw_overrun || (!is_i && list0_empty) || (is_b && list1_empty)) begin
                         fail = 1'b1;
                     end else begin
-                        state_next = S_REC_HDR;
+                        rec_slice  = 1'b1;
+                        state_next = S_REC;
                     end
                 end
 
-                S_REC_HDR: begin
-                    if (m_rw_ready) begin
-                        state_next = S_REC_LIST;
-                    end
-                end
-
-                S_REC_LIST: begin
-                    if (m_rw_ready && word_reg == 2'd3) begin
-                        state_next = explicit ? S_REC_WT : S_START;
-                    end
-                end
-
-                S_REC_WT: begin
-                    if (m_rw_ready && wt_data_reg && wt_last_read) begin
+                S_REC: begin
+                    if (rec_done) begin
                         state_next = S_START;
                     end
                 end
 
-                S_START, S_SKIP: begin
-                    state_next = S_IDLE;
-                end
+                S_START, S_SKIP: state_next = S_IDLE;
 
                 S_ERR: begin
-                    if (m_rw_ready) begin
+                    if (rec_done) begin
                         state_next = S_IDLE;
                     end
                 end
 
-                default: state_next = S_IDLE;
+                default: begin
+                end
             endcase
         end
 
         if (fail) begin
             state_next = S_ERR;
         end
+    end
+
+    always @(*) begin
+        rec_error = fail;
     end
 
     // ------------------------------------------------------------------------
@@ -895,10 +615,6 @@ module lv_slice_hdr (
             alpha_reg        <= 4'd0;
             beta_reg         <= 4'd0;
             code_reg         <= {`LV_FLAGS_W{1'b0}};
-            word_reg         <= 2'd0;
-            wt_read_reg      <= 1'b0;
-            wt_data_reg      <= 1'b0;
-            wt_addr_reg      <= 6'd0;
             hdr_done_reg     <= 1'b0;
             hdr_error_reg    <= 1'b0;
             sd_start_reg     <= 1'b0;
@@ -931,7 +647,7 @@ module lv_slice_hdr (
             end
 
             // Field values
-            if (field_act) begin
+            if (act_reg) begin
                 case (state_reg)
                     S_FIRST_MB: begin
                         if (!fail) begin
@@ -1001,36 +717,12 @@ module lv_slice_hdr (
             end
 
             // Next weight entry
-            if (wt_store) begin
+            if (state_reg == S_WT_STORE) begin
                 if (wt_index_reg != wt_index_last) begin
                     wt_index_reg <= wt_index_reg + 1'b1;
                 end else begin
                     wt_list_reg  <= 1'b1;
                     wt_index_reg <= 5'd0;
-                end
-            end
-
-            // Record output
-            if (state_reg == S_REC_HDR) begin
-                word_reg    <= 2'd0;
-                wt_addr_reg <= 6'd0;
-                wt_read_reg <= 1'b0;
-                wt_data_reg <= 1'b0;
-            end
-            if (state_reg == S_REC_LIST && m_rw_ready) begin
-                word_reg <= word_reg + 1'b1;
-            end
-            if (state_reg == S_REC_WT) begin
-                wt_read_reg <= 1'b0;
-                if (!wt_data_reg && !wt_read_reg) begin
-                    wt_read_reg <= 1'b1;
-                end
-                if (wt_read_reg) begin
-                    wt_data_reg <= 1'b1;
-                end
-                if (wt_data_reg && m_rw_ready) begin
-                    wt_data_reg <= 1'b0;
-                    wt_addr_reg <= (wt_addr_reg == {1'b0, nref0_reg}) ? 6'd32 : wt_addr_reg + 1'b1;
                 end
             end
 
@@ -1044,7 +736,7 @@ module lv_slice_hdr (
                 hdr_done_reg  <= 1'b1;
                 hdr_error_reg <= 1'b0;
             end
-            if (state_reg == S_ERR && m_rw_ready) begin
+            if (state_reg == S_ERR && rec_done) begin
                 hdr_done_reg  <= 1'b1;
                 hdr_error_reg <= 1'b1;
             end
