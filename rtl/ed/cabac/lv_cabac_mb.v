@@ -117,7 +117,8 @@ module lv_cabac_mb #(
     localparam NB_W = `LV_NB_W;
 
 
-    localparam MVD_MAX = 17'd32767;
+    // Largest difference magnitude, reached only by -32768
+    localparam MVD_MAX = 17'd32768;
 
     // ------------------------------------------------------------------------
     // Helpers
@@ -896,6 +897,10 @@ module lv_cabac_mb #(
                     end
                 end
                 S_MVD_SIGN: begin
+                    if ((mvd_value_reg == MVD_MAX) && !bin0) begin
+                        raise_error = 1'b1;
+                        raise_code  = 16'd1 << `LV_ERRF_ENTROPY;
+                    end
                     comp_done  = 1'b1;
                     comp_value = bin0 ? (16'd0 - mvd_value_reg[15:0]) : mvd_value_reg[15:0];
                 end

@@ -63,6 +63,7 @@ module lv_cabac_resid (
     localparam PH_SUFFIX = 3'd4;
     localparam PH_SIGN = 3'd5;
 
+    // Largest coeff_abs_level_minus1, so that a level fits 16 bits
     localparam LEVEL_MAX = 17'd32767;
     localparam SUFFIX_K_MAX = 5'd14;
 
@@ -502,13 +503,16 @@ module lv_cabac_resid (
                     end
                     if (suffix_done) begin
                         phase_next = PH_SIGN;
-                        if (abs_value_next >= LEVEL_MAX) begin
+                        if (abs_value_next > LEVEL_MAX) begin
                             error = 1'b1;
                         end
                     end
                 end
                 default: begin
                     // Sign, then the entry goes out
+                    if ((abs_value_reg == LEVEL_MAX) && !bin0) begin
+                        error = 1'b1;
+                    end
                     entry[`LV_COEF_POS]   = stack_top + cur_pos_offset;
                     entry[`LV_COEF_LEVEL] = bin0 ? (16'd0 - level_abs) : level_abs;
                     // Levels come highest position first, so each entry takes
