@@ -61,7 +61,6 @@ module lv_rec_wr (
     localparam WORD_W = `LV_REC_WORD_W;
     localparam ROWS = 128;
     localparam ROW_W = 7;
-    localparam BUF_WORDS = 4 * ROWS;
     localparam B_DEPTH = 8;
     localparam W_DEPTH = 4;
     localparam JOB_W = ROW_W + 4;
@@ -95,8 +94,10 @@ module lv_rec_wr (
     reg                     flush_reg;
     reg                     flush_padded_reg;
 
-    wire [      WPOS_W-1:0] buffered = col_pos_reg - rd_pos_reg;
-    wire                    space_ok = (buffered < BUF_WORDS[WPOS_W-1:0]);
+    // The buffer never holds more than 512 words, so ten position bits give
+    // the exact fill and keep the ready path short
+    wire [             9:0] buffered = col_pos_reg[9:0] - rd_pos_reg[9:0];
+    wire                    space_ok = !buffered[9];
 
     assign s_rw_ready = !hdr_pend_reg && !flush_reg && space_ok;
 
