@@ -758,8 +758,10 @@ module lv_sched_admit #(
                     end
                 end
                 A_REFS: begin
+                    // The output slot is read at step 16 and its entry lands one
+                    // cycle later, so the decision waits one more step.
                     ref_step_reg <= ref_step_reg + 1'b1;
-                    if (ref_step_reg == 5'd16) begin
+                    if (ref_step_reg == 5'd17) begin
                         state_reg <= A_DECIDE;
                     end
                 end
