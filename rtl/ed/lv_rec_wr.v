@@ -97,7 +97,7 @@ module lv_rec_wr (
     // The buffer never holds more than 512 words, so ten position bits give
     // the exact fill and keep the ready path short
     wire [             9:0] buffered = col_pos_reg[9:0] - rd_pos_reg[9:0];
-    wire                    space_ok = !buffered[9];
+    wire                    space_ok = (buffered != 10'd512);
 
     assign s_rw_ready = !hdr_pend_reg && !flush_reg && space_ok;
 
