@@ -52,6 +52,8 @@ module lv_intra #(
     localparam M_PRED = 4'd7;
     localparam M_RECON = 4'd8;
     localparam M_WRITE = 4'd9;
+    localparam M_FILT8 = 4'd10;
+    localparam M_PRED8 = 4'd11;
 
     localparam INFO_W = 34;
 
@@ -139,7 +141,7 @@ module lv_intra #(
     // Neighbor samples and information
     // ------------------------------------------------------------------------
     reg         [       7:0] top_luma_reg                                          [ 0:15];
-    reg         [       7:0] tr_luma_reg                                           [  0:3];
+    reg         [       7:0] tr_luma_reg                                           [  0:7];
     reg         [       7:0] top_chroma_reg                                        [ 0:15];
     reg         [       7:0] tl_luma_reg;
     reg         [       7:0] tl_cb_reg;
@@ -400,12 +402,15 @@ module lv_intra #(
         edge4[8*4+:8] = corner4_ok ? corner4 : 8'd128;
     end
 
-    // Predicted mode from the left (A) and top (B) neighbors
-    reg [3:0] mode_a;
-    reg [3:0] mode_b;
-    reg       dc_forced;
-    reg [3:0] mode_pred;
-    reg [3:0] mode4;
+    // Predicted mode from the left (A) and top (B) neighbors; an 8x8 block
+    // uses the neighbors of its top-left 4x4 block and its own syntax entry
+    wire       is_i8 = is_nxn && t8x8_reg;
+    wire [3:0] syntax_index = is_i8 ? {2'b00, blk_reg[3:2]} : blk_reg[3:0];
+    reg  [3:0] mode_a;
+    reg  [3:0] mode_b;
+    reg        dc_forced;
+    reg  [3:0] mode_pred;
+    reg  [3:0] mode4;
 
     always @(*) begin
         dc_forced = 1'b0;
@@ -430,12 +435,12 @@ module lv_intra #(
             mode_b = top_modes[4*bx+:4];
         end
         mode_pred = dc_forced ? 4'd2 : (mode_a < mode_b) ? mode_a : mode_b;
-        if (modes_syntax_reg[4*blk_reg[3:0]+3]) begin
+        if (modes_syntax_reg[4*syntax_index+3]) begin
             mode4 = mode_pred;
-        end else if ({1'b0, modes_syntax_reg[4*blk_reg[3:0]+:3]} < mode_pred) begin
-            mode4 = {1'b0, modes_syntax_reg[4*blk_reg[3:0]+:3]};
+        end else if ({1'b0, modes_syntax_reg[4*syntax_index+:3]} < mode_pred) begin
+            mode4 = {1'b0, modes_syntax_reg[4*syntax_index+:3]};
         end else begin
-            mode4 = {1'b0, modes_syntax_reg[4*blk_reg[3:0]+:3]} + 4'd1;
+            mode4 = {1'b0, modes_syntax_reg[4*syntax_index+:3]} + 4'd1;
         end
     end
 
@@ -448,6 +453,119 @@ module lv_intra #(
         .mode          (mode4),
         .pred          (pred4)
     );
+
+    // ------------------------------------------------------------------------
+    // Intra 8x8: reference gather and filter, then prediction
+    // ------------------------------------------------------------------------
+    wire            bx8 = blk_reg[2];
+    wire            by8 = blk_reg[3];
+    reg  [     7:0] top8             [0:7];
+    reg  [     7:0] tr8              [0:7];
+    reg  [     7:0] left8            [0:7];
+    reg  [     7:0] corner8;
+    reg             top8_ok;
+    reg             left8_ok;
+    reg             tr8_ok;
+    reg             corner8_ok;
+    reg  [ 8*8-1:0] left8_bus;
+    reg  [16*8-1:0] top8_bus;
+
+    always @(*) begin
+        for (k = 0; k < 8; k = k + 1) begin
+            if (!by8) begin
+                top8[k] = top_luma_reg[{bx8, k[2:0]}];
+                tr8[k]  = bx8 ? tr_luma_reg[k] : top_luma_reg[{1'b1, k[2:0]}];
+            end else begin
+                top8[k] = rec_luma_reg[{4'd7, bx8, k[2:0]}];
+                tr8[k]  = rec_luma_reg[{4'd7, 1'b1, k[2:0]}];
+            end
+            left8[k] = bx8 ? rec_luma_reg[{by8, k[2:0], 4'd7}] : left_luma_reg[{by8, k[2:0]}];
+        end
+        case ({
+            by8, bx8
+        })
+            2'b00:   corner8 = tl_luma_reg;
+            2'b01:   corner8 = top_luma_reg[7];
+            2'b10:   corner8 = left_luma_reg[7];
+            default: corner8 = rec_luma_reg[{4'd7, 4'd7}];
+        endcase
+        top8_ok  = by8 || use_top;
+        left8_ok = bx8 || use_left;
+        case ({
+            by8, bx8
+        })
+            2'b00: begin
+                corner8_ok = use_tl;
+                tr8_ok     = use_top;
+            end
+            2'b01: begin
+                corner8_ok = use_top;
+                tr8_ok     = use_tr;
+            end
+            2'b10: begin
+                corner8_ok = use_left;
+                tr8_ok     = 1'b1;
+            end
+            default: begin
+                corner8_ok = 1'b1;
+                tr8_ok     = 1'b0;
+            end
+        endcase
+        for (k = 0; k < 8; k = k + 1) begin
+            left8_bus[8*k+:8]   = left8[k];
+            top8_bus[8*k+:8]    = top8[k];
+            top8_bus[64+8*k+:8] = tr8_ok ? tr8[k] : top8[7];
+        end
+    end
+
+    wire [25*8-1:0] edge8;
+    reg  [25*8-1:0] edge8_reg;
+    reg             top8_ok_reg;
+    reg             left8_ok_reg;
+    reg  [     3:0] mode8_reg;
+    reg             have8_reg;
+    wire [64*8-1:0] pred8;
+    reg  [64*8-1:0] pred8_reg;
+
+    lv_intra_filter8 u_filter8 (
+        .left_samples    (left8_bus),
+        .corner          (corner8),
+        .top_samples     (top8_bus),
+        .left_available  (left8_ok),
+        .top_available   (top8_ok),
+        .corner_available(corner8_ok),
+        .edge_samples    (edge8)
+    );
+
+    lv_intra_pred8 u_pred8 (
+        .edge_samples  (edge8_reg),
+        .top_available (top8_ok_reg),
+        .left_available(left8_ok_reg),
+        .mode          (mode8_reg),
+        .pred          (pred8)
+    );
+
+    wire need8 = is_i8 && !is_chroma_blk && (blk_reg[1:0] == 2'd0) && !have8_reg;
+
+    always @(posedge clk) begin
+        if (state_reg == M_FILT8) begin
+            edge8_reg    <= edge8;
+            top8_ok_reg  <= top8_ok;
+            left8_ok_reg <= left8_ok;
+            mode8_reg    <= mode4;
+        end
+        if (state_reg == M_PRED8) begin
+            pred8_reg <= pred8;
+        end
+    end
+
+    reg [16*8-1:0] pred8_quarter;
+
+    always @(*) begin
+        for (k = 0; k < 16; k = k + 1) begin
+            pred8_quarter[8*k+:8] = pred8_reg[8*{blk_reg[1], k[3:2], blk_reg[0], k[1:0]}+:8];
+        end
+    end
 
     // ------------------------------------------------------------------------
     // 16x16 luma and chroma prediction of the current block
@@ -528,8 +646,8 @@ module lv_intra #(
     wire            use_stream = is_inter;
     wire            use_pred4 = is_nxn && !is_chroma_blk;
 
-    wire            pred_step = (state_reg == M_PRED) && (!use_stream || s_pred_valid);
-    assign s_pred_ready = (state_reg == M_PRED) && use_stream;
+    wire            pred_step = (state_reg == M_PRED) && !need8 && (!use_stream || s_pred_valid);
+    assign s_pred_ready = (state_reg == M_PRED) && use_stream && !need8;
 
     always @(posedge clk) begin
         if (pred_step) begin
@@ -537,14 +655,21 @@ module lv_intra #(
                 pred_reg <= s_pred_data;
             end else if (is_pcm) begin
                 pred_reg <= {16 * 8{1'b0}};
+            end else if (use_pred4 && is_i8) begin
+                pred_reg <= pred8_quarter;
             end else if (use_pred4) begin
                 pred_reg <= pred4;
             end else begin
                 pred_reg <= pred_mb;
             end
         end
-        if (pred_step && use_pred4) begin
+        if (pred_step && use_pred4 && !is_i8) begin
             cur_modes_reg[blk_reg[3:0]] <= mode4;
+        end
+        if (state_reg == M_FILT8) begin
+            for (k = 0; k < 4; k = k + 1) begin
+                cur_modes_reg[{blk_reg[3:2], k[1:0]}] <= mode4;
+            end
         end
     end
 
@@ -644,7 +769,7 @@ module lv_intra #(
             top_info_reg <= info_lb_rd;
         end
         if (state_reg == M_READ2) begin
-            for (k = 0; k < 4; k = k + 1) begin
+            for (k = 0; k < 8; k = k + 1) begin
                 tr_luma_reg[k] <= luma_lb_rd[8*k+:8];
             end
             tr_slice_reg <= info_lb_rd[15:0];
@@ -709,6 +834,7 @@ module lv_intra #(
         if (!rst_n) begin
             state_reg <= M_IDLE;
             blk_reg   <= 5'd0;
+            have8_reg <= 1'b0;
         end else begin
             case (state_reg)
                 M_IDLE: begin
@@ -724,12 +850,20 @@ module lv_intra #(
                 M_PREP1: state_reg <= M_PREP2;
                 M_PREP2: state_reg <= M_PRED;
                 M_PRED: begin
-                    if (pred_step) begin
+                    if (need8) begin
+                        state_reg <= M_FILT8;
+                    end else if (pred_step) begin
                         state_reg <= M_RECON;
                     end
                 end
+                M_FILT8: state_reg <= M_PRED8;
+                M_PRED8: begin
+                    state_reg <= M_PRED;
+                    have8_reg <= 1'b1;
+                end
                 M_RECON: begin
                     if (recon_step) begin
+                        have8_reg <= 1'b0;
                         blk_reg   <= blk_reg + 5'd1;
                         state_reg <= (blk_reg == 5'd23) ? M_WRITE : M_PRED;
                     end
@@ -742,7 +876,7 @@ module lv_intra #(
 
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, s_res_blk, s_res_zero, s_res_pcm, s_res_mb_last, s_pred_blk,
-        s_pred_mb_last, out_count, mbi_count, mbi_out_valid, t8x8_reg, tr_slice_reg,
+        s_pred_mb_last, out_count, mbi_count, mbi_out_valid, tr_slice_reg,
         top_info_reg};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

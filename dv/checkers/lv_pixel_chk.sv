@@ -1,0 +1,336 @@
+// ============================================================================
+// lv_pixel_chk.sv : bound checkers of the pixel reconstruction units
+// ============================================================================
+`include "lv_defs.vh"
+
+// ----------------------------------------------------------------------------
+// Inverse quantization and transform
+// ----------------------------------------------------------------------------
+module lv_iqit_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       s_mbi_valid,
+    input wire                       s_mbi_ready,
+    input wire [      `LV_MBI_W-1:0] s_mbi_data,
+    input wire                       s_coef_valid,
+    input wire                       s_coef_ready,
+    input wire [`LV_COEF_BEAT_W-1:0] s_coef_data,
+    input wire [      `LV_CAT_W-1:0] s_coef_cat,
+    input wire                       s_coef_mb_last,
+    input wire                       m_res_valid,
+    input wire                       m_res_ready,
+    input wire [   16*`LV_RES_W-1:0] m_res_data,
+    input wire [ `LV_PRED_BLK_W-1:0] m_res_blk,
+    input wire                       m_res_zero,
+    input wire                       m_res_pcm,
+    input wire                       m_res_mb_last,
+    input wire                       from_idct8,
+    input wire [ `LV_PRED_BLK_W-1:0] idct8_blk,
+    input wire [ 16*`LV_RES_W+6:0]   queue_data,
+    input wire                       queue_valid,
+    input wire [                3:0] queue_count
+);
+    reg [4:0] expect_blk_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            expect_blk_reg <= 5'd0;
+        end else if (m_res_valid && m_res_ready) begin
+            expect_blk_reg <= (expect_blk_reg == 5'd23) ? 5'd0 : expect_blk_reg + 5'd1;
+        end
+    end
+
+    // Handshakes
+    a_mbi_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_mbi_valid && !s_mbi_ready) |=> (s_mbi_valid && $stable(s_mbi_data)));
+    a_coef_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_coef_valid && !s_coef_ready) |=>
+        (s_coef_valid && $stable(s_coef_data) && $stable(s_coef_cat) && $stable(s_coef_mb_last)));
+    a_res_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && !m_res_ready) |=> (m_res_valid && $stable(m_res_data) &&
+        $stable(m_res_blk) && $stable(m_res_zero) && $stable(m_res_pcm)));
+
+    // Block order and markers
+    a_res_order: assert property (@(posedge clk) disable iff (!rst_n)
+        m_res_valid |-> (m_res_blk == expect_blk_reg));
+    a_res_mb_last: assert property (@(posedge clk) disable iff (!rst_n)
+        m_res_valid |-> (m_res_mb_last == (m_res_blk == 5'd23)));
+    a_idct8_blk: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && from_idct8) |-> (idct8_blk == m_res_blk));
+    a_queue_blk: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && !from_idct8) |-> (queue_data[16*`LV_RES_W+:5] == m_res_blk));
+    a_idct8_luma: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && from_idct8) |-> !m_res_blk[4]);
+
+    // Payload rules
+    a_zero_data: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && m_res_zero) |-> (m_res_data == {16 * `LV_RES_W{1'b0}}));
+    a_pcm_not_zero: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && m_res_pcm) |-> !m_res_zero);
+    a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count <= 4'd8);
+
+    c_pcm: cover property (@(posedge clk) disable iff (!rst_n) m_res_valid && m_res_pcm);
+    c_t8x8: cover property (@(posedge clk) disable iff (!rst_n) m_res_valid && from_idct8);
+    c_zero: cover property (@(posedge clk) disable iff (!rst_n) m_res_valid && m_res_zero);
+    c_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+        m_res_valid && !m_res_ready);
+endmodule
+
+// ----------------------------------------------------------------------------
+// Intra prediction and reconstruction
+// ----------------------------------------------------------------------------
+module lv_intra_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       s_mbi_valid,
+    input wire                       s_mbi_ready,
+    input wire [      `LV_MBI_W-1:0] s_mbi_data,
+    input wire                       s_res_valid,
+    input wire                       s_res_ready,
+    input wire [   16*`LV_RES_W-1:0] s_res_data,
+    input wire [ `LV_PRED_BLK_W-1:0] s_res_blk,
+    input wire                       s_res_mb_last,
+    input wire                       s_pred_valid,
+    input wire                       s_pred_ready,
+    input wire [`LV_PRED_BEAT_W-1:0] s_pred_data,
+    input wire [ `LV_PRED_BLK_W-1:0] s_pred_blk,
+    input wire                       m_rec_valid,
+    input wire                       m_rec_ready,
+    input wire [`LV_PRED_BEAT_W-1:0] m_rec_data,
+    input wire [ `LV_PRED_BLK_W-1:0] m_rec_blk,
+    input wire                       m_rec_mb_last,
+    input wire [      `LV_MBI_W-1:0] m_rec_mbi,
+    input wire                       mbi_out_valid,
+    input wire [                4:0] blk_reg,
+    input wire                       use_stream
+);
+    reg [4:0] expect_blk_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            expect_blk_reg <= 5'd0;
+        end else if (m_rec_valid && m_rec_ready) begin
+            expect_blk_reg <= (expect_blk_reg == 5'd23) ? 5'd0 : expect_blk_reg + 5'd1;
+        end
+    end
+
+    // Handshakes
+    a_mbi_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_mbi_valid && !s_mbi_ready) |=> (s_mbi_valid && $stable(s_mbi_data)));
+    a_res_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_res_valid && !s_res_ready) |=> (s_res_valid && $stable(s_res_data) &&
+        $stable(s_res_blk)));
+    a_pred_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_pred_valid && !s_pred_ready) |=> (s_pred_valid && $stable(s_pred_data) &&
+        $stable(s_pred_blk)));
+    a_rec_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_rec_valid && !m_rec_ready) |=> (m_rec_valid && $stable(m_rec_data) &&
+        $stable(m_rec_blk) && $stable(m_rec_mbi)));
+
+    // Streams line up with the block being reconstructed
+    a_res_blk: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_res_valid && s_res_ready) |-> (s_res_blk == blk_reg));
+    a_res_last: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_res_valid && s_res_ready) |-> (s_res_mb_last == (blk_reg == 5'd23)));
+    a_pred_blk: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_pred_valid && s_pred_ready) |-> (s_pred_blk == blk_reg));
+    a_pred_inter_only: assert property (@(posedge clk) disable iff (!rst_n)
+        s_pred_ready |-> use_stream);
+
+    // Output order and MB information
+    a_rec_order: assert property (@(posedge clk) disable iff (!rst_n)
+        m_rec_valid |-> (m_rec_blk == expect_blk_reg));
+    a_rec_mb_last: assert property (@(posedge clk) disable iff (!rst_n)
+        m_rec_valid |-> (m_rec_mb_last == (m_rec_blk == 5'd23)));
+    a_rec_mbi_present: assert property (@(posedge clk) disable iff (!rst_n)
+        m_rec_valid |-> mbi_out_valid);
+    a_rec_mbi_held: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_rec_valid && m_rec_ready && !m_rec_mb_last) |=>
+        (!m_rec_valid || $stable(m_rec_mbi)));
+
+    c_inter: cover property (@(posedge clk) disable iff (!rst_n) s_pred_valid && s_pred_ready);
+    c_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+        m_rec_valid && !m_rec_ready);
+endmodule
+
+// ----------------------------------------------------------------------------
+// Deblocking
+// ----------------------------------------------------------------------------
+module lv_deblock_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [      `LV_MBX_W-1:0] pic_width_mbs,
+    input wire [      `LV_MBY_W-1:0] pic_height_mbs,
+    input wire                       s_rec_valid,
+    input wire                       s_rec_ready,
+    input wire [`LV_PRED_BEAT_W-1:0] s_rec_data,
+    input wire [ `LV_PRED_BLK_W-1:0] s_rec_blk,
+    input wire                       s_mvi_valid,
+    input wire                       s_mvi_ready,
+    input wire [      `LV_MVI_W-1:0] s_mvi_data,
+    input wire [                1:0] s_mvi_quad,
+    input wire                       m_tile_valid,
+    input wire                       m_tile_ready,
+    input wire [`LV_TILE_BEAT_W-1:0] m_tile_data,
+    input wire                       m_tile_plane,
+    input wire [      `LV_MBX_W-1:0] m_tile_x,
+    input wire [     `LV_TROW_W-1:0] m_tile_row,
+    input wire                       m_tile_half,
+    input wire                       m_tile_last,
+    input wire [                3:0] state_reg,
+    input wire                       s2_valid_reg,
+    input wire                       out_busy_reg
+);
+    localparam F_OPS = 4'd4;
+    localparam F_DRAIN = 4'd5;
+
+    reg [1:0] expect_quad_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            expect_quad_reg <= 2'd0;
+        end else if (s_mvi_valid && s_mvi_ready) begin
+            expect_quad_reg <= expect_quad_reg + 2'd1;
+        end
+    end
+
+    // Handshakes
+    a_rec_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_rec_valid && !s_rec_ready) |=> (s_rec_valid && $stable(s_rec_data) &&
+        $stable(s_rec_blk)));
+    a_mvi_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_mvi_valid && !s_mvi_ready) |=> (s_mvi_valid && $stable(s_mvi_data) &&
+        $stable(s_mvi_quad)));
+    a_tile_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_tile_valid && !m_tile_ready) |=> (m_tile_valid && $stable(m_tile_data) &&
+        $stable(m_tile_plane) && $stable(m_tile_x) && $stable(m_tile_row) &&
+        $stable(m_tile_half) && $stable(m_tile_last)));
+
+    // Motion quadrants arrive in order
+    a_mvi_order: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_mvi_valid && s_mvi_ready) |-> (s_mvi_quad == expect_quad_reg));
+
+    // Tiles stay inside the picture and come as two halves
+    a_tile_x: assert property (@(posedge clk) disable iff (!rst_n)
+        m_tile_valid |-> (m_tile_x < pic_width_mbs));
+    a_tile_row: assert property (@(posedge clk) disable iff (!rst_n)
+        m_tile_valid |-> (m_tile_plane ? (m_tile_row < {1'b0, pic_height_mbs, 1'b0}) :
+        (m_tile_row < {pic_height_mbs, 2'b00})));
+    a_tile_halves: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_tile_valid && m_tile_ready && !m_tile_half) |=>
+        (!m_tile_valid || (m_tile_half && $stable(m_tile_x) && $stable(m_tile_row) &&
+        $stable(m_tile_plane))));
+    a_tile_last_half: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_tile_valid && m_tile_last) |-> (m_tile_half && m_tile_plane));
+
+    // Filter writes only while operations run
+    a_filter_window: assert property (@(posedge clk) disable iff (!rst_n)
+        s2_valid_reg |-> (state_reg == F_OPS || state_reg == F_DRAIN));
+    a_tile_from_job: assert property (@(posedge clk) disable iff (!rst_n)
+        m_tile_valid |-> out_busy_reg);
+
+    c_tile_last: cover property (@(posedge clk) disable iff (!rst_n)
+        m_tile_valid && m_tile_ready && m_tile_last);
+    c_tile_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+        m_tile_valid && !m_tile_ready);
+endmodule
+
+// ----------------------------------------------------------------------------
+// Write-back
+// ----------------------------------------------------------------------------
+module lv_writeback_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       s_start_valid,
+    input wire                       s_start_ready,
+    input wire                       s_tile_valid,
+    input wire                       s_tile_ready,
+    input wire [`LV_TILE_BEAT_W-1:0] s_tile_data,
+    input wire                       s_mrec_valid,
+    input wire                       s_mrec_ready,
+    input wire [     `LV_MEM_DW-1:0] s_mrec_data,
+    input wire                       m_wb_awvalid,
+    input wire                       m_wb_awready,
+    input wire [     `LV_ADDR_W-1:0] m_wb_awaddr,
+    input wire [  `LV_MEM_LEN_W-1:0] m_wb_awlen,
+    input wire                       m_wb_wvalid,
+    input wire                       m_wb_wready,
+    input wire [     `LV_MEM_DW-1:0] m_wb_wdata,
+    input wire                       m_wb_wlast,
+    input wire                       m_wb_bvalid,
+    input wire                       m_wb_bready,
+    input wire [     `LV_TROW_W-1:0] progress,
+    input wire                       m_done_valid,
+    input wire                       m_done_ready,
+    input wire [`LV_FLAGS_W-1:0]     m_done_flags,
+    input wire [     `LV_ADDR_W-1:0] base_reg,
+    input wire [     `LV_ADDR_W-1:0] end_reg,
+    input wire [      `LV_MBY_W-1:0] height_reg,
+    input wire [                2:0] state_reg,
+    input wire                       acct_valid,
+    input wire                       wlen_valid,
+    input wire [                4:0] wdata_count,
+    input wire [                4:0] acct_count
+);
+    localparam S_IDLE = 3'd0;
+    localparam S_LAYOUT = 3'd1;
+
+    wire [`LV_ADDR_W-1:0] burst_end = m_wb_awaddr + {{(`LV_ADDR_W - 9) {1'b0}},
+        m_wb_awlen + 4'd1, 5'd0};
+    wire [`LV_ADDR_W-1:0] burst_last = burst_end - 1'b1;
+
+    // Handshakes
+    a_tile_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_tile_valid && !s_tile_ready) |=> (s_tile_valid && $stable(s_tile_data)));
+    a_mrec_in_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_mrec_valid && !s_mrec_ready) |=> (s_mrec_valid && $stable(s_mrec_data)));
+    a_aw_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_wb_awvalid && !m_wb_awready) |=> (m_wb_awvalid && $stable(m_wb_awaddr) &&
+        $stable(m_wb_awlen)));
+    a_w_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_wb_wvalid && !m_wb_wready) |=> (m_wb_wvalid && $stable(m_wb_wdata) &&
+        $stable(m_wb_wlast)));
+    a_done_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_done_valid && !m_done_ready) |=> (m_done_valid && $stable(m_done_flags)));
+
+    // Every burst is aligned, inside one 256-byte block and inside the buffer
+    a_aw_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_awvalid |-> (m_wb_awaddr[4:0] == 5'd0));
+    a_aw_block: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_awvalid |-> (m_wb_awaddr[`LV_ADDR_W-1:8] == burst_last[`LV_ADDR_W-1:8]));
+    a_aw_inside: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_awvalid |-> ((m_wb_awaddr >= base_reg) && (burst_end <= end_reg)));
+
+    // Data waits for its length, responses for their entry
+    a_w_has_length: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_wvalid |-> wlen_valid);
+    a_b_has_entry: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_bready |-> acct_valid);
+    a_queue_bounds: assert property (@(posedge clk) disable iff (!rst_n)
+        (wdata_count <= 5'd16) && (acct_count <= 5'd16));
+
+    // Progress only grows within a picture and ends at the full height
+    a_progress_monotonic: assert property (@(posedge clk) disable iff (!rst_n)
+        (state_reg != S_IDLE && state_reg != S_LAYOUT && $past(state_reg) != S_IDLE) |->
+        (progress >= $past(progress)));
+    a_progress_bound: assert property (@(posedge clk) disable iff (!rst_n)
+        (state_reg != S_IDLE) |-> (progress <= {height_reg, 2'b00}));
+    a_done_full: assert property (@(posedge clk) disable iff (!rst_n)
+        m_done_valid |-> (progress == {height_reg, 2'b00}));
+    a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        s_start_ready |-> (state_reg == S_IDLE));
+
+    c_combined: cover property (@(posedge clk) disable iff (!rst_n)
+        m_wb_awvalid && m_wb_awlen == 3'd7);
+    c_bounds_flag: cover property (@(posedge clk) disable iff (!rst_n)
+        m_done_valid && m_done_flags[`LV_ERRF_WR_BOUNDS]);
+endmodule
+
+// ----------------------------------------------------------------------------
+// Bindings
+// ----------------------------------------------------------------------------
+bind lv_iqit lv_iqit_chk u_lv_iqit_chk (.*);
+bind lv_intra lv_intra_chk u_lv_intra_chk (.*);
+bind lv_deblock lv_deblock_chk u_lv_deblock_chk (.*);
+bind lv_writeback lv_writeback_chk u_lv_writeback_chk (.*);
