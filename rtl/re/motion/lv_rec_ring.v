@@ -78,17 +78,31 @@ module lv_rec_ring (
         if (credit_beats < burst_beats) burst_beats = credit_beats;
     end
 
-    wire [`LV_POS_W-1:0] ring_mask = ~({`LV_POS_W{1'b1}} << ring_size_log2);
-    assign m_rec_arvalid = active_reg && (burst_beats != 4'd0);
-    assign m_rec_araddr  = ring_base + {8'd0, fetch_pos_reg & ring_mask};
-    assign m_rec_arlen   = burst_beats[2:0] - 1'b1;
+    // A burst is formed into registers and held until accepted, so the credit
+    // and ack inputs may move while it waits.
+    wire [ `LV_POS_W-1:0] ring_mask = ~({`LV_POS_W{1'b1}} << ring_size_log2);
+    reg                   ar_valid_reg;
+    reg  [`LV_ADDR_W-1:0] ar_addr_reg;
+    reg  [           2:0] ar_len_reg;
+    wire                  form = active_reg && !ar_valid_reg && (burst_beats != 4'd0);
+    wire                  issue = ar_valid_reg && m_rec_arready;
+
+    assign m_rec_arvalid = ar_valid_reg;
+    assign m_rec_araddr  = ar_addr_reg;
+    assign m_rec_arlen   = ar_len_reg;
     assign m_rec_arid    = {`LV_MEM_LID_W{1'b0}};
 
-    wire issue = m_rec_arvalid && m_rec_arready;
+    always @(posedge clk) begin
+        if (form) begin
+            ar_addr_reg <= ring_base + {8'd0, fetch_pos_reg & ring_mask};
+            ar_len_reg  <= burst_beats[2:0] - 1'b1;
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
             active_reg      <= 1'b0;
+            ar_valid_reg    <= 1'b0;
             fetch_pos_reg   <= {`LV_POS_W{1'b0}};
             reserve_ptr_reg <= {PTR_W{1'b0}};
             bursts_reg      <= 7'd0;
@@ -101,16 +115,21 @@ module lv_rec_ring (
                 if (stop) begin
                     active_reg <= 1'b0;
                 end
-                if (issue) begin
+                if (form) begin
                     fetch_pos_reg   <= fetch_pos_reg + {23'd0, burst_beats, 5'd0};
                     reserve_ptr_reg <= reserve_ptr_reg + {3'd0, burst_beats};
                 end
+            end
+            if (form) begin
+                ar_valid_reg <= 1'b1;
+            end else if (issue) begin
+                ar_valid_reg <= 1'b0;
             end
             bursts_reg <= bursts_reg + {6'd0, issue} - {6'd0, m_rec_rvalid && m_rec_rlast};
         end
     end
 
-    assign axi_idle = (bursts_reg == 7'd0);
+    assign axi_idle = (bursts_reg == 7'd0) && !ar_valid_reg;
 
     // ------------------------------------------------------------------------
     // Beat buffer
@@ -124,7 +143,7 @@ module lv_rec_ring (
     wire                  read_en = buffered && (!out_valid_reg || m_beat_ready);
 
     assign m_rec_rready = 1'b1;
-    assign starved      = active_reg && ack_beats == 4'd0 && !buffered && !out_valid_reg && axi_idle;
+    assign starved = active_reg && ack_beats == 4'd0 && !buffered && !out_valid_reg && axi_idle;
 
     lv_ram_tp #(
         .WIDTH(`LV_MEM_DW),

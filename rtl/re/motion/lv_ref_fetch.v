@@ -455,15 +455,24 @@ module lv_ref_fetch (
         .s_ready(ar_in_ready),
         .s_data ({check_slot_reg, check_addr_reg}),
         .m_valid(ar_out_valid),
-        .m_ready(m_ref_arready && !abort_request && fill_in_ready),
+        .m_ready(m_ref_arvalid && m_ref_arready),
         .m_data (ar_out),
         .count  (ar_count_unused)
     );
 
-    assign m_ref_arvalid = ar_out_valid && !abort_request && fill_in_ready;
-    assign m_ref_araddr  = ar_out[`LV_ADDR_W-1:0];
-    assign m_ref_arlen   = 3'd1;
-    assign m_ref_arid    = {`LV_MEM_LID_W{1'b0}};
+    // A read once presented stays until accepted, also across an abort.
+    reg ar_hold_reg;
+    assign m_ref_arvalid = ar_out_valid && (ar_hold_reg || (!abort_request && fill_in_ready));
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ar_hold_reg <= 1'b0;
+        end else begin
+            ar_hold_reg <= m_ref_arvalid && !m_ref_arready;
+        end
+    end
+    assign m_ref_araddr = ar_out[`LV_ADDR_W-1:0];
+    assign m_ref_arlen  = 3'd1;
+    assign m_ref_arid   = {`LV_MEM_LID_W{1'b0}};
 
     // ------------------------------------------------------------------------
     // Fills, in request order on one ID

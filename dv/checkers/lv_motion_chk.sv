@@ -1,0 +1,309 @@
+// ============================================================================
+// lv_motion_chk.sv : bound checkers of the motion and record units
+// ============================================================================
+`include "lv_defs.vh"
+
+// ----------------------------------------------------------------------------
+// Inter prediction
+// ----------------------------------------------------------------------------
+module lv_inter_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         rw_valid,
+    input wire         rw_ready,
+    input wire [255:0] rw_data,
+    input wire         rw_plane,
+    input wire         rw_first,
+    input wire         rw_last,
+    input wire         pred_valid,
+    input wire         pred_ready,
+    input wire [127:0] pred_data,
+    input wire [  4:0] pred_blk,
+    input wire         pred_mb_last,
+    input wire [  1:0] full_reg,
+    input wire         wr_sel_reg,
+    input wire         rd_sel_reg
+);
+
+    // Handshakes
+    a_rw_stable: assume property (@(posedge clk) disable iff (!rst_n)
+        (rw_valid && !rw_ready) |=> (rw_valid && $stable(rw_data) && $stable(rw_plane)
+        && $stable(rw_first) && $stable(rw_last)));
+    a_pred_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (pred_valid && !pred_ready) |=> (pred_valid && $stable(pred_data) && $stable(pred_blk)));
+
+    // Blocks leave in decoding order, the last one closing the MB
+    reg [4:0] next_blk;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            next_blk <= 5'd0;
+        end else if (pred_valid && pred_ready) begin
+            next_blk <= pred_mb_last ? 5'd0 : pred_blk + 5'd1;
+        end
+    end
+    a_pred_order: assert property (@(posedge clk) disable iff (!rst_n)
+        pred_valid |-> (pred_blk == next_blk));
+    a_pred_last: assert property (@(posedge clk) disable iff (!rst_n)
+        pred_valid |-> (pred_mb_last == (pred_blk == 5'd23)));
+
+    // The writer never fills the buffer the reader still owns
+    a_buffers: assert property (@(posedge clk) disable iff (!rst_n)
+        (full_reg == 2'b11) |-> (wr_sel_reg == rd_sel_reg));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Reference fetch
+// ----------------------------------------------------------------------------
+module lv_ref_fetch_chk (
+    input wire                              clk,
+    input wire                              rst_n,
+    input wire                              fence_active,
+    input wire [           `LV_MAX_DPB-1:0] ref_fenced,
+    input wire [            `LV_TROW_W-1:0] partner_progress,
+    input wire                              req_take,
+    input wire [                       3:0] iter_entry_reg,
+    input wire                              iter_plane,
+    input wire [                      10:0] iter_tile_row_reg,
+    input wire [                       6:0] misses_reg,
+    input wire                              m_ref_arvalid,
+    input wire                              m_ref_arready,
+    input wire [            `LV_ADDR_W-1:0] m_ref_araddr,
+    input wire                              abort_request,
+    input wire                              ar_hold_reg,
+    input wire                              rw_valid,
+    input wire                              rw_ready,
+    input wire [                     255:0] rw_data,
+    input wire                              s_job_valid,
+    input wire                              s_job_ready,
+    input wire                              check_miss,
+    input wire                              check_go,
+    input wire                              read_en,
+    input wire [                       7:0] check_slot_reg,
+    input wire [                       7:0] read_slot,
+    input wire                              pic_start,
+    input wire                              axi_idle
+);
+
+    // Fence: no tile request of a fenced entry passes beyond the partner's
+    // progress, hit or miss
+    a_fence_luma: assert property (@(posedge clk) disable iff (!rst_n)
+        (req_take && fence_active && ref_fenced[iter_entry_reg] && !iter_plane)
+        |-> ({1'b0, partner_progress} > {1'b0, iter_tile_row_reg}));
+    a_fence_chroma: assert property (@(posedge clk) disable iff (!rst_n)
+        (req_take && fence_active && ref_fenced[iter_entry_reg] && iter_plane)
+        |-> ({1'b0, partner_progress} > {iter_tile_row_reg, 1'b1}));
+
+    // Outstanding misses
+    a_misses: assert property (@(posedge clk) disable iff (!rst_n)
+        misses_reg <= 7'd64);
+
+    // Read address handshake, and no read issued during an abort
+    a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_ref_arvalid && !m_ref_arready) |=> (m_ref_arvalid && $stable(m_ref_araddr)));
+    a_ar_abort: assert property (@(posedge clk) disable iff (!rst_n)
+        (abort_request && !ar_hold_reg) |-> !m_ref_arvalid);
+    a_ar_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+        m_ref_arvalid |-> (m_ref_araddr[5:0] == 6'd0));
+
+    // Window rows and jobs
+    a_rw_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (rw_valid && !rw_ready) |=> (rw_valid && $stable(rw_data)));
+    a_job_stable: assume property (@(posedge clk) disable iff (!rst_n)
+        (s_job_valid && !s_job_ready) |=> s_job_valid);
+
+    // A picture starts only with no read in flight
+    a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        pic_start |-> axi_idle);
+
+    c_fence_wait: cover property (@(posedge clk) disable iff (!rst_n)
+        fence_active && !req_take && ref_fenced[iter_entry_reg]);
+    c_miss_and_read: cover property (@(posedge clk) disable iff (!rst_n)
+        check_go && read_en && (check_slot_reg == read_slot));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Window assembly
+// ----------------------------------------------------------------------------
+module lv_ref_asm_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        emit_go,
+    input wire        emit_sel_reg,
+    input wire [12:0] emit_clamped,
+    input wire [10:0] stage_row_reg[0:1],
+    input wire [ 1:0] stage_valid_reg,
+    input wire        load_go,
+    input wire        load_sel_reg
+);
+
+    // Every emitted row comes from the tile row held in its staging buffer
+    a_row_staged: assert property (@(posedge clk) disable iff (!rst_n)
+        emit_go |-> (stage_row_reg[emit_sel_reg] == emit_clamped[12:2]));
+
+    // The loader writes only a free staging buffer
+    a_load_free: assert property (@(posedge clk) disable iff (!rst_n)
+        load_go |-> !stage_valid_reg[load_sel_reg]);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Motion vector derivation
+// ----------------------------------------------------------------------------
+module lv_mvd_chk (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  m_job_valid,
+    input wire                  m_job_ready,
+    input wire                  m_mvi_valid,
+    input wire                  m_mvi_ready,
+    input wire [ `LV_MVI_W-1:0] m_mvi_data,
+    input wire [           1:0] m_mvi_quad,
+    input wire                  m_mrec_valid,
+    input wire                  m_mrec_ready,
+    input wire [`LV_MEM_DW-1:0] m_mrec_data,
+    input wire [           1:0] m_mrec_beat,
+    input wire                  s_mbi_valid,
+    input wire                  s_mbi_ready,
+    input wire                  s_mvs_valid,
+    input wire                  s_mvs_ready,
+    input wire [           2:0] state_reg
+);
+
+    a_mvi_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_mvi_valid && !m_mvi_ready) |=> (m_mvi_valid && $stable(m_mvi_data)
+        && $stable(m_mvi_quad)));
+    a_mrec_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_mrec_valid && !m_mrec_ready) |=> (m_mrec_valid && $stable(m_mrec_data)
+        && $stable(m_mrec_beat)));
+    a_mvi_quads: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_mvi_valid && m_mvi_ready && (m_mvi_quad != 2'd3)) |=>
+        (m_mvi_quad == $past(m_mvi_quad) + 2'd1));
+    a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_job_valid && !m_job_ready) |=> m_job_valid);
+    a_mbi_hold: assume property (@(posedge clk) disable iff (!rst_n)
+        (s_mbi_valid && !s_mbi_ready) |=> s_mbi_valid);
+    a_mvs_hold: assume property (@(posedge clk) disable iff (!rst_n)
+        (s_mvs_valid && !s_mvs_ready) |=> s_mvs_valid);
+    a_state: assert property (@(posedge clk) disable iff (!rst_n)
+        state_reg <= 3'd6);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Record reader
+// ----------------------------------------------------------------------------
+module lv_rec_rd_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       m_mbi_valid,
+    input wire                       m_mbi_ready,
+    input wire [      `LV_MBI_W-1:0] m_mbi_data,
+    input wire                       m_coef_valid,
+    input wire                       m_coef_ready,
+    input wire [`LV_COEF_BEAT_W-1:0] m_coef_data,
+    input wire                       m_mvs_valid,
+    input wire                       m_mvs_ready,
+    input wire [ `LV_REC_WORD_W-1:0] m_mvs_data,
+    input wire [                1:0] half_busy_reg,
+    input wire                       job_push,
+    input wire                       job_ready,
+    input wire [                1:0] word_ptr_reg,
+    input wire [                2:0] consumed
+);
+
+    a_mbi_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_mbi_valid && !m_mbi_ready) |=> (m_mbi_valid && $stable(m_mbi_data)));
+    a_coef_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_coef_valid && !m_coef_ready) |=> (m_coef_valid && $stable(m_coef_data)));
+    a_mvs_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_mvs_valid && !m_mvs_ready) |=> (m_mvs_valid && $stable(m_mvs_data)));
+    a_job_room: assert property (@(posedge clk) disable iff (!rst_n)
+        job_push |-> job_ready);
+    a_beat_words: assert property (@(posedge clk) disable iff (!rst_n)
+        ({1'b0, word_ptr_reg} + consumed) <= 3'd4);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Record ring prefetch
+// ----------------------------------------------------------------------------
+module lv_rec_ring_chk (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  m_rec_arvalid,
+    input wire                  m_rec_arready,
+    input wire [`LV_ADDR_W-1:0] m_rec_araddr,
+    input wire [           2:0] m_rec_arlen,
+    input wire [ `LV_POS_W-1:0] ring_ack_pos,
+    input wire [ `LV_POS_W-1:0] fetch_pos_reg,
+    input wire                  form,
+    input wire [           3:0] burst_beats,
+    input wire [           6:0] used
+);
+
+    // Reads stay below the acknowledged position and inside one 256-byte block
+    wire [`LV_POS_W-1:0] gap = ring_ack_pos - fetch_pos_reg;
+    a_below_ack: assert property (@(posedge clk) disable iff (!rst_n)
+        form |-> (!gap[31] && (gap >= {23'd0, burst_beats, 5'd0})));
+    a_block: assert property (@(posedge clk) disable iff (!rst_n)
+        m_rec_arvalid |-> (({1'b0, m_rec_araddr[7:5]} + {1'b0, m_rec_arlen}) <= 4'd7));
+    a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_rec_arvalid && !m_rec_arready) |=> (m_rec_arvalid && $stable(m_rec_araddr)
+        && $stable(m_rec_arlen)));
+    a_credits: assert property (@(posedge clk) disable iff (!rst_n)
+        used <= 7'd64);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Engine
+// ----------------------------------------------------------------------------
+module lv_engine_chk (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    m_done_valid,
+    input wire                    m_done_ready,
+    input wire [`LV_RESULT_W-1:0] m_done_result,
+    input wire [ `LV_FLAGS_W-1:0] m_done_flags,
+    input wire                    s_start_valid,
+    input wire                    s_start_ready,
+    input wire [  `LV_TROW_W-1:0] progress,
+    input wire [   `LV_MBY_W-1:0] height_reg,
+    input wire                    fence_active_reg,
+    input wire                    fence_clear,
+    input wire                    aborted_reg
+);
+
+    a_done_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_done_valid && !m_done_ready) |=> (m_done_valid && $stable(m_done_result)
+        && $stable(m_done_flags)));
+
+    // Every picture ends with full progress, whatever its result
+    a_done_progress: assert property (@(posedge clk) disable iff (!rst_n)
+        m_done_valid |-> (progress == {height_reg, 2'b00}));
+
+    // A timeout carries its flag
+    a_timeout_flag: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_done_valid && (m_done_result == `LV_RESULT_TIMEOUT)) |->
+        m_done_flags[`LV_ERRF_WD_RE]);
+
+    a_fence_clear: assert property (@(posedge clk) disable iff (!rst_n)
+        (fence_clear && !(s_start_valid && s_start_ready)) |=> !fence_active_reg);
+
+    a_abort_result: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_done_valid && aborted_reg) |-> (m_done_result == `LV_RESULT_TIMEOUT));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Binds
+// ----------------------------------------------------------------------------
+bind lv_inter lv_inter_chk u_lv_inter_chk (.*);
+bind lv_ref_fetch lv_ref_fetch_chk u_lv_ref_fetch_chk (.*);
+bind lv_ref_asm lv_ref_asm_chk u_lv_ref_asm_chk (.*);
+bind lv_mvd lv_mvd_chk u_lv_mvd_chk (.*);
+bind lv_rec_rd lv_rec_rd_chk u_lv_rec_rd_chk (.*);
+bind lv_rec_ring lv_rec_ring_chk u_lv_rec_ring_chk (.*);
+bind lv_engine lv_engine_chk u_lv_engine_chk (.*);
