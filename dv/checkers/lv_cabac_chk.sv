@@ -20,7 +20,10 @@ module lv_cabac_chk (
     input wire        advance,
     input wire [ 2:0] op_mode_reg,
     input wire [ 9:0] ctx_idx_reg,
+    // Only the state index is checked, the MPS bit is free.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [ 6:0] ctx_state,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire        mb_push_valid,
     input wire        mb_push_end,
     input wire        mb_push_drop,
@@ -83,7 +86,10 @@ endmodule
 module lv_cabac_engine_chk (
     input wire       clk,
     input wire       rst_n,
+    // Normalization shows in the top bit alone.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [8:0] range_reg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [6:0] fill_reg,
     input wire       op_valid,
     input wire       op_ready
