@@ -118,7 +118,7 @@ module lv_rec_wr_chk (
     input wire [             28:0]  commit_pos_reg,
     input wire [             28:0]  out_pos_reg,
     input wire [             28:0]  ack_pos_reg,
-    input wire [              3:0]  b_count
+    input wire [              4:0]  b_count
 );
 
     wire [`LV_POS_W-1:0] size_bytes = 32'd1 << ring_size_log2;
@@ -155,7 +155,7 @@ module lv_rec_wr_chk (
     a_ack_aligned: assert property (@(posedge clk) disable iff (!rst_n)
         ring_ack_pos[4:0] == 5'd0);
     a_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
-        b_count <= 4'd8);
+        b_count <= 5'd16);
 
     // MB count never passes the picture size
     a_mb_count: assert property (@(posedge clk) disable iff (!rst_n)

@@ -61,7 +61,7 @@ module lv_rec_wr (
     localparam WORD_W = `LV_REC_WORD_W;
     localparam ROWS = 128;
     localparam ROW_W = 7;
-    localparam B_DEPTH = 8;
+    localparam B_DEPTH = 16;
     localparam W_DEPTH = 4;
     localparam JOB_W = ROW_W + 4;
     localparam LEN_W = `LV_REC_LEN_W;
@@ -339,8 +339,8 @@ module lv_rec_wr (
     wire             job_pop;
     // FIFO counts and the W FIFO ready are watched by the bound checker only
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [      3:0] job_count;
-    wire [      3:0] b_count;
+    wire [      4:0] job_count;
+    wire [      4:0] b_count;
     wire             w_fifo_s_ready;
     /* verilator lint_on UNUSEDSIGNAL */
 
