@@ -2,7 +2,6 @@
 -F cabac/cabac.f
 -F cavlc/cavlc.f
 +incdir+../include
-lv_expgolomb.v
 lv_bsr.v
 lv_rec_wr.v
 lv_ref_list.v
