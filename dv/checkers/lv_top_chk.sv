@@ -114,7 +114,7 @@ module lv_sched_chk #(
     input wire                  order_ready,
     input wire [           4:0] order_ctx,
     input wire [          15:0] order_index,
-    input wire [          15:0] st_index_reg,
+    input wire [          15:0] stat_adv_index,
     input wire [          15:0] tag_used_reg,
     input wire [          15:0] t_started_reg,
     input wire [           1:0] re_busy_reg,
@@ -207,7 +207,7 @@ module lv_sched_chk #(
     a_status_owed: assert property (@(posedge clk) disable iff (!rst_n)
         stat_adv_valid |-> expect_valid);
     a_status_order: assert property (@(posedge clk) disable iff (!rst_n)
-        stat_adv_valid |-> (st_index_reg == expect_index));
+        stat_adv_valid |-> (stat_adv_index == expect_index));
     a_order_room: assert property (@(posedge clk) disable iff (!rst_n)
         order_valid |-> order_ready);
 

@@ -151,15 +151,11 @@ module lv_sched #(
     localparam CI_W = (NUM_CTX <= 2) ? 1 : $clog2(NUM_CTX);
     localparam REF_W = 3 + SLOT_W + BASE_W;
     localparam SLOTS = `LV_NUM_SLOTS;
-    localparam ORDER_W = 2 + TAG_W + CTX_W + IW + RES_W;
-    localparam ORDER_DEPTH = 32;
     localparam RESULT_W = RES_W + FLAGS_W + 2 * MBA_W + CYC_W + MAP_W;
     // Engine state is kept for two engines, the second stays idle in a
     // one-engine build
     localparam RE_N = 2;
 
-    localparam [1:0] KIND_PIC = 2'd0;
-    localparam [1:0] KIND_FLUSH = 2'd2;
 
     integer                 ce1;
     integer                 ce2;
@@ -217,13 +213,13 @@ module lv_sched #(
     wire                    bt_done_ready;
     wire                    admit_idle;
 
-    reg     [    CTX_W-1:0] st_ctx_reg;
-    reg     [   SLOT_W-1:0] st_slot_reg;
-    reg     [   BASE_W-1:0] st_base_reg;
-    reg                     st_compressed_reg;
-    reg                     st_error_reg;
-    reg     [         15:0] st_pages_reg;
-    reg     [    TAG_W-1:0] st_tag_reg;
+    wire    [    CTX_W-1:0] bt_done_ctx;
+    wire    [   SLOT_W-1:0] bt_done_slot;
+    wire    [   ADDR_W-1:0] bt_done_base;
+    wire                    bt_done_compressed;
+    wire                    bt_done_error;
+    wire    [         15:0] bt_done_pages;
+    wire    [    TAG_W-1:0] info_tag;
 
     lv_sched_admit #(
         .NUM_ED        (NUM_ED),
@@ -305,13 +301,13 @@ module lv_sched #(
         .ref_wr_data       (ref_ram_wr_data),
         .bt_done_valid     (bt_done_valid),
         .bt_done_ready     (bt_done_ready),
-        .bt_done_ctx       (st_ctx_reg),
-        .bt_done_slot      (st_slot_reg),
-        .bt_done_base      ({st_base_reg, 12'd0}),
-        .bt_done_compressed(st_compressed_reg),
-        .bt_done_error     (st_error_reg),
-        .bt_done_pages     (st_pages_reg),
-        .bt_done_tag       (st_tag_reg)
+        .bt_done_ctx       (bt_done_ctx),
+        .bt_done_slot      (bt_done_slot),
+        .bt_done_base      (bt_done_base),
+        .bt_done_compressed(bt_done_compressed),
+        .bt_done_error     (bt_done_error),
+        .bt_done_pages     (bt_done_pages),
+        .bt_done_tag       (info_tag)
     );
 
     // ------------------------------------------------------------------------
@@ -443,29 +439,50 @@ module lv_sched #(
     localparam [2:0] R_REFS = 3'd4;
     localparam [2:0] R_START = 3'd5;
 
-    reg [2:0] rd_state_reg;
-    reg [TAG_W-1:0] rd_tag_reg;
-    reg rd_re_reg;
-    reg rd_second_reg;
-    reg [4:0] rd_step_reg;
-    reg rd_scan_reg;
-    reg [3:0] rd_scan_index_reg;
-    reg rd_fence_reg;
-    reg rd_partner_done_reg;
-    reg hold_reg;
-    reg [RE_N-1:0] re_busy_reg;
-    reg [RE_N*TAG_W-1:0] re_tag_reg;
-    reg [RE_N*CTX_W-1:0] re_ctx_reg;
-    reg [RE_N*SLOT_W-1:0] re_slot_reg;
-    reg [RE_N*SLOTS-1:0] re_mask_reg;
-    reg [RE_N-1:0] fence_clear_reg;
-    reg [1:0] sync_count_reg;
-    reg rws_reg;
-    reg fence_clear_late_reg;
+    reg  [            2:0] rd_state_reg;
+    reg  [      TAG_W-1:0] rd_tag_reg;
+    reg                    rd_re_reg;
+    reg                    rd_second_reg;
+    reg  [            4:0] rd_step_reg;
+    reg                    rd_scan_reg;
+    reg  [            3:0] rd_scan_index_reg;
+    reg                    rd_fence_reg;
+    reg                    rd_partner_done_reg;
+    reg                    hold_reg;
+    reg  [       RE_N-1:0] re_busy_reg;
+    reg  [ RE_N*TAG_W-1:0] re_tag_reg;
+    reg  [ RE_N*CTX_W-1:0] re_ctx_reg;
+    reg  [RE_N*SLOT_W-1:0] re_slot_reg;
+    reg  [ RE_N*SLOTS-1:0] re_mask_reg;
+    reg  [       RE_N-1:0] fence_clear_reg;
+    reg  [            1:0] sync_count_reg;
+    reg                    rws_reg;
+    reg                    fence_clear_late_reg;
 
-    wire [NUM_RE-1:0] re_done_take = re_done_valid & re_done_ready;
-    wire other_re = !rd_re_reg;
-    wire other_busy = (NUM_RE > 1) && re_busy_reg[other_re];
+    wire [     NUM_RE-1:0] re_done_take = re_done_valid & re_done_ready;
+    wire                   other_re = !rd_re_reg;
+    // Done of one engine per cycle, lowest index first
+    reg  [     NUM_RE-1:0] re_done_pick;
+    reg                    re_done_index;
+
+    always @(*) begin
+        re_done_pick  = {NUM_RE{1'b0}};
+        re_done_index = 1'b0;
+        for (cr5 = NUM_RE - 1; cr5 >= 0; cr5 = cr5 - 1) begin
+            if (re_done_valid[cr5]) begin
+                re_done_pick    = {NUM_RE{1'b0}};
+                re_done_pick[cr5] = 1'b1;
+                re_done_index   = cr5[0];
+            end
+        end
+    end
+
+    assign re_done_ready = re_done_pick;
+
+    wire re_done_any = |re_done_take;
+    // A partner completing in this cycle counts as finished and fences nothing
+    wire other_done_now = re_done_any && (re_done_index == other_re);
+    wire other_busy = (NUM_RE > 1) && re_busy_reg[other_re] && !other_done_now;
     wire [BASE_W-1:0] rd_base = t_base_reg[rd_tag_reg*BASE_W+:BASE_W];
 
     // Picture to dispatch next
@@ -558,25 +575,6 @@ module lv_sched #(
     assign re_fence_clear        = fence_clear_reg[NUM_RE-1:0];
     assign rws_active            = rws_reg;
 
-    // Done of one engine per cycle, lowest index first
-    reg [NUM_RE-1:0] re_done_pick;
-    reg              re_done_index;
-
-    always @(*) begin
-        re_done_pick  = {NUM_RE{1'b0}};
-        re_done_index = 1'b0;
-        for (cr5 = NUM_RE - 1; cr5 >= 0; cr5 = cr5 - 1) begin
-            if (re_done_valid[cr5]) begin
-                re_done_pick    = {NUM_RE{1'b0}};
-                re_done_pick[cr5] = 1'b1;
-                re_done_index   = cr5[0];
-            end
-        end
-    end
-
-    assign re_done_ready = re_done_pick;
-
-    wire re_done_any = |re_done_take;
     wire [TAG_W-1:0] re_done_own_tag = re_tag_reg[re_done_index*TAG_W+:TAG_W];
 
     // Results wait here until the status entry is written
@@ -794,213 +792,81 @@ module lv_sched #(
     end
 
     // ------------------------------------------------------------------------
-    // Status order
+    // Status entries
     // ------------------------------------------------------------------------
-    wire               order_head_valid;
-    wire [ORDER_W-1:0] order_head;
-    wire               order_pop;
+    wire [TAG_W-1:0] order_head_tag;
+    wire [   IW-1:0] stat_adv_index;
+    wire             st_free;
+    wire [TAG_W-1:0] st_free_tag;
+    wire             st_free_error;
+    wire             status_idle;
 
-    lv_fifo #(
-        .WIDTH(ORDER_W),
-        .DEPTH(ORDER_DEPTH)
-    ) u_order (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(order_valid),
-        .s_ready(order_ready),
-        .s_data ({order_kind, order_tag, order_ctx, order_index, order_reject}),
-        .m_valid(order_head_valid),
-        .m_ready(order_pop),
-        .m_data (order_head),
-        // verilator lint_off PINCONNECTEMPTY
-        // The fill level is not needed, s_ready holds admission.
-        .count  ()
-        // verilator lint_on PINCONNECTEMPTY
+    lv_sched_status #(
+        .NUM_CTX(NUM_CTX)
+    ) u_status (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .ctx_stat_base     (ctx_stat_base),
+        .ctx_stat_size     (ctx_stat_size),
+        .ctx_stat_wr       (ctx_stat_wr),
+        .order_valid       (order_valid),
+        .order_ready       (order_ready),
+        .order_kind        (order_kind),
+        .order_tag         (order_tag),
+        .order_ctx         (order_ctx),
+        .order_index       (order_index),
+        .order_reject      (order_reject),
+        .head_tag          (order_head_tag),
+        .head_complete     (t_ed_done_reg[order_head_tag] && t_re_done_reg[order_head_tag]),
+        .info_tag          (info_tag),
+        .info_slot         (t_slot_reg[info_tag*SLOT_W+:SLOT_W]),
+        .info_base         ({t_base_reg[info_tag*BASE_W+:BASE_W], 12'd0}),
+        .info_compressed   (t_compressed_reg[info_tag]),
+        .info_pages        (t_pages_reg[info_tag*16+:16]),
+        .info_ed_flags     (t_ed_flags_reg[info_tag*FLAGS_W+:FLAGS_W]),
+        .info_ed_cycles    (t_ed_cycles_reg[info_tag*CYC_W+:CYC_W]),
+        .info_ed_timeout   (t_ed_timeout_reg[info_tag]),
+        .info_ref_error    (t_ref_error_reg[info_tag] || t_late_error_reg[info_tag]),
+        .result_rd_en      (result_rd_en),
+        .result_rd_tag     (result_rd_tag),
+        .result_rd_data    (result_rd_data),
+        .bt_done_valid     (bt_done_valid),
+        .bt_done_ready     (bt_done_ready),
+        .bt_done_ctx       (bt_done_ctx),
+        .bt_done_slot      (bt_done_slot),
+        .bt_done_base      (bt_done_base),
+        .bt_done_compressed(bt_done_compressed),
+        .bt_done_error     (bt_done_error),
+        .bt_done_pages     (bt_done_pages),
+        .m_stat_awvalid    (m_stat_awvalid),
+        .m_stat_awready    (m_stat_awready),
+        .m_stat_awaddr     (m_stat_awaddr),
+        .m_stat_awlen      (m_stat_awlen),
+        .m_stat_awid       (m_stat_awid),
+        .m_stat_wvalid     (m_stat_wvalid),
+        .m_stat_wready     (m_stat_wready),
+        .m_stat_wlast      (m_stat_wlast),
+        .m_stat_wdata      (m_stat_wdata),
+        .m_stat_wstrb      (m_stat_wstrb),
+        .m_stat_bvalid     (m_stat_bvalid),
+        .m_stat_bready     (m_stat_bready),
+        .m_stat_bresp      (m_stat_bresp),
+        .m_stat_bid        (m_stat_bid),
+        .stat_adv_valid    (stat_adv_valid),
+        .stat_adv_ctx      (stat_adv_ctx),
+        .stat_adv_index    (stat_adv_index),
+        .err_status_axi    (err_status_axi),
+        .free_valid        (st_free),
+        .free_tag          (st_free_tag),
+        .free_error        (st_free_error),
+        .idle              (status_idle)
     );
 
-    wire [      1:0] oh_kind = order_head[ORDER_W-1-:2];
-    wire [TAG_W-1:0] oh_tag = order_head[ORDER_W-3-:TAG_W];
-    wire [CTX_W-1:0] oh_ctx = order_head[IW+RES_W+:CTX_W];
-    wire [   IW-1:0] oh_index = order_head[RES_W+:IW];
-    wire [RES_W-1:0] oh_reject = order_head[RES_W-1:0];
-    wire             oh_pic = (oh_kind == KIND_PIC);
-    wire             oh_complete = t_ed_done_reg[oh_tag] && t_re_done_reg[oh_tag];
-
-    // ------------------------------------------------------------------------
-    // Status writer
-    // ------------------------------------------------------------------------
-    localparam [2:0] S_IDLE = 3'd0;
-    localparam [2:0] S_LOAD = 3'd1;
-    localparam [2:0] S_FORM = 3'd2;
-    localparam [2:0] S_TABLE = 3'd3;
-    localparam [2:0] S_WRITE = 3'd4;
-    localparam [2:0] S_RESP = 3'd5;
-    localparam [2:0] S_DONE = 3'd6;
-
-    reg [2:0] st_state_reg;
-    reg st_pic_reg;
-    reg st_flush_reg;
-    reg [IW-1:0] st_index_reg;
-    reg [RES_W-1:0] st_reject_reg;
-    reg [IW-1:0] st_position_reg;
-    reg [ADDR_W-1:0] st_addr_reg;
-    reg st_aw_done_reg;
-    reg [1:0] st_beat_reg;
-    reg [2*`LV_MEM_DW-1:0] st_data_reg;
-    reg st_bresp_error_reg;
-
-    wire st_start = (st_state_reg == S_IDLE) && order_head_valid && (!oh_pic || oh_complete);
-
-    assign result_rd_en  = st_start;
-    assign result_rd_tag = oh_tag;
-
-    // Status words of a finished picture
-    wire [  RES_W-1:0] rs_result = result_rd_data[RESULT_W-1-:RES_W];
-    wire [FLAGS_W-1:0] rs_flags = result_rd_data[RESULT_W-RES_W-1-:FLAGS_W];
-    wire [  MBA_W-1:0] rs_decoded = result_rd_data[CYC_W+MAP_W+MBA_W+:MBA_W];
-    wire [  MBA_W-1:0] rs_concealed = result_rd_data[CYC_W+MAP_W+:MBA_W];
-    wire [  CYC_W-1:0] rs_cycles = result_rd_data[MAP_W+:CYC_W];
-    wire [  MAP_W-1:0] rs_map = result_rd_data[MAP_W-1:0];
-
-    reg  [FLAGS_W-1:0] st_flags;
-    reg  [  RES_W-1:0] st_result;
-
-    always @(*) begin
-        st_flags = rs_flags | t_ed_flags_reg[st_tag_reg*FLAGS_W+:FLAGS_W];
-        if (t_ref_error_reg[st_tag_reg] || t_late_error_reg[st_tag_reg]) begin
-            st_flags[`LV_ERRF_REF_ERROR] = 1'b1;
-        end
-        if (t_ed_timeout_reg[st_tag_reg]) begin
-            st_flags[`LV_ERRF_WD_ED] = 1'b1;
-        end
-        if ((rs_result == `LV_RESULT_TIMEOUT) || t_ed_timeout_reg[st_tag_reg]) begin
-            st_result = `LV_RESULT_TIMEOUT;
-        end else if ((rs_result == `LV_RESULT_CONCEALED) || (rs_concealed != {MBA_W{1'b0}})) begin
-            st_result = `LV_RESULT_CONCEALED;
-        end else begin
-            st_result = `LV_RESULT_DECODED;
-        end
-    end
-
-    wire [IW-1:0] st_stat_size = ctx_stat_size[st_ctx_reg[CI_W-1:0]*IW+:IW];
-    wire [IW-1:0] st_stat_wr = ctx_stat_wr[st_ctx_reg[CI_W-1:0]*IW+:IW];
-    wire [ADDR_W-1:0] st_stat_base = ctx_stat_base[st_ctx_reg[CI_W-1:0]*ADDR_W+:ADDR_W];
-
-    assign bt_done_valid = (st_state_reg == S_TABLE) && st_pic_reg;
-
-    assign m_stat_awvalid = (st_state_reg == S_WRITE) && !st_aw_done_reg;
-    assign m_stat_awaddr = st_addr_reg;
-    assign m_stat_awlen = 3'd1;
-    assign m_stat_awid = {`LV_MEM_LID_W{1'b0}};
-    assign m_stat_wvalid = (st_state_reg == S_WRITE) && (st_beat_reg != 2'd2);
-    assign m_stat_wlast = (st_beat_reg == 2'd1);
-    assign m_stat_wdata   = st_beat_reg[0] ? st_data_reg[2*`LV_MEM_DW-1:`LV_MEM_DW] :
-        st_data_reg[`LV_MEM_DW-1:0];
-    assign m_stat_wstrb = {`LV_MEM_SW{1'b1}};
-    assign m_stat_bready = (st_state_reg == S_RESP);
-
-    assign stat_adv_valid = (st_state_reg == S_DONE);
-    assign stat_adv_ctx = st_ctx_reg;
-    assign order_pop = (st_state_reg == S_DONE);
-    assign err_status_axi = (st_state_reg == S_DONE) && st_bresp_error_reg;
-    assign perf_pic = (st_state_reg == S_DONE);
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            st_state_reg       <= S_IDLE;
-            st_aw_done_reg     <= 1'b0;
-            st_beat_reg        <= 2'd0;
-            st_bresp_error_reg <= 1'b0;
-            st_pic_reg         <= 1'b0;
-            st_flush_reg       <= 1'b0;
-        end else begin
-            case (st_state_reg)
-                S_IDLE: begin
-                    if (st_start) begin
-                        st_state_reg  <= S_LOAD;
-                        st_pic_reg    <= oh_pic;
-                        st_flush_reg  <= (oh_kind == KIND_FLUSH);
-                        st_tag_reg    <= oh_tag;
-                        st_ctx_reg    <= oh_ctx;
-                        st_index_reg  <= oh_index;
-                        st_reject_reg <= oh_reject;
-                    end
-                end
-                S_LOAD: begin
-                    st_state_reg      <= S_FORM;
-                    st_position_reg   <= st_stat_wr & (st_stat_size - 1'b1);
-                    st_slot_reg       <= t_slot_reg[st_tag_reg*SLOT_W+:SLOT_W];
-                    st_base_reg       <= t_base_reg[st_tag_reg*BASE_W+:BASE_W];
-                    st_compressed_reg <= t_compressed_reg[st_tag_reg];
-                    st_pages_reg      <= t_pages_reg[st_tag_reg*16+:16];
-                end
-                S_FORM: begin
-                    st_state_reg <= S_TABLE;
-                    st_addr_reg  <= st_stat_base + {{(ADDR_W - IW - 6) {1'b0}}, st_position_reg, 6'd0};
-                    st_error_reg <= (st_result != `LV_RESULT_DECODED) ||
-                        (st_flags != {FLAGS_W{1'b0}});
-                    if (st_pic_reg) begin
-                        st_data_reg <= {
-                            rs_map,
-                            rs_cycles,
-                            t_ed_cycles_reg[st_tag_reg*CYC_W+:CYC_W],
-                            {(32 - MBA_W) {1'b0}},
-                            rs_concealed,
-                            {(32 - MBA_W) {1'b0}},
-                            rs_decoded,
-                            {(32 - FLAGS_W) {1'b0}},
-                            st_flags,
-                            `LV_REJ_NONE,
-                            st_result,
-                            st_index_reg
-                        };
-                    end else begin
-                        st_data_reg <= {
-                            {(2 * `LV_MEM_DW - 32) {1'b0}},
-                            st_flush_reg ? `LV_REJ_NONE : st_reject_reg,
-                            st_flush_reg ? `LV_RESULT_FLUSHED : `LV_RESULT_REJECTED,
-                            st_index_reg
-                        };
-                    end
-                end
-                S_TABLE: begin
-                    if (!st_pic_reg || bt_done_ready) begin
-                        st_state_reg   <= S_WRITE;
-                        st_aw_done_reg <= 1'b0;
-                        st_beat_reg    <= 2'd0;
-                    end
-                end
-                S_WRITE: begin
-                    if (m_stat_awvalid && m_stat_awready) begin
-                        st_aw_done_reg <= 1'b1;
-                    end
-                    if (m_stat_wvalid && m_stat_wready) begin
-                        st_beat_reg <= st_beat_reg + 1'b1;
-                    end
-                    if ((st_aw_done_reg || m_stat_awready) &&
-                        ((st_beat_reg == 2'd2) || (m_stat_wready && m_stat_wlast))) begin
-                        st_state_reg <= S_RESP;
-                    end
-                end
-                S_RESP: begin
-                    if (m_stat_bvalid) begin
-                        st_bresp_error_reg <= m_stat_bresp != `LV_RESP_OKAY;
-                        st_state_reg       <= S_DONE;
-                    end
-                end
-                default: begin
-                    st_state_reg       <= S_IDLE;
-                    st_bresp_error_reg <= 1'b0;
-                end
-            endcase
-        end
-    end
+    assign perf_pic = stat_adv_valid;
 
     // ------------------------------------------------------------------------
     // Picture table updates
     // ------------------------------------------------------------------------
-    wire st_free = (st_state_reg == S_DONE) && st_pic_reg;
-    wire st_free_error = st_error_reg;
 
     always @(posedge clk) begin
         if (pic_valid) begin
@@ -1084,21 +950,20 @@ module lv_sched #(
             // A finished picture passes its error to every picture that
             // references its buffer, then leaves the dependency matrix.
             if (st_free) begin
-                tag_used_reg[st_tag_reg] <= 1'b0;
+                tag_used_reg[st_free_tag] <= 1'b0;
                 for (t = 0; t < TAGS; t = t + 1) begin
-                    if (st_free_error && t_depends_reg[t*TAGS+{{(32-TAG_W){1'b0}}, st_tag_reg}]) begin
+                    if (st_free_error && t_depends_reg[t*TAGS+{{(32-TAG_W){1'b0}}, st_free_tag}]) begin
                         t_late_error_reg[t] <= 1'b1;
                     end
-                    t_depends_reg[t*TAGS+{{(32-TAG_W) {1'b0}}, st_tag_reg}] <= 1'b0;
+                    t_depends_reg[t*TAGS+{{(32-TAG_W) {1'b0}}, st_free_tag}] <= 1'b0;
                 end
             end
         end
     end
 
-    assign sched_idle = admit_idle && !order_head_valid && (st_state_reg == S_IDLE) &&
-        (tag_used_reg == {TAGS{1'b0}});
+    assign sched_idle = admit_idle && status_idle && (tag_used_reg == {TAGS{1'b0}});
 
-    wire unused_sched = &{1'b0, ed_left[TAG_W+1:3], m_stat_bid, re_done_tag, ed_done_mbs, t_ctx_reg, ed_pick, fence_clear_reg, pic_desc_addr[9:0],
+    wire unused_sched = &{1'b0, stat_adv_index, ed_left[TAG_W+1:3], m_stat_bid, re_done_tag, ed_done_mbs, t_ctx_reg, ed_pick, fence_clear_reg, pic_desc_addr[9:0],
         pic_out_base[11:0]};
 
 endmodule

@@ -1,6 +1,7 @@
 +incdir+../include
 lv_regs.v
 lv_sched_admit.v
+lv_sched_status.v
 lv_sched.v
 lv_ring_release.v
 lv_axi_fabric.v
