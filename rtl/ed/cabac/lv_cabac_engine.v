@@ -331,7 +331,9 @@ module lv_cabac_engine (
     // overrun for bits the arithmetic decoder did not read.
     wire       window_limited = (bw_rbsp_left != 7'd127);
     wire [7:0] window_avail = {1'b0, bw_rbsp_left} + 8'd1;
-    wire       refill = fetch_enable && !window_done_reg && bw_valid && (fill_reg <= 7'd32);
+    // A raw read empties 32 bits, so the refill may go with it in one cycle.
+    wire       room = (fill_reg <= 7'd32) || (op_valid && (op_mode == `LV_OP_RAW32));
+    wire       refill = fetch_enable && !window_done_reg && bw_valid && room;
     wire [5:0] take_bits = (window_limited && (window_avail < 8'd32)) ? window_avail[5:0] : 6'd32;
     wire       take_last = window_limited && (window_avail <= 8'd32);
 
