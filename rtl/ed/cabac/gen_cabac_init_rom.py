@@ -2,7 +2,7 @@
 # ============================================================================
 # gen_cabac_init_rom.py : writes the CABAC context init table
 # ============================================================================
-# Usage: gen_cabac_init_rom.py > lv_cabac_init_rom.v
+# Usage: gen_cabac_init_rom.py > lv_cabac_init_rom.v, then make format
 #
 # The (m, n) pairs below are those of the H.264 standard, clause 9.3.1.1,
 # Tables 9-12 to 9-33, for ctxIdx 0 to 1023. Each list holds m0, n0, m1, n1,
