@@ -129,6 +129,10 @@ module lv_engine #(
     // Constants
     // ------------------------------------------------------------------------
     localparam MBI_FIFO_DEPTH = 8;
+    localparam COEF_FIFO_DEPTH = 64;
+    localparam COEF_FIFO_W = `LV_COEF_BEAT_W + `LV_CAT_W + 4 + 3 + 2;
+    localparam MVI_FIFO_DEPTH = 32;
+    localparam MVI_FIFO_W = `LV_MVI_W + 3;
 
     localparam STATE_IDLE = 3'd0;
     localparam STATE_RUN = 3'd1;
@@ -204,6 +208,14 @@ module lv_engine #(
     wire                       rec_mbi_valid;
     wire                       rec_mbi_ready;
     wire [      `LV_MBI_W-1:0] rec_mbi_data;
+    wire                       raw_coef_valid;
+    wire                       raw_coef_ready;
+    wire [`LV_COEF_BEAT_W-1:0] raw_coef_data;
+    wire [      `LV_CAT_W-1:0] raw_coef_cat;
+    wire [                3:0] raw_coef_idx;
+    wire [                2:0] raw_coef_beat;
+    wire                       raw_coef_blk_last;
+    wire                       raw_coef_mb_last;
     wire                       coef_valid;
     wire                       coef_ready;
     wire [`LV_COEF_BEAT_W-1:0] coef_data;
@@ -262,14 +274,14 @@ module lv_engine #(
         .m_mbi_valid         (rec_mbi_valid),
         .m_mbi_ready         (rec_mbi_ready),
         .m_mbi_data          (rec_mbi_data),
-        .m_coef_valid        (coef_valid),
-        .m_coef_ready        (coef_ready),
-        .m_coef_data         (coef_data),
-        .m_coef_cat          (coef_cat),
-        .m_coef_idx          (coef_idx),
-        .m_coef_beat         (coef_beat),
-        .m_coef_blk_last     (coef_blk_last),
-        .m_coef_mb_last      (coef_mb_last),
+        .m_coef_valid        (raw_coef_valid),
+        .m_coef_ready        (raw_coef_ready),
+        .m_coef_data         (raw_coef_data),
+        .m_coef_cat          (raw_coef_cat),
+        .m_coef_idx          (raw_coef_idx),
+        .m_coef_beat         (raw_coef_beat),
+        .m_coef_blk_last     (raw_coef_blk_last),
+        .m_coef_mb_last      (raw_coef_mb_last),
         .m_mvs_valid         (mvs_valid),
         .m_mvs_ready         (mvs_ready),
         .m_mvs_data          (mvs_data),
@@ -287,6 +299,33 @@ module lv_engine #(
         .ref_used            (rec_ref_used),
         .axi_idle            (rec_axi_idle),
         .starved             (rec_starved)
+    );
+
+    // ------------------------------------------------------------------------
+    // Coefficient buffer
+    // ------------------------------------------------------------------------
+    // The residual path lags the motion path by the reference latency, so
+    // its coefficients wait here and the record reader keeps feeding the MV
+    // unit ahead.
+    lv_deep_fifo #(
+        .WIDTH(COEF_FIFO_W),
+        .DEPTH(COEF_FIFO_DEPTH)
+    ) u_coef_fifo (
+        .clk(clk),
+        .rst_n(unit_rst_n),
+        .s_valid(raw_coef_valid),
+        .s_ready(raw_coef_ready),
+        .s_data({
+            raw_coef_data,
+            raw_coef_cat,
+            raw_coef_idx,
+            raw_coef_beat,
+            raw_coef_blk_last,
+            raw_coef_mb_last
+        }),
+        .m_valid(coef_valid),
+        .m_ready(coef_ready),
+        .m_data({coef_data, coef_cat, coef_idx, coef_beat, coef_blk_last, coef_mb_last})
     );
 
     // ------------------------------------------------------------------------
@@ -335,6 +374,11 @@ module lv_engine #(
     wire [             1:0] job_width;
     wire [             1:0] job_height;
     wire                    job_mb_last;
+    wire                    raw_mvi_valid;
+    wire                    raw_mvi_ready;
+    wire [   `LV_MVI_W-1:0] raw_mvi_data;
+    wire [             1:0] raw_mvi_quad;
+    wire                    raw_mvi_mb_last;
     wire                    mvi_valid;
     wire                    mvi_ready;
     wire [   `LV_MVI_W-1:0] mvi_data;
@@ -374,17 +418,33 @@ module lv_engine #(
         .m_job_width   (job_width),
         .m_job_height  (job_height),
         .m_job_mb_last (job_mb_last),
-        .m_mvi_valid   (mvi_valid),
-        .m_mvi_ready   (mvi_ready),
-        .m_mvi_data    (mvi_data),
-        .m_mvi_quad    (mvi_quad),
-        .m_mvi_mb_last (mvi_mb_last),
+        .m_mvi_valid   (raw_mvi_valid),
+        .m_mvi_ready   (raw_mvi_ready),
+        .m_mvi_data    (raw_mvi_data),
+        .m_mvi_quad    (raw_mvi_quad),
+        .m_mvi_mb_last (raw_mvi_mb_last),
         .m_mrec_valid  (mrec_valid),
         .m_mrec_ready  (mrec_ready),
         .m_mrec_data   (mrec_data),
         .m_mrec_mb_addr(mrec_mb_addr),
         .m_mrec_beat   (mrec_beat),
         .m_mrec_last   (mrec_last)
+    );
+
+    // Motion information waits for deblocking, which follows the
+    // reconstruction, so the MV unit is not held back by it.
+    lv_deep_fifo #(
+        .WIDTH(MVI_FIFO_W),
+        .DEPTH(MVI_FIFO_DEPTH)
+    ) u_mvi_fifo (
+        .clk    (clk),
+        .rst_n  (unit_rst_n),
+        .s_valid(raw_mvi_valid),
+        .s_ready(raw_mvi_ready),
+        .s_data ({raw_mvi_data, raw_mvi_quad, raw_mvi_mb_last}),
+        .m_valid(mvi_valid),
+        .m_ready(mvi_ready),
+        .m_data ({mvi_data, mvi_quad, mvi_mb_last})
     );
 
     // Co-located motion is read for B pictures only.

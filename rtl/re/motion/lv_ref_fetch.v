@@ -369,7 +369,15 @@ module lv_ref_fetch (
     // ------------------------------------------------------------------------
     // Tag check
     // ------------------------------------------------------------------------
-    wire [SLOT_W-1:0] req_slot = {iter_plane, iter_tile_row_reg[2:0], iter_tile_x_reg[3:0]};
+    // The entry moves the slot by four tile rows and eight tile columns, so the
+    // same area of two references does not collide.
+    wire [SLOT_W-1:0] req_slot = {
+        iter_plane,
+        iter_tile_row_reg[2] ^ iter_entry_reg[1],
+        iter_tile_row_reg[1:0],
+        iter_tile_x_reg[3] ^ iter_entry_reg[0],
+        iter_tile_x_reg[2:0]
+    };
     wire [TAG_W-1:0] req_tag = {iter_entry_reg, iter_tile_x_reg[8:4], iter_tile_row_reg[10:3]};
 
     reg check_valid_reg;

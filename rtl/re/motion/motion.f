@@ -12,4 +12,5 @@ lv_rec_check.v
 lv_rec_ring.v
 lv_rec_emit.v
 lv_rec_rd.v
+lv_deep_fifo.v
 lv_engine.v
