@@ -349,6 +349,25 @@ abort fill writes it.
    mrec_last      1    Last beat of the record
    ============== ==== =========================================================
 
+Beat ``q`` of a record describes 8x8 quadrant ``q`` of the MB in raster
+order, in the fields below. The vector of a 4x4 block is the one a later
+co-located read needs: list 0 when the block uses list 0, otherwise list 1.
+Intra and concealed MBs leave every field zero.
+
+.. table:: Motion record beat
+
+   ============ ======= ======================================================
+   Field        Bits    Contents
+   ============ ======= ======================================================
+   Vector k     32k+31: 4x4 block ``k`` of the quadrant in raster order, x in
+                32k     the low 16 bits and y in the high 16 bits, signed
+   POC          159:128 POC of the quadrant's reference picture
+   ref_idx      164:160 Reference index of the quadrant in its list
+   Long term    165     The reference is a long-term picture
+   List         166     0 for list 0, 1 for list 1
+   Inter        167     The quadrant is inter predicted
+   ============ ======= ======================================================
+
 3.7 Residual and reconstruction streams
 ---------------------------------------
 
@@ -376,6 +395,75 @@ held on ``rec_mbi`` throughout the MB.
    rec_mb_last    1    Last beat of the MB
    rec_mbi        179  MB information of the MB
    ============== ==== =========================================================
+
+3.8 Motion unit streams
+-----------------------
+
+The record reader sends the MV unit its motion syntax as 64-bit words on
+``mvs_valid``, ``mvs_ready``, ``mvs_data``, ``mvs_kind`` (2 bits) and
+``mvs_last``. A group of words ends with ``mvs_last``. The picture record
+gives one MVS_DPB group of its 16 DPB words, each slice record one MVS_SLICE
+group of its four list words, and every MB, concealed MBs included, one group
+that starts with an MVS_MB word, which is word 1 of the MB record (zero for a
+concealed MB), and continues with its vector difference words as MVS_MVD.
+Groups arrive in record order, so the MB groups pair one to one with the MV
+unit's copy of the MB information stream.
+
+The MV unit sends the reference fetch one transfer per partition or
+sub-partition, and one 16x16 transfer with a zero vector for an MB concealed
+by copy, on ``job_valid`` and ``job_ready`` with the fields below.
+
+.. table:: Partition motion signals
+
+   ============== ==== =========================================================
+   Signal         Bits Meaning
+   ============== ==== =========================================================
+   job_entry      4    DPB entry of the reference
+   job_mv_x       16   Horizontal vector in quarter samples, signed
+   job_mv_y       16   Vertical vector in quarter samples, signed
+   job_mb_x       9    MB column
+   job_mb_y       9    MB row
+   job_blk_x      2    Partition column in 4-sample units
+   job_blk_y      2    Partition row in 4-sample units
+   job_width      2    Width code, 0 for 4, 1 for 8 and 2 for 16 samples
+   job_height     2    Height code, as job_width
+   job_mb_last    1    Last partition of the MB
+   ============== ==== =========================================================
+
+3.9 Reference window stream
+---------------------------
+
+The reference fetch sends the inter prediction unit, for every partition,
+the luma window and then the CbCr window of its reference area, one window
+row a beat. Samples outside the picture are replaced by the nearest edge
+sample. A luma window for a partition of width w and height h covers
+w + 5 by h + 5 samples starting two samples left of and above the integer
+position of the vector. A CbCr window covers w/2 + 1 pairs by h/2 + 1 rows
+starting at the integer chroma position, Cb and Cr interleaved. Beats that a
+window does not fill carry don't-care samples, and the rows of a window are
+contiguous.
+
+.. table:: Reference window signals
+
+   ============== ==== =========================================================
+   Signal         Bits Meaning
+   ============== ==== =========================================================
+   rw_valid       1    Beat valid
+   rw_ready       1    Beat accepted
+   rw_data        256  32 window samples, column i in bits 8i+7:8i
+   rw_plane       1    0 luma, 1 interleaved CbCr
+   rw_first       1    First row of a window
+   rw_last        1    Last row of a window
+   rw_mb_last     1    Last row of the MB's last CbCr window
+   rw_frac_x      3    Fractional x: quarter samples for luma, eighths for CbCr
+   rw_frac_y      3    Fractional y, as rw_frac_x
+   rw_blk_x       2    Partition column in 4-sample luma units
+   rw_blk_y       2    Partition row in 4-sample luma units
+   rw_width       2    Partition width code, as job_width
+   ============== ==== =========================================================
+
+The inter prediction unit accepts one row a cycle and sends the MB's 24
+prediction beats once ``rw_mb_last`` has been taken.
 
 4 Top level
 ===========
