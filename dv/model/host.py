@@ -703,11 +703,11 @@ class Bench:
             for job in self.jobs:
                 for pic in job.pictures:
                     handle.write("ctx %d %s %d types=%s poc=%d display=%d slot=%d base=%010x "
-                                 "dpb=%d slices=%d mbs=%d\n" % (
+                                 "dpb=%d slices=%d mbs=%d size=%dx%d\n" % (
                                      job.ctx, job.case, pic.number,
                                      "".join("PBI"[t] for t in pic.types), pic.poc,
                                      pic.display, pic.slot, pic.base, len(pic.dpb),
-                                     len(pic.slices), pic.mbs))
+                                     len(pic.slices), pic.mbs, pic.width_mbs, pic.height_mbs))
             for status in getattr(self, "model_statuses", []):
                 handle.write("expect %r\n" % status)
             for note in self.notes:

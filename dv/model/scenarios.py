@@ -67,11 +67,11 @@ def run_all(bench, wd_limit=None, irq=False, rc=False, counters=True):
         bench.counters()
 
 
-def simple(*cases, irq=False, sync=False, rc=False):
+def simple(*cases, irq=False, sync=False, rc=False, wd_limit=None):
     def scenario(bench):
         for ctx, case in enumerate(cases):
             prepare(bench.add_job(case, ctx, sync=sync))
-        run_all(bench, irq=irq, rc=rc)
+        run_all(bench, irq=irq, rc=rc, wd_limit=wd_limit)
     return scenario
 
 
@@ -366,7 +366,9 @@ SCENARIOS = {
     "p_cavlc": simple("p_cavlc"),
     "slices": simple("slices_cabac", "slices_cavlc"),
     "qp18": simple("qp18", "qp18_cavlc"),
-    "qp_range": simple("qp10", "qp34", "qp51"),
+    # a QP 10 I picture needs about 3,800 bins per MB, so it would run over the
+    # reset watchdog limit of 4,096 cycles per MB at one bin per cycle
+    "qp_range": simple("qp10", "qp34", "qp51", wd_limit=65536),
     "odd_size": simple("odd_48x32", "odd_80x48", "odd_112x80"),
     "one_mb_wide": simple("one_mb_wide"),
     "max_width": simple("max_width"),

@@ -54,6 +54,7 @@ module tb_axi_dram #(
     int unsigned max_reads     = 64;
     int unsigned max_writes    = 64;
     bit          reorder       = 1'b1;
+    bit          trace         = 1'b0;
     byte unsigned fill         = 8'h00;
 
     typedef struct {
@@ -78,6 +79,7 @@ module tb_axi_dram #(
     longint unsigned error_responses = 0;
     int unsigned     protocol_errors = 0;
     int unsigned     region_errors = 0;
+    int unsigned     unknown_writes = 0;
 
     // Writable ranges and ranges that must never be written, when given. Hits
     // are counted here and failed by the testbench at its end.
@@ -222,6 +224,8 @@ module tb_axi_dram #(
                 burst.beats = int'(s_axi_arlen) + 1;
                 burst.due = now + read_latency;
                 burst.resp = error_of(s_axi_araddr, burst.beats, 1'b0);
+                if (trace) $display("[%0d] dram: read  id %h addr %h beats %0d", now, burst.id,
+                                    burst.addr, burst.beats);
                 reads.push_back(burst);
                 read_bursts++;
             end
@@ -290,6 +294,8 @@ module tb_axi_dram #(
                 burst.beats = int'(s_axi_awlen) + 1;
                 burst.due = 0;
                 burst.resp = error_of(s_axi_awaddr, burst.beats, 1'b1);
+                if (trace) $display("[%0d] dram: write id %h addr %h beats %0d", now, burst.id,
+                                    burst.addr, burst.beats);
                 writes.push_back(burst);
                 write_bursts++;
             end
@@ -317,6 +323,16 @@ module tb_axi_dram #(
                                beat.last, n, burst.beats, burst.addr);
                     end
                     check_write(burst.addr + n * BYTES, beat.strb);
+                    for (int b = 0; b < BYTES; b++) begin
+                        if (beat.strb[b] && $isunknown(beat.data[8*b+:8])) begin
+                            unknown_writes++;
+                            if (unknown_writes <= 8)
+                                $display("dram: unknown write data at %h", burst.addr + n * BYTES + b);
+                            break;
+                        end
+                    end
+                    if (trace) $display("[%0d] dram: data  addr %h strb %h data %h", now,
+                                        burst.addr + n * BYTES, beat.strb, beat.data);
                     if (burst.resp == 2'b00) begin
                         for (int b = 0; b < BYTES; b++)
                             if (beat.strb[b]) begin

@@ -253,6 +253,8 @@ module tb_top;
     int unsigned   stat_size[MAX_CTX];
     logic [AW-1:0] desc_base[MAX_CTX];
     int unsigned   desc_size[MAX_CTX];
+    int unsigned   fetch_next[MAX_CTX];
+    int unsigned   fetch_bursts[MAX_CTX];
     int unsigned   stat_rd[MAX_CTX];
     int unsigned   stat_got[MAX_CTX];
 
@@ -296,8 +298,6 @@ module tb_top;
     // ------------------------------------------------------------------------
     // Descriptors are read in four 256-byte bursts and in ring order per
     // context; a status entry is one 64-byte burst inside its ring.
-    int unsigned fetch_next[MAX_CTX];
-    int unsigned fetch_bursts[MAX_CTX];
     int          fetch_errors = 0;
     int          fetches = 0;
     int          status_writes = 0;
@@ -423,6 +423,7 @@ module tb_top;
         logic [1:0] resp;
         u_host.read(address, value, resp);
         if (resp !== `LV_RESP_OKAY) fail($sformatf("read %h: response %b", address, resp));
+        else if ($isunknown(value)) fail($sformatf("read %h: unknown data %h", address, value));
     endtask
 
     // ------------------------------------------------------------------------
@@ -519,6 +520,7 @@ module tb_top;
     // Picture comparison
     // ------------------------------------------------------------------------
     int          pic_fd = 0;
+    int          dump_fd = 0;
     bit          pic_have = 1'b0;
     int          pic_number;
     logic [AW-1:0] pic_addr;
@@ -539,6 +541,7 @@ module tb_top;
         logic [255:0] seen;
         words = 0;
         bad = 0;
+        if (dump_fd != 0) $fdisplay(dump_fd, "# picture %0d", number);
         while (pic_have && pic_number < number) void'(pic_next());
         while (pic_have && pic_number == number) begin
             word_bad = 1'b0;
@@ -549,6 +552,7 @@ module tb_top;
                                     !u_dram.written(pic_addr + b)))
                     word_bad = 1'b1;
             end
+            if (dump_fd != 0) $fdisplay(dump_fd, "%0d %h %h %h", number, pic_addr, seen, pic_mask);
             if (word_bad) begin
                 if (bad < 4)
                     $display("picture %0d word %h: expected %h seen %h", number, pic_addr,
@@ -765,11 +769,13 @@ module tb_top;
             u_dram.write_latency = value;
         end
         if ($value$plusargs("dram_ready=%d", value)) u_dram.ready_pct = value;
+        if ($test$plusargs("dram_trace")) u_dram.trace = 1'b1;
         shadow_reset();
         load_memory({out_dir, "/mem.hex"});
         load_status({out_dir, "/status.hex"});
         load_regions({out_dir, "/regions.txt"});
         pic_fd = $fopen({out_dir, "/expect.hex"}, "r");
+        if ($test$plusargs("dump_pictures")) dump_fd = $fopen({out_dir, "/seen.hex"}, "w");
         void'(pic_next());
         do_reset(16, 0);
         repeat (4) @(posedge clk);
@@ -782,6 +788,8 @@ module tb_top;
         if (u_host.timeouts != 0) fail($sformatf("%0d register accesses timed out",
                                                  u_host.timeouts));
         if (u_dram.protocol_errors != 0) fail("AXI protocol errors on the memory port");
+        if (u_dram.unknown_writes != 0)
+            fail($sformatf("%0d write beats with unknown data", u_dram.unknown_writes));
         if (u_dram.region_errors != 0)
             fail($sformatf("%0d writes outside the buffers or into padding",
                            u_dram.region_errors));
@@ -794,6 +802,7 @@ module tb_top;
                      last_status_cycle - first_prod_cycle, total_mbs,
                      real'(last_status_cycle - first_prod_cycle) / real'(total_mbs),
                      u_dram.read_beats, u_dram.write_beats);
+        if (dump_fd != 0) $fclose(dump_fd);
         if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
         else begin
             $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
