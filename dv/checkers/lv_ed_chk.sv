@@ -30,8 +30,11 @@ module lv_bsr_chk (
     input wire [              3:0]  slot_busy_reg,
     input wire [`LV_ADDR_W-9:0]     first_block_reg,
     input wire [`LV_ADDR_W-9:0]     last_block_reg,
+    // Bursts are checked at beat granularity, so the byte offsets stay unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [              7:0]  first_byte_reg,
     input wire [              7:0]  last_byte_reg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [              8:0]  win_fill_reg,
     input wire                      win_end_reg,
     input wire                      tok_valid_reg
@@ -154,6 +157,8 @@ module lv_rec_wr_chk (
         (out_pos_reg[1:0] == 2'd0) && (rd_pos_reg[1:0] == 2'd0));
     a_ack_aligned: assert property (@(posedge clk) disable iff (!rst_n)
         ring_ack_pos[4:0] == 5'd0);
+    a_ack_behind: assert property (@(posedge clk) disable iff (!rst_n)
+        (out_bytes - ring_ack_pos) <= size_bytes);
     a_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
         b_count <= 5'd16);
 
@@ -241,7 +246,6 @@ module lv_ed_chk (
     input wire [             5:0] hdr_consume,
     input wire [             5:0] cabac_consume,
     input wire [             5:0] cavlc_consume,
-    input wire [             3:0] state_reg,
     input wire                    own_eop,
     input wire                    rw_take,
     input wire                    cabac,
