@@ -105,9 +105,9 @@ module lv_slice_hdr (
     localparam [5:0] S_ALIGN = 6'd40;
     localparam [5:0] S_CHECK = 6'd41;
     localparam [5:0] S_REC = 6'd42;
-    localparam [5:0] S_START = 6'd45;
-    localparam [5:0] S_ERR = 6'd46;
-    localparam [5:0] S_SKIP = 6'd47;
+    localparam [5:0] S_START = 6'd43;
+    localparam [5:0] S_ERR = 6'd44;
+    localparam [5:0] S_SKIP = 6'd45;
 
     localparam [1:0] F_UE = 2'd0;
     localparam [1:0] F_SE = 2'd1;
