@@ -92,11 +92,14 @@ module lv_cabac_engine_chk (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [6:0] fill_reg,
     input wire       op_valid,
+    input wire [2:0] op_mode,
     input wire       op_ready
 );
 
+    // A terminate bin of 1 leaves the range short until the engine restarts.
     a_range_norm: assert property (@(posedge clk) disable iff (!rst_n)
-        range_reg[8]);
+        (op_valid && ((op_mode == `LV_OP_REG) || (op_mode == `LV_OP_BYP1) ||
+                      (op_mode == `LV_OP_BYP2) || (op_mode == `LV_OP_TERM))) |-> range_reg[8]);
     a_fill_max: assert property (@(posedge clk) disable iff (!rst_n)
         fill_reg <= 7'd64);
     a_valid_ready: assert property (@(posedge clk) disable iff (!rst_n)
