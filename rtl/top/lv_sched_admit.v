@@ -155,6 +155,7 @@ module lv_sched_admit #(
     wire                        busy_ctx = (state_reg != A_IDLE) && (state_reg != A_SETTLE);
     reg     [NUM_CTX*OST_W-1:0] outstanding_reg;
     reg     [      NUM_CTX-1:0] request_reg;
+    reg     [      NUM_CTX-1:0] avail_reg;
     wire    [   NUM_CTX*IW-1:0] pend;
     wire    [   NUM_CTX*IW-1:0] used;
     wire    [   NUM_CTX*IW-1:0] space;
@@ -171,12 +172,16 @@ module lv_sched_admit #(
     always @(posedge clk) begin
         if (!rst_n) begin
             request_reg <= {NUM_CTX{1'b0}};
+            avail_reg   <= {NUM_CTX{1'b0}};
             flush_done  <= {NUM_CTX{1'b0}};
             ctx_active  <= {NUM_CTX{1'b0}};
         end else begin
             for (c = 0; c < NUM_CTX; c = c + 1) begin
                 request_reg[c] <= ((ctrl_enable && ctx_enable[c]) || ctx_flush[c]) &&
                     (pend[c*IW+:IW] != {IW{1'b0}}) &&
+                    (used[c*IW+:IW] <= ctx_stat_size[c*IW+:IW]) &&
+                    (space[c*IW+:IW] > {{(IW - OST_W) {1'b0}}, outstanding_reg[c*OST_W+:OST_W]});
+                avail_reg[c] <= (pend[c*IW+:IW] != {IW{1'b0}}) &&
                     (used[c*IW+:IW] <= ctx_stat_size[c*IW+:IW]) &&
                     (space[c*IW+:IW] > {{(IW - OST_W) {1'b0}}, outstanding_reg[c*OST_W+:OST_W]});
                 flush_done[c] <= ctx_flush[c] && (pend[c*IW+:IW] == {IW{1'b0}}) &&
@@ -233,8 +238,9 @@ module lv_sched_admit #(
     wire [2:0] ed_need = (ctx_sync[arb_ci] && (NUM_RE > 1) && (NUM_ED > 1)) ? 3'd2 : 3'd1;
 
     wire idle_state = (state_reg == A_IDLE);
-    wire pair_ctx_ok = request_reg[pair_ci] && !ctx_flush[pair_ci] && ctx_enable[pair_ci] &&
-        ctrl_enable;
+    // A pair is one admission unit, so neither a flush nor a context disable
+    // written after its first picture splits it.
+    wire pair_ctx_ok = avail_reg[pair_ci] && ctrl_enable;
     wire start_second = idle_state && pair_pending_reg && pair_ctx_ok && (|tag_free) &&
         order_ready && (ed_avail != 3'd0);
     wire drop_pair = idle_state && pair_pending_reg && !start_second;
