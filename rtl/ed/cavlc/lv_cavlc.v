@@ -135,6 +135,8 @@ module lv_cavlc #(
     reg  [             1:0] loop_sub_reg;
     reg                     loop_y_reg;
     reg  [            31:0] pcm_low_reg;
+    reg  [            31:0] pcm_high_reg;
+    reg                     pcm_word_valid_reg;
 
     wire                    pcm_mb = (kind_reg == `LV_KIND_I_PCM);
     wire                    slice_i = (slice_type_reg == `LV_SLICE_I);
@@ -503,8 +505,12 @@ module lv_cavlc #(
     reg use_eg;
     reg advance_mb;
 
-    wire parsing = (state_reg != S_IDLE) && (state_reg != S_SETUP) &&
-        (state_reg != S_ERR) && (state_reg != S_ERR_END) && (state_reg != S_DRAIN);
+    // Bit errors are taken only in states that read the window, so a queued
+    // record word is never withdrawn.
+    wire parsing = (state_reg != S_IDLE) && (state_reg != S_SETUP) && (state_reg != S_SKIP_MB) &&
+        (state_reg != S_PCM_HDR) && (state_reg != S_PCM_DATA) && (state_reg != S_HDR) &&
+        (state_reg != S_MB_END) && (state_reg != S_ERR) && (state_reg != S_ERR_END) &&
+        (state_reg != S_DRAIN) && (state_reg != S_RESID_GO);
 
     always @(*) begin
         if (state_reg == S_RESID) begin
@@ -605,18 +611,15 @@ module lv_cavlc #(
                 end
             end
             S_PCM_DATA: begin
-                fsm_cmd_word = {pcm_bytes, pcm_low_reg};
-                if (bw_valid) begin
-                    if (!count_reg[0]) begin
+                // A sample word is queued from registers, so its valid never
+                // depends on the window.
+                fsm_cmd_valid = pcm_word_valid_reg;
+                fsm_cmd_word  = {pcm_high_reg, pcm_low_reg};
+                if (!pcm_word_valid_reg || fsm_push) begin
+                    if (count_reg == 7'd96) begin
+                        state_next = S_MB_END;
+                    end else if (bw_valid) begin
                         fsm_consume = 6'd32;
-                    end else begin
-                        fsm_cmd_valid = 1'b1;
-                        if (fsm_push) begin
-                            fsm_consume = 6'd32;
-                            if (count_reg == 7'd95) begin
-                                state_next = S_MB_END;
-                            end
-                        end
                     end
                 end
             end
@@ -820,36 +823,38 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg       <= S_IDLE;
-            slice_type_reg  <= `LV_SLICE_I;
-            first_mb_reg    <= {`LV_MBADDR_W{1'b0}};
-            nref0_reg       <= {`LV_REFIDX_W{1'b0}};
-            nref1_reg       <= {`LV_REFIDX_W{1'b0}};
-            width_reg       <= {`LV_MBX_W{1'b0}};
-            pic_size_reg    <= {`LV_MBADDR_W{1'b0}};
-            t8x8_mode_reg   <= 1'b0;
-            direct_8x8_reg  <= 1'b0;
-            addr_reg        <= {`LV_MBADDR_W{1'b0}};
-            mb_x_reg        <= {`LV_MBX_W{1'b0}};
-            rem_reg         <= {`LV_MBADDR_W{1'b0}};
-            step_reg        <= 4'd0;
-            qp_reg          <= {`LV_QP_W{1'b0}};
-            last_mb_reg     <= NO_MB;
-            run_left_reg    <= 32'd0;
-            count_reg       <= 7'd0;
-            err_reg         <= ERR_NONE;
-            eg_long_reg     <= 1'b0;
-            eg_zeros_reg    <= 5'd0;
-            sd_done         <= 1'b0;
-            sd_done_error   <= 1'b0;
-            sd_done_code    <= 16'd0;
-            sd_done_last_mb <= {`LV_MBADDR_W{1'b0}};
+            state_reg          <= S_IDLE;
+            slice_type_reg     <= `LV_SLICE_I;
+            first_mb_reg       <= {`LV_MBADDR_W{1'b0}};
+            nref0_reg          <= {`LV_REFIDX_W{1'b0}};
+            nref1_reg          <= {`LV_REFIDX_W{1'b0}};
+            width_reg          <= {`LV_MBX_W{1'b0}};
+            pic_size_reg       <= {`LV_MBADDR_W{1'b0}};
+            t8x8_mode_reg      <= 1'b0;
+            direct_8x8_reg     <= 1'b0;
+            addr_reg           <= {`LV_MBADDR_W{1'b0}};
+            mb_x_reg           <= {`LV_MBX_W{1'b0}};
+            rem_reg            <= {`LV_MBADDR_W{1'b0}};
+            step_reg           <= 4'd0;
+            qp_reg             <= {`LV_QP_W{1'b0}};
+            last_mb_reg        <= NO_MB;
+            run_left_reg       <= 32'd0;
+            count_reg          <= 7'd0;
+            err_reg            <= ERR_NONE;
+            eg_long_reg        <= 1'b0;
+            eg_zeros_reg       <= 5'd0;
+            sd_done            <= 1'b0;
+            sd_done_error      <= 1'b0;
+            sd_done_code       <= 16'd0;
+            sd_done_last_mb    <= {`LV_MBADDR_W{1'b0}};
+            pcm_word_valid_reg <= 1'b0;
         end else begin
             sd_done <= 1'b0;
             if (state_reg != state_next) begin
                 state_reg <= state_next;
                 count_reg <= 7'd0;
-            end else if (fsm_push || (fsm_consume != 6'd0) || (state_reg == S_REF) ||
+            end else if ((fsm_push && (state_reg != S_PCM_DATA)) || (fsm_consume != 6'd0) ||
+                         (state_reg == S_REF) ||
                          (state_reg == S_MVD)) begin
                 count_reg <= count_reg + 7'd1;
             end
@@ -921,6 +926,12 @@ module lv_cavlc #(
                 default: ;
             endcase
 
+            if ((state_reg == S_PCM_DATA) && (fsm_consume != 6'd0) && count_reg[0]) begin
+                pcm_word_valid_reg <= 1'b1;
+            end else if (fsm_push || (state_reg != S_PCM_DATA)) begin
+                pcm_word_valid_reg <= 1'b0;
+            end
+
             if (state_reg == S_SKIP_RUN && eg_done && bw_valid && (err_next == ERR_NONE)) begin
                 run_left_reg <= eg_code;
             end
@@ -966,6 +977,7 @@ module lv_cavlc #(
             loop_sub_reg    <= 2'd0;
             loop_y_reg      <= 1'b0;
             pcm_low_reg     <= 32'd0;
+            pcm_high_reg    <= 32'd0;
         end else if (err_next == ERR_NONE) begin
             case (state_reg)
                 S_MB_TYPE: begin
@@ -1107,8 +1119,12 @@ module lv_cavlc #(
                     end
                 end
                 S_PCM_DATA: begin
-                    if (bw_valid && !count_reg[0]) begin
-                        pcm_low_reg <= pcm_bytes;
+                    if (fsm_consume != 6'd0) begin
+                        if (count_reg[0]) begin
+                            pcm_high_reg <= pcm_bytes;
+                        end else begin
+                            pcm_low_reg <= pcm_bytes;
+                        end
                     end
                 end
                 default: ;

@@ -149,13 +149,27 @@ module lv_cavlc_emit (
     // ------------------------------------------------------------------------
     // Entry walk
     // ------------------------------------------------------------------------
-    reg       state_reg;
-    reg       bank_reg;
-    reg       eight_reg;
+    reg state_reg;
+    reg bank_reg;
+    reg eight_reg;
     reg [1:0] group_reg;
     reg [3:0] index_reg;
     reg [3:0] pos_reg;
     reg [6:0] left_reg;
+
+    // Counts and starts of the bank being walked
+    wire [19:0] walk_counts = {
+        count_reg[{bank_reg, 2'd3}],
+        count_reg[{bank_reg, 2'd2}],
+        count_reg[{bank_reg, 2'd1}],
+        count_reg[{bank_reg, 2'd0}]
+    };
+    wire [15:0] walk_starts = {
+        start_reg[{bank_reg, 2'd3}],
+        start_reg[{bank_reg, 2'd2}],
+        start_reg[{bank_reg, 2'd1}],
+        start_reg[{bank_reg, 2'd0}]
+    };
 
     // Step from one entry to the next in ascending scan order: within a group
     // the walk goes from the last decoded level back to the first, so the
@@ -164,29 +178,29 @@ module lv_cavlc_emit (
         input [1:0] group;
         input [3:0] index;
         input [3:0] pos;
-        input bank;
+        input [3:0] run;
+        input [19:0] counts;
+        input [15:0] starts;
         input eight;
-        reg     [3:0] count;
-        reg     [3:0] run;
+        reg     [3:0] last_index;
         reg     [1:0] next_group;
         reg           found;
         integer       g;
         begin
-            run = run_reg[{bank, group, index-4'd1}];
             if (index != 4'd0) begin
                 walk_step = {group, index - 4'd1, pos + 4'd1 + run};
             end else begin
                 found      = 1'b0;
                 next_group = group;
                 for (g = 3; g >= 0; g = g - 1) begin
-                    if (eight && (g > group) && (count_reg[{bank, g[1:0]}] != 5'd0)) begin
+                    if (eight && (g > group) && (counts[5*g+:5] != 5'd0)) begin
                         next_group = g[1:0];
                         found      = 1'b1;
                     end
                 end
-                // A group holds 16 levels at most, so count minus one fits four bits
-                count = count_reg[{bank, next_group}][3:0] - 4'd1;
-                walk_step = {next_group, count, start_reg[{bank, next_group}]};
+                // A group holds 16 levels at most, so its last index fits four bits
+                last_index = counts[5*next_group+:4] - 4'd1;
+                walk_step  = {next_group, last_index, starts[4*next_group+:4]};
                 if (!found) begin
                     walk_step = {group, index, pos};
                 end
@@ -196,23 +210,28 @@ module lv_cavlc_emit (
 
     function [31:0] coef_entry;
         input [1:0] group;
-        input [3:0] index;
         input [3:0] pos;
-        input bank;
+        input [15:0] level;
         input eight;
-        reg [5:0] position;
         begin
-            position = eight ? {pos, group} : {2'd0, pos};
-            coef_entry = 32'd0;
-            coef_entry[`LV_COEF_POS] = position;
-            coef_entry[`LV_COEF_LEVEL] = level_reg[{bank, group, index}];
+            coef_entry                 = 32'd0;
+            coef_entry[`LV_COEF_POS]   = eight ? {pos, group} : {2'd0, pos};
+            coef_entry[`LV_COEF_LEVEL] = level;
         end
     endfunction
 
-    wire [9:0] second = walk_step(group_reg, index_reg, pos_reg, bank_reg, eight_reg);
-    wire [9:0] third = walk_step(second[9:8], second[7:4], second[3:0], bank_reg, eight_reg);
-    wire [31:0] entry_low = coef_entry(group_reg, index_reg, pos_reg, bank_reg, eight_reg);
-    wire [31:0] entry_high = coef_entry(second[9:8], second[7:4], second[3:0], bank_reg, eight_reg);
+    wire [3:0] first_run = run_reg[{bank_reg, group_reg, index_reg-4'd1}];
+    wire [9:0] second = walk_step(
+        group_reg, index_reg, pos_reg, first_run, walk_counts, walk_starts, eight_reg
+    );
+    wire [3:0] second_run = run_reg[{bank_reg, second[9:8], second[7:4]-4'd1}];
+    wire [9:0] third = walk_step(
+        second[9:8], second[7:4], second[3:0], second_run, walk_counts, walk_starts, eight_reg
+    );
+    wire [15:0] first_level = level_reg[{bank_reg, group_reg, index_reg}];
+    wire [15:0] second_level = level_reg[{bank_reg, second[9:8], second[7:4]}];
+    wire [31:0] entry_low = coef_entry(group_reg, pos_reg, first_level, eight_reg);
+    wire [31:0] entry_high = coef_entry(second[9:8], second[3:0], second_level, eight_reg);
     wire last_pair = (left_reg <= 7'd2);
     wire [63:0] pair_word = {(left_reg >= 7'd2) ? entry_high : 32'd0, entry_low};
 
