@@ -104,6 +104,8 @@ module lv_ed #(
     reg [`LV_CYC_W-1:0] cycles_reg;
     reg wd_fired_reg;
     reg [`LV_FLAGS_W-1:0] flags_reg;
+    reg [`LV_FLAGS_W-1:0] eop_flags_reg;
+    reg eop_armed_reg;
     reg slice_seen_reg;
     reg [`LV_MBADDR_W-1:0] next_mb_reg;
     reg [`LV_MBADDR_W-1:0] slice_mbs_reg;
@@ -260,8 +262,7 @@ module lv_ed #(
     wire rec_err_axi;
     wire [`LV_MBADDR_W-1:0] rec_mb_count;
     wire [`LV_FLAGS_W-1:0] eop_flags = flags_reg |
-        (rec_err_record ? (`LV_FLAGS_W'd1 << `LV_ERRF_RECORD) : `LV_FLAGS_W'd0) |
-        (!slice_seen_reg ? (`LV_FLAGS_W'd1 << `LV_ERRF_NO_SLICE) : `LV_FLAGS_W'd0);
+        (rec_err_record ? (`LV_FLAGS_W'd1 << `LV_ERRF_RECORD) : `LV_FLAGS_W'd0);
 
     wire [63:0] eop_word;
     assign eop_word[`LV_REC_TYPE]     = `LV_REC_EOP;
@@ -269,7 +270,7 @@ module lv_ed #(
     assign eop_word[`LV_EOP_TAG]      = tag_reg;
     assign eop_word[`LV_EOP_MB_COUNT] = rec_mb_count;
     assign eop_word[29:16]            = 14'd0;
-    assign eop_word[`LV_EOP_FLAGS]    = eop_flags;
+    assign eop_word[`LV_EOP_FLAGS]    = eop_flags_reg;
 
     // ------------------------------------------------------------------------
     // Slice header parser
@@ -444,7 +445,7 @@ module lv_ed #(
     // Record word select
     // ------------------------------------------------------------------------
     wire                      own_pic = (state_reg == ED_DESC) && beat_have_reg && beat_words;
-    wire                      own_eop = (state_reg == ED_EOP);
+    wire                      own_eop = (state_reg == ED_EOP) && eop_armed_reg;
     reg                       rw_valid;
     reg  [`LV_REC_WORD_W-1:0] rw_data;
     reg                       rw_last;
@@ -537,6 +538,22 @@ module lv_ed #(
     assign abort = expired && abortable && !wd_fired_reg;
 
     // ------------------------------------------------------------------------
+    // Error flags raised in this cycle
+    // ------------------------------------------------------------------------
+    localparam [`LV_FLAGS_W-1:0] FLAG_ONE = {{(`LV_FLAGS_W - 1) {1'b0}}, 1'b1};
+
+    // Only a fully scanned buffer can be said to hold no slice
+    wire no_slice = (state_reg == ED_NAL) && bw_end && !slice_seen_reg && !abort;
+    wire hdr_failed = (state_reg == ED_HDR) && hdr_done && hdr_error;
+    wire data_failed = (state_reg == ED_DATA) && sd_done && sd_done_error;
+    wire [`LV_FLAGS_W-1:0] flags_set =
+        (bsr_axi_error ? (FLAG_ONE << `LV_ERRF_AXI) : {`LV_FLAGS_W{1'b0}}) |
+        (no_slice ? (FLAG_ONE << `LV_ERRF_NO_SLICE) : {`LV_FLAGS_W{1'b0}}) |
+        (abort ? (FLAG_ONE << `LV_ERRF_WD_ED) : {`LV_FLAGS_W{1'b0}}) |
+        (hdr_failed ? hdr_code : {`LV_FLAGS_W{1'b0}}) |
+        (data_failed ? sd_done_code : {`LV_FLAGS_W{1'b0}});
+
+    // ------------------------------------------------------------------------
     // Sequencer
     // ------------------------------------------------------------------------
     wire [`LV_MBADDR_W-1:0] slice_last_next = sd_done_last_mb + 1'b1;
@@ -550,6 +567,8 @@ module lv_ed #(
             cycles_reg           <= {`LV_CYC_W{1'b0}};
             wd_fired_reg         <= 1'b0;
             flags_reg            <= {`LV_FLAGS_W{1'b0}};
+            eop_flags_reg        <= {`LV_FLAGS_W{1'b0}};
+            eop_armed_reg        <= 1'b0;
             slice_seen_reg       <= 1'b0;
             next_mb_reg          <= {`LV_MBADDR_W{1'b0}};
             slice_mbs_reg        <= {`LV_MBADDR_W{1'b0}};
@@ -580,9 +599,9 @@ module lv_ed #(
                 cycles_reg <= cycles_reg + 1'b1;
             end
 
-            // AXI errors on the bitstream reads
-            if (bsr_axi_error) begin
-                flags_reg[`LV_ERRF_AXI] <= 1'b1;
+            // Error flags of the picture
+            if (state_reg != ED_IDLE) begin
+                flags_reg <= flags_reg | flags_set;
             end
 
             case (state_reg)
@@ -668,7 +687,6 @@ module lv_ed #(
                         state_reg <= ED_EOP;
                     end else if (hdr_done) begin
                         if (hdr_error) begin
-                            flags_reg <= flags_reg | hdr_code;
                             state_reg <= ED_NEXT;
                         end else begin
                             // Skipped slices report done without a start
@@ -682,9 +700,6 @@ module lv_ed #(
                         state_reg <= ED_EOP;
                     end else if (sd_done) begin
                         state_reg <= ED_NEXT;
-                        if (sd_done_error) begin
-                            flags_reg <= flags_reg | sd_done_code;
-                        end
                         // The next slice starts above the last MB written
                         if (rec_mb_count != slice_mbs_reg) begin
                             next_mb_reg <= slice_last_next;
@@ -699,8 +714,14 @@ module lv_ed #(
                 end
 
                 ED_EOP: begin
+                    // The flags are frozen a cycle ahead, so the word holds while it waits
+                    eop_armed_reg <= 1'b1;
+                    if (!eop_armed_reg) begin
+                        eop_flags_reg <= eop_flags | flags_set;
+                    end
                     if (rw_take) begin
-                        state_reg <= ED_FLUSH;
+                        state_reg     <= ED_FLUSH;
+                        eop_armed_reg <= 1'b0;
                     end
                 end
 
@@ -725,7 +746,6 @@ module lv_ed #(
 
             if (abort) begin
                 wd_fired_reg <= 1'b1;
-                flags_reg[`LV_ERRF_WD_ED] <= 1'b1;
             end
         end
     end
