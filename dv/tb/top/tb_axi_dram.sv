@@ -327,7 +327,8 @@ module tb_axi_dram #(
                         if (beat.strb[b] && $isunknown(beat.data[8*b+:8])) begin
                             unknown_writes++;
                             if (unknown_writes <= 8)
-                                $display("dram: unknown write data at %h", burst.addr + n * BYTES + b);
+                                $display("dram: unknown write data at %h",
+                                         burst.addr + n * BYTES + b);
                             break;
                         end
                     end
@@ -376,32 +377,52 @@ module tb_axi_dram #(
     ar_4k :
     assert property (@(posedge clk) disable iff (!rst_n)
         s_axi_arvalid |-> !crosses_4k(s_axi_araddr, s_axi_arlen))
-    else $error("dram: read burst at %h, len %0d crosses 4 KB", s_axi_araddr, s_axi_arlen);
+    else $error("dram: read burst at %h, len %0d crosses 4 KB",
+                $sampled(s_axi_araddr), $sampled(s_axi_arlen));
 
     aw_4k :
     assert property (@(posedge clk) disable iff (!rst_n)
         s_axi_awvalid |-> !crosses_4k(s_axi_awaddr, s_axi_awlen))
-    else $error("dram: write burst at %h, len %0d crosses 4 KB", s_axi_awaddr, s_axi_awlen);
+    else $error("dram: write burst at %h, len %0d crosses 4 KB",
+                $sampled(s_axi_awaddr), $sampled(s_axi_awlen));
+
+    // every burst of the block stays inside one 256-byte aligned block
+    function automatic bit leaves_block(logic [AW-1:0] address, logic [7:0] len);
+        return ({24'd0, address[7:0]} + (int'(len) + 1) * BYTES) > 256;
+    endfunction
+
+    ar_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_axi_arvalid |-> !leaves_block(s_axi_araddr, s_axi_arlen))
+    else $error("dram: read burst at %h, len %0d leaves its 256-byte block", $sampled(s_axi_araddr),
+                $sampled(s_axi_arlen));
+
+    aw_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_axi_awvalid |-> !leaves_block(s_axi_awaddr, s_axi_awlen))
+    else $error("dram: write burst at %h, len %0d leaves its 256-byte block",
+                $sampled(s_axi_awaddr),
+                $sampled(s_axi_awlen));
 
     ar_len :
     assert property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid |-> s_axi_arlen <= 8'd15)
-    else $error("dram: read burst length %0d over 16 beats", s_axi_arlen + 1);
+    else $error("dram: read burst length %0d over 16 beats", $sampled(s_axi_arlen) + 1);
 
     aw_len :
     assert property (@(posedge clk) disable iff (!rst_n) s_axi_awvalid |-> s_axi_awlen <= 8'd15)
-    else $error("dram: write burst length %0d over 16 beats", s_axi_awlen + 1);
+    else $error("dram: write burst length %0d over 16 beats", $sampled(s_axi_awlen) + 1);
 
     ar_form :
     assert property (@(posedge clk) disable iff (!rst_n)
         s_axi_arvalid |-> s_axi_arburst == BURST_INCR && s_axi_arsize == SIZE_LOG2 &&
             s_axi_araddr[SIZE_LOG2-1:0] == '0)
-    else $error("dram: read burst type, size or alignment wrong at %h", s_axi_araddr);
+    else $error("dram: read burst type, size or alignment wrong at %h", $sampled(s_axi_araddr));
 
     aw_form :
     assert property (@(posedge clk) disable iff (!rst_n)
         s_axi_awvalid |-> s_axi_awburst == BURST_INCR && s_axi_awsize == SIZE_LOG2 &&
             s_axi_awaddr[SIZE_LOG2-1:0] == '0)
-    else $error("dram: write burst type, size or alignment wrong at %h", s_axi_awaddr);
+    else $error("dram: write burst type, size or alignment wrong at %h", $sampled(s_axi_awaddr));
 
     ar_hold :
     assert property (@(posedge clk) disable iff (!rst_n)

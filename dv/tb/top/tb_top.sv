@@ -242,6 +242,48 @@ module tb_top;
         end
     end
 
+    // Fixed attributes and requester indices of the memory port
+`ifdef LV_TB_EDGE
+    localparam logic [3:0] RID_UNUSED = `LV_RID_L2;
+`else
+    localparam logic [3:0] RID_UNUSED = `LV_RID_REF0;
+`endif
+
+    ar_attributes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_arvalid |-> m_axi_arlock == 1'b0 && m_axi_arcache == 4'b0011 &&
+            m_axi_arprot == 3'b000)
+    else $error("read attributes lock %b cache %b prot %b",
+                $sampled(m_axi_arlock), $sampled(m_axi_arcache),
+                $sampled(m_axi_arprot));
+
+    aw_attributes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid |-> m_axi_awlock == 1'b0 && m_axi_awcache == 4'b0011 &&
+            m_axi_awprot == 3'b000)
+    else $error("write attributes lock %b cache %b prot %b",
+                $sampled(m_axi_awlock), $sampled(m_axi_awcache),
+                $sampled(m_axi_awprot));
+
+    ar_requester :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_arvalid |-> m_axi_arid[IW-1:2] <= `LV_RID_L2 &&
+            m_axi_arid[IW-1:2] != RID_UNUSED && m_axi_arid[IW-1:2] != RID_UNUSED + 4'd1)
+    else $error("read ID %h names no requester of this build", $sampled(m_axi_arid));
+
+    aw_requester :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_axi_awvalid |-> m_axi_awid[IW-1:2] <= `LV_WID_RC0 + 4'd1)
+    else $error("write ID %h names no requester", $sampled(m_axi_awid));
+
+    // no port accepts or presents a transfer while in reset
+    reset_quiet :
+    assert property (@(posedge clk)
+        !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+            !s_axil_rvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
+            !m_axi_bready && !m_axi_rready && !irq)
+    else $error("a port is active during reset");
+
     irq_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
     else $error("irq unknown after reset");
@@ -480,10 +522,10 @@ module tb_top;
                            st_exp[found].anyof));
             return;
         end
-        $display("[%0d] ctx %0d status %0d: result %0d reject %0d flags %h mbs %0d+%0d cycles %0d,%0d",
+        $display("[%0d] ctx %0d status %0d: result %0d reject %0d flags %h mbs %0d+%0d %s %0d,%0d",
                  cycles, ctx, st_exp[found].seq,
                  seen[`LV_ST_W0_RESULT], seen[`LV_ST_W0_REJECT], seen[63:32],
-                 seen[32*`LV_ST_WORD_DECODED+:32], seen[32*`LV_ST_WORD_CONCEALED+:32],
+                 seen[32*`LV_ST_WORD_DECODED+:32], seen[32*`LV_ST_WORD_CONCEALED+:32], "cycles",
                  seen[32*`LV_ST_WORD_ED_CYCLES+:32], seen[32*`LV_ST_WORD_RE_CYCLES+:32]);
         pass();
     endtask
