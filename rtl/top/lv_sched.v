@@ -220,6 +220,9 @@ module lv_sched #(
     wire                    bt_done_error;
     wire    [         15:0] bt_done_pages;
     wire    [    TAG_W-1:0] info_tag;
+    // A picture whose output slot was taken over by a later admission leaves
+    // the buffer table entry to the newer picture.
+    reg     [     TAGS-1:0] superseded_reg;
 
     lv_sched_admit #(
         .NUM_ED        (NUM_ED),
@@ -307,7 +310,8 @@ module lv_sched #(
         .bt_done_compressed(bt_done_compressed),
         .bt_done_error     (bt_done_error),
         .bt_done_pages     (bt_done_pages),
-        .bt_done_tag       (info_tag)
+        .bt_done_tag       (info_tag),
+        .bt_done_skip      (superseded_reg[info_tag])
     );
 
     // ------------------------------------------------------------------------
@@ -912,7 +916,20 @@ module lv_sched #(
             t_started_reg    <= {TAGS{1'b0}};
             t_ed_done_reg    <= {TAGS{1'b0}};
             t_re_done_reg    <= {TAGS{1'b0}};
+            superseded_reg   <= {TAGS{1'b0}};
         end else begin
+            if (tag_claim) begin
+                superseded_reg[tag_claim_id] <= 1'b0;
+            end
+            if (pic_valid) begin
+                for (t = 0; t < TAGS; t = t + 1) begin
+                    if (tag_used_reg[t] && (t[TAG_W-1:0] != pic_tag) &&
+                        (t_ctx_reg[t*CTX_W+:CTX_W] == pic_ctx) &&
+                        (t_slot_reg[t*SLOT_W+:SLOT_W] == pic_out_slot)) begin
+                        superseded_reg[t] <= 1'b1;
+                    end
+                end
+            end
             if (tag_claim) begin
                 tag_used_reg[tag_claim_id] <= 1'b1;
             end
@@ -963,7 +980,7 @@ module lv_sched #(
 
     assign sched_idle = admit_idle && status_idle && (tag_used_reg == {TAGS{1'b0}});
 
-    wire unused_sched = &{1'b0, stat_adv_index, ed_left[TAG_W+1:3], m_stat_bid, re_done_tag, ed_done_mbs, t_ctx_reg, ed_pick, fence_clear_reg, pic_desc_addr[9:0],
+    wire unused_sched = &{1'b0, stat_adv_index, ed_left[TAG_W+1:3], m_stat_bid, re_done_tag, ed_done_mbs, ed_pick, fence_clear_reg, pic_desc_addr[9:0],
         pic_out_base[11:0]};
 
 endmodule

@@ -107,7 +107,8 @@ module lv_sched_admit #(
     input  wire                  bt_done_compressed,
     input  wire                  bt_done_error,
     input  wire [          15:0] bt_done_pages,
-    input  wire [ `LV_TAG_W-1:0] bt_done_tag
+    input  wire [ `LV_TAG_W-1:0] bt_done_tag,
+    input  wire                  bt_done_skip
 );
 
     // ------------------------------------------------------------------------
@@ -469,13 +470,11 @@ module lv_sched_admit #(
     // Buffer table
     // ------------------------------------------------------------------------
     reg [NUM_CTX*SLOTS-1:0] slot_valid_reg;
-    reg [TAGS-1:0] superseded_reg;
     reg [4:0] ref_step_reg;
     wire refs_state = (state_reg == A_REFS);
     wire decide_state = (state_reg == A_DECIDE);
     wire [SLOT_W-1:0] out_slot = d_out_slot_reg[SLOT_W-1:0];
-    wire [       SLOT_W-1:0] read_slot = ref_step_reg[4] ? out_slot :
-        d_dpb_slot_reg[ref_step_reg[3:0]*SLOT_W+:SLOT_W];
+    wire [SLOT_W-1:0] read_slot = d_dpb_slot_reg[ref_step_reg[3:0]*SLOT_W+:SLOT_W];
     wire [BT_W-1:0] bt_rd_data;
     wire accept;
     wire out_compressed = ctrl_rc_en && (HAS_L2 != 0);
@@ -487,7 +486,7 @@ module lv_sched_admit #(
 
     wire bt_done_take = bt_done_valid && bt_done_ready;
     wire bt_admit_write = decide_state && accept;
-    wire bt_wr_en = bt_admit_write || (bt_done_take && !superseded_reg[bt_done_tag]);
+    wire bt_wr_en = bt_admit_write || (bt_done_take && !bt_done_skip);
     wire [BT_AW-1:0] bt_wr_addr = bt_admit_write ? {ci, out_slot} :
         {bt_done_ctx[CI_W-1:0], bt_done_slot};
     wire [BT_W-1:0] bt_wr_data = bt_admit_write ?
@@ -516,8 +515,6 @@ module lv_sched_admit #(
     reg ref_error_reg;
     reg [TAGS-1:0] depends_reg;
     reg [SLOTS-1:0] ref_mask_reg;
-    reg out_pending_reg;
-    reg [TAG_W-1:0] out_writer_reg;
 
     wire [SLOT_W-1:0] scan_slot = d_dpb_slot_reg[scan_step_reg[3:0]*SLOT_W+:SLOT_W];
     wire scan_present = scan_valid_reg && !scan_step_reg[4] && used_reg[scan_step_reg[3:0]];
@@ -542,13 +539,8 @@ module lv_sched_admit #(
             ref_error_reg   <= 1'b0;
             depends_reg     <= {TAGS{1'b0}};
             ref_mask_reg    <= {SLOTS{1'b0}};
-            out_pending_reg <= 1'b0;
-            out_writer_reg  <= {TAG_W{1'b0}};
         end else if (scan_valid_reg) begin
-            if (scan_step_reg[4]) begin
-                out_pending_reg <= bt_pending;
-                out_writer_reg  <= bt_writer;
-            end else if (scan_present) begin
+            if (scan_present) begin
                 ref_mask_reg[scan_slot] <= 1'b1;
                 if (scan_slot == out_slot) begin
                     ref_self_reg <= 1'b1;
@@ -764,10 +756,8 @@ module lv_sched_admit #(
                     end
                 end
                 A_REFS: begin
-                    // The output slot is read at step 16 and its entry lands one
-                    // cycle later, so the decision waits one more step.
                     ref_step_reg <= ref_step_reg + 1'b1;
-                    if (ref_step_reg == 5'd17) begin
+                    if (ref_step_reg == 5'd16) begin
                         state_reg <= A_DECIDE;
                     end
                 end
@@ -802,7 +792,6 @@ module lv_sched_admit #(
         if (!rst_n) begin
             outstanding_reg <= {(NUM_CTX * OST_W) {1'b0}};
             slot_valid_reg  <= {(NUM_CTX * SLOTS) {1'b0}};
-            superseded_reg  <= {TAGS{1'b0}};
         end else begin
             for (c = 0; c < NUM_CTX; c = c + 1) begin
                 if ((order_valid && (order_ctx == c[CTX_W-1:0])) &&
@@ -815,14 +804,8 @@ module lv_sched_admit #(
             end
             if (decide_state && accept) begin
                 slot_valid_reg[{ci, out_slot}] <= 1'b1;
-                if (out_pending_reg && (out_writer_reg != tag_reg)) begin
-                    superseded_reg[out_writer_reg] <= 1'b1;
-                end
             end else if (decide_state && reject_invalidates) begin
                 slot_valid_reg[{ci, out_slot}] <= 1'b0;
-            end
-            if (tag_claim) begin
-                superseded_reg[free_tag] <= 1'b0;
             end
         end
     end
