@@ -187,7 +187,7 @@ module lv_mvd_chk (
     a_mvs_hold: assume property (@(posedge clk) disable iff (!rst_n)
         (s_mvs_valid && !s_mvs_ready) |=> s_mvs_valid);
     a_state: assert property (@(posedge clk) disable iff (!rst_n)
-        state_reg <= 3'd6);
+        state_reg <= 3'd5);
 
 endmodule
 

@@ -84,10 +84,9 @@ module lv_mvd #(
     localparam STATE_IDLE = 3'd0;
     localparam STATE_READ_FIRST = 3'd1;
     localparam STATE_LOADED = 3'd2;
-    localparam STATE_FETCH = 3'd3;
-    localparam STATE_COMPUTE = 3'd4;
-    localparam STATE_DRAIN = 3'd5;
-    localparam STATE_FINISH = 3'd6;
+    localparam STATE_WALK = 3'd3;
+    localparam STATE_DRAIN = 3'd4;
+    localparam STATE_FINISH = 3'd5;
 
     reg [2:0] state_reg;
 
@@ -450,19 +449,54 @@ module lv_mvd #(
     reg [31:0] mvd_high_reg;
     reg mvd_high_valid_reg;
 
-    wire fetch_state = (state_reg == STATE_FETCH);
+    // The walk fetches partition n+1 while partition n is computed, and n's
+    // result is forwarded to any neighbour of n+1 that it covers.
+    reg comp_valid_reg;
+    reg fetched_all_reg;
+    wire walk_state = (state_reg == STATE_WALK);
+    wire job_in_ready;
+    wire compute_go = walk_state && comp_valid_reg && job_in_ready;
+    wire fetch_state = walk_state && !fetched_all_reg;
     wire need_word = is_inter && !mvd_high_valid_reg && !group_done_reg;
-    wire fetch_go = fetch_state && (!need_word || s_mvs_valid);
-    wire fetch_pop = fetch_state && need_word && s_mvs_valid;
+    wire fetch_go = fetch_state && (!need_word || s_mvs_valid) && (!comp_valid_reg || compute_go);
+    wire fetch_pop = fetch_go && need_word;
     wire [VEC_W-1:0] fetch_mvd = !is_inter ? {VEC_W{1'b0}} :
         (mvd_high_valid_reg ? mvd_high_reg : (group_done_reg ? {VEC_W{1'b0}} : s_mvs_data[31:0]));
 
+    function covered_by;
+        input signed [3:0] nx;
+        input signed [3:0] ny;
+        input [1:0] x;
+        input [1:0] y;
+        input [1:0] w;
+        input [1:0] h;
+        begin
+            covered_by = (nx >= 0) && (ny >= 0) && (nx < 4) && (ny < 4)
+                && (nx[1:0] >= x) && ({1'b0, nx[1:0]} <= {1'b0, x} + {1'b0, w})
+                && (ny[1:0] >= y) && ({1'b0, ny[1:0]} <= {1'b0, y} + {1'b0, h});
+        end
+    endfunction
+
+    wire [BLOCK_W:0] forward_block;
+    wire forward_a = compute_go && covered_by(
+        x_left, y_here, fetch_x_reg, fetch_y_reg, fetch_w_reg, fetch_h_reg
+    );
+    wire forward_b = compute_go && covered_by(
+        x_here, y_above, fetch_x_reg, fetch_y_reg, fetch_w_reg, fetch_h_reg
+    );
+    wire forward_c = compute_go && covered_by(
+        x_right, y_above, fetch_x_reg, fetch_y_reg, fetch_w_reg, fetch_h_reg
+    );
+    wire forward_d = compute_go && covered_by(
+        x_left, y_above, fetch_x_reg, fetch_y_reg, fetch_w_reg, fetch_h_reg
+    );
+
     always @(posedge clk) begin
         if (fetch_go) begin
-            nb_a_reg        <= fetch_a;
-            nb_b_reg        <= fetch_b;
-            nb_c_reg        <= fetch_c;
-            nb_d_reg        <= fetch_d;
+            nb_a_reg        <= forward_a ? forward_block : fetch_a;
+            nb_b_reg        <= forward_b ? forward_block : fetch_b;
+            nb_c_reg        <= forward_c ? forward_block : fetch_c;
+            nb_d_reg        <= forward_d ? forward_block : fetch_d;
             mvd_reg         <= fetch_mvd;
             fetch_x_reg     <= part_x;
             fetch_y_reg     <= part_y;
@@ -510,9 +544,6 @@ module lv_mvd #(
     // ------------------------------------------------------------------------
     // Job output
     // ------------------------------------------------------------------------
-    wire job_in_ready;
-    wire compute_state = (state_reg == STATE_COMPUTE);
-    wire compute_go = compute_state && job_in_ready;
     wire [3:0] job_entry = is_copy ? conceal_ref[3:0] : list0_reg[4*fetch_ref_reg+:4];
     wire [JOB_W-1:0] job_in = {
         job_entry,
@@ -570,9 +601,10 @@ module lv_mvd #(
     // Current block update
     // ------------------------------------------------------------------------
     wire [BLOCK_W-1:0] written_block = {1'b0, fetch_ref_reg, final_mv};
-    reg  [       15:0] covered;
-    reg  [        1:0] block_x;
-    reg  [        1:0] block_y;
+    assign forward_block = {1'b1, written_block};
+    reg [15:0] covered;
+    reg [ 1:0] block_x;
+    reg [ 1:0] block_y;
     always @(*) begin
         for (block = 0; block < 16; block = block + 1) begin
             block_x = block[1:0];
@@ -629,28 +661,11 @@ module lv_mvd #(
                     state_reg <= STATE_LOADED;
                 end
                 STATE_LOADED: begin
-                    state_reg <= has_parts ? STATE_FETCH : STATE_DRAIN;
+                    state_reg <= has_parts ? STATE_WALK : STATE_DRAIN;
                 end
-                STATE_FETCH: begin
-                    if (fetch_go) begin
-                        state_reg <= STATE_COMPUTE;
-                        if (fetch_pop) begin
-                            group_done_reg     <= s_mvs_last;
-                            mvd_high_valid_reg <= 1'b1;
-                        end else begin
-                            mvd_high_valid_reg <= 1'b0;
-                        end
-                        if (last_sub) begin
-                            sub_reg  <= 2'd0;
-                            quad_reg <= quad_reg + 1'b1;
-                        end else begin
-                            sub_reg <= sub_reg + 1'b1;
-                        end
-                    end
-                end
-                STATE_COMPUTE: begin
-                    if (compute_go) begin
-                        state_reg <= fetch_last_reg ? STATE_DRAIN : STATE_FETCH;
+                STATE_WALK: begin
+                    if (compute_go && fetch_last_reg) begin
+                        state_reg <= STATE_DRAIN;
                     end
                 end
                 STATE_DRAIN: begin
@@ -670,6 +685,37 @@ module lv_mvd #(
                     state_reg <= STATE_IDLE;
                 end
             endcase
+            if (fetch_go) begin
+                if (fetch_pop) begin
+                    group_done_reg     <= s_mvs_last;
+                    mvd_high_valid_reg <= 1'b1;
+                end else begin
+                    mvd_high_valid_reg <= 1'b0;
+                end
+                if (last_sub) begin
+                    sub_reg  <= 2'd0;
+                    quad_reg <= quad_reg + 1'b1;
+                end else begin
+                    sub_reg <= sub_reg + 1'b1;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            comp_valid_reg  <= 1'b0;
+            fetched_all_reg <= 1'b0;
+        end else if (mb_start) begin
+            comp_valid_reg  <= 1'b0;
+            fetched_all_reg <= 1'b0;
+        end else begin
+            if (fetch_go) begin
+                comp_valid_reg  <= 1'b1;
+                fetched_all_reg <= last_part;
+            end else if (compute_go) begin
+                comp_valid_reg <= 1'b0;
+            end
         end
     end
 
