@@ -555,8 +555,8 @@ module lv_sched #(
     assign re_ref_wr_index      = rd_scan_index_reg;
     assign re_ref_wr_base       = {scan_base, 12'd0};
     assign re_ref_wr_present    = scan_present;
-    assign re_ref_wr_compressed = ref_ram_rd_data[BASE_W+2];
-    assign re_ref_wr_error      = ref_ram_rd_data[BASE_W+1];
+    assign re_ref_wr_compressed = ref_ram_rd_data[REF_W-2];
+    assign re_ref_wr_error      = ref_ram_rd_data[REF_W-3];
     assign re_ref_wr_fenced     = scan_fenced;
 
     wire re_start_take = |(re_start_valid & re_start_ready);
