@@ -73,7 +73,6 @@ module lv_iqit (
 
     // Walker states
     localparam W_IDLE = 4'd0;
-    localparam W_SETUP = 4'd1;
     localparam W_LDC = 4'd2;
     localparam W_LUMA = 4'd3;
     localparam W_CDC = 4'd4;
@@ -122,8 +121,6 @@ module lv_iqit (
     reg t8x8_reg;
     reg intra_reg;
     reg [`LV_QP_W-1:0] qp_reg;
-    reg [5:0] qpi_cb_reg;
-    reg [5:0] qpi_cr_reg;
     reg [5:0] qp_cb_reg;
     reg [5:0] qp_cr_reg;
 
@@ -222,20 +219,7 @@ module lv_iqit (
         consume       = 1'b0;
         state_next    = state_reg;
         case (state_reg)
-            W_IDLE: begin
-                if (s_mbi_valid && order_ready) begin
-                    state_next = W_SETUP;
-                end
-            end
-            W_SETUP: begin
-                if (kind_reg == `LV_KIND_I_PCM) begin
-                    state_next = W_PCM_FILL;
-                end else if (is_i16) begin
-                    state_next = W_LDC;
-                end else begin
-                    state_next = W_LUMA;
-                end
-            end
+            W_IDLE:  ;
             W_LDC: begin
                 iss_kind      = KIND_DCL;
                 iss_mode      = MODE_DC;
@@ -294,7 +278,7 @@ module lv_iqit (
                     iss_valid = 1'b1;
                     consume   = 1'b1;
                 end else if (head_known) begin
-                    state_next = (cdc_seen_reg != 2'b00) ? W_BUBBLE : W_CHROMA;
+                    state_next = W_CHROMA;
                 end
             end
             W_CHROMA: begin
@@ -360,22 +344,25 @@ module lv_iqit (
     end
 
     assign s_coef_ready = advance && consume;
-    assign s_mbi_ready  = (state_reg == W_IDLE) && order_ready;
+    // The next MB is taken while the last beats of this one leave
+    assign s_mbi_ready  = ((state_reg == W_IDLE) || (state_reg == W_END && mb_done_reg)) &&
+        order_ready;
+    wire mbi_take = s_mbi_valid && s_mbi_ready;
+    wire [5:0] mbi_qpi_cb = clip_qp(sum_cb);
+    wire [5:0] mbi_qpi_cr = clip_qp(sum_cr);
+    wire [3:0] first_state = (mbi_kind == `LV_KIND_I_PCM) ? W_PCM_FILL :
+        (mbi_kind == `LV_KIND_I_16X16) ? W_LDC : W_LUMA;
 
     always @(posedge clk) begin
-        if (state_reg == W_IDLE && s_mbi_valid && order_ready) begin
+        if (mbi_take) begin
             kind_reg <= mbi_kind;
             t8x8_reg   <= s_mbi_data[`LV_MBI_T8X8] && (mbi_kind != `LV_KIND_I_16X16) &&
                 (mbi_kind != `LV_KIND_I_PCM);
             intra_reg  <= (mbi_kind == `LV_KIND_I_NXN) || (mbi_kind == `LV_KIND_I_16X16) ||
                 (mbi_kind == `LV_KIND_I_PCM);
             qp_reg <= mbi_qp;
-            qpi_cb_reg <= clip_qp(sum_cb);
-            qpi_cr_reg <= clip_qp(sum_cr);
-        end
-        if (state_reg == W_SETUP) begin
-            qp_cb_reg <= QPC[6*qpi_cb_reg+:6];
-            qp_cr_reg <= QPC[6*qpi_cr_reg+:6];
+            qp_cb_reg <= QPC[6*mbi_qpi_cb+:6];
+            qp_cr_reg <= QPC[6*mbi_qpi_cr+:6];
         end
         if (advance && state_reg == W_PCM_FILL && s_coef_valid) begin
             for (k = 0; k < 8; k = k + 1) begin
@@ -398,9 +385,9 @@ module lv_iqit (
             pcm_part_reg     <= 2'd0;
             pcm_count_reg    <= 4'd0;
             list_rd_bank_reg <= 1'b1;
-        end else if (state_reg == W_IDLE) begin
-            if (s_mbi_valid && order_ready) begin
-                state_reg     <= W_SETUP;
+        end else if (mbi_take) begin
+            begin
+                state_reg     <= first_state;
                 blk_reg       <= 5'd0;
                 beat_reg      <= 3'd0;
                 consuming_reg <= 1'b0;
@@ -422,7 +409,7 @@ module lv_iqit (
                 W_LDC: begin
                     if (iss_valid && s_coef_blk_last) begin
                         ldc_seen_reg <= 1'b1;
-                        bubble_reg   <= 2'd2;
+                        bubble_reg   <= 2'd0;
                         return_reg   <= W_LUMA;
                     end
                 end
@@ -440,9 +427,6 @@ module lv_iqit (
                 W_CDC: begin
                     if (iss_valid) begin
                         cdc_seen_reg[iss_blk[2]] <= 1'b1;
-                    end else if (head_known) begin
-                        bubble_reg <= 2'd2;
-                        return_reg <= W_CHROMA;
                     end
                 end
                 W_PCM_FILL: begin
@@ -773,7 +757,7 @@ module lv_iqit (
     ) u_order (
         .clk(clk),
         .rst_n(rst_n),
-        .s_valid(state_reg == W_IDLE && s_mbi_valid && order_ready),
+        .s_valid(mbi_take),
         .s_ready(order_ready),
         .s_data (s_mbi_data[`LV_MBI_T8X8] && (mbi_kind != `LV_KIND_I_16X16) &&
                  (mbi_kind != `LV_KIND_I_PCM)),

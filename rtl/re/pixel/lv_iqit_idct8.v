@@ -30,31 +30,38 @@ module lv_iqit_idct8 (
     reg           out_busy_reg;
     reg     [1:0] out_sub_reg;
     reg     [1:0] blk8_reg;
+    reg     [1:0] pending_blk8_reg;
     reg           zero_reg;
 
     wire          out_take = out_busy_reg && m_ready;
-    assign can_launch = (step_reg == 3'd0) && !out_busy_reg;
+    // The column results wait in the units while the previous block still leaves
+    wire          hold = (step_reg == 3'd4) && out_busy_reg;
+    assign can_launch = (step_reg == 3'd0) && !(launch_zero && out_busy_reg);
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            step_reg     <= 3'd0;
-            out_busy_reg <= 1'b0;
-            out_sub_reg  <= 2'd0;
-            blk8_reg     <= 2'd0;
-            zero_reg     <= 1'b0;
+            step_reg         <= 3'd0;
+            out_busy_reg     <= 1'b0;
+            out_sub_reg      <= 2'd0;
+            blk8_reg         <= 2'd0;
+            pending_blk8_reg <= 2'd0;
+            zero_reg         <= 1'b0;
         end else begin
             if (launch && can_launch) begin
-                blk8_reg <= launch_blk8;
-                zero_reg <= launch_zero;
                 if (launch_zero) begin
+                    blk8_reg     <= launch_blk8;
+                    zero_reg     <= 1'b1;
                     out_busy_reg <= 1'b1;
                 end else begin
-                    step_reg <= 3'd1;
+                    pending_blk8_reg <= launch_blk8;
+                    step_reg         <= 3'd1;
                 end
-            end else if (step_reg == 3'd4) begin
+            end else if (step_reg == 3'd4 && !out_busy_reg) begin
                 step_reg     <= 3'd0;
                 out_busy_reg <= 1'b1;
-            end else if (step_reg != 3'd0) begin
+                blk8_reg     <= pending_blk8_reg;
+                zero_reg     <= 1'b0;
+            end else if (step_reg != 3'd0 && step_reg != 3'd4) begin
                 step_reg <= step_reg + 3'd1;
             end
             if (out_take) begin
@@ -81,7 +88,7 @@ module lv_iqit_idct8 (
             end
             lv_iqit_idct8_1d u_unit (
                 .clk       (clk),
-                .enable    (1'b1),
+                .enable    (!hold),
                 .in_values (unit_in),
                 .out_values(unit_out[g])
             );
@@ -102,7 +109,7 @@ module lv_iqit_idct8 (
                 wire signed [23:0] scaled = full >>> 6;
                 // verilator lint_on UNUSEDSIGNAL
                 always @(posedge clk) begin
-                    if (step_reg == 3'd4) begin
+                    if (step_reg == 3'd4 && !out_busy_reg) begin
                         result_reg[8*h+g] <= scaled[`LV_RES_W-1:0];
                     end else if (launch && can_launch && launch_zero) begin
                         result_reg[8*h+g] <= {`LV_RES_W{1'b0}};
