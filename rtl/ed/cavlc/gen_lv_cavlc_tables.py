@@ -231,9 +231,9 @@ def main():
     # coded_block_pattern: {chroma[1:0], luma[3:0]}
     for name, table in (("cbp_intra_map", CBP_INTRA), ("cbp_inter_map", CBP_INTER)):
         out.append("function [5:0] %s;" % name)
-        out.append("    input [5:0] code_num;")
+        out.append("    input [5:0] code_index;")
         out.append("    begin")
-        out.append("        case (code_num)")
+        out.append("        case (code_index)")
         for k, v in enumerate(table):
             out.append("            6'd%d: %s = 6'd%d;" % (k, name, v))
         out.append("            default: %s = 6'd0;" % name)

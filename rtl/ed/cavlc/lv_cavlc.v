@@ -44,8 +44,6 @@ module lv_cavlc #(
     output wire                      m_rw_last
 );
 
-    `include "lv_cavlc_tables.vh"
-
     // ------------------------------------------------------------------------
     // States
     // ------------------------------------------------------------------------
@@ -111,36 +109,44 @@ module lv_cavlc #(
     reg                     eg_long_reg;
     reg  [             4:0] eg_zeros_reg;
 
-    reg  [  `LV_KIND_W-1:0] kind_reg;
-    reg  [             1:0] part_reg;
-    reg  [             1:0] pred0_reg;
-    reg  [             1:0] pred1_reg;
-    reg  [             2:0] nparts_reg;
-    reg                     intra_nxn_reg;
-    reg                     ref0_reg;
-    reg                     t8x8_reg;
-    reg  [             3:0] cbp_luma_reg;
-    reg  [             1:0] cbp_chroma_reg;
-    reg  [             1:0] i16_mode_reg;
-    reg  [             1:0] chroma_mode_reg;
-    reg  [            15:0] sub_reg;
-    reg  [            39:0] ref_reg;
-    reg  [            63:0] modes_reg;
-    reg  [             5:0] nmvd_reg;
-    reg  [            15:0] mvd_x_reg;
-    reg  [            31:0] mvd_reg                                   [0:31];
-    reg                     small_sub_reg;
-    reg                     list_reg;
-    reg  [             1:0] loop_part_reg;
-    reg  [             1:0] loop_sub_reg;
-    reg                     loop_y_reg;
     reg  [            31:0] pcm_low_reg;
     reg  [            31:0] pcm_high_reg;
     reg                     pcm_word_valid_reg;
 
-    wire                    pcm_mb = (kind_reg == `LV_KIND_I_PCM);
     wire                    slice_i = (slice_type_reg == `LV_SLICE_I);
     wire                    slice_b = (slice_type_reg == `LV_SLICE_B);
+
+    wire                    type_bad;
+    wire                    type_nxn;
+    wire                    type_pcm;
+    wire                    type_direct;
+    wire                    type_eight;
+    wire                    type_intra;
+    wire                    sub_bad;
+    wire [             5:0] cbp_value;
+    wire                    t8x8_allowed;
+    wire                    ref_present;
+    wire                    ref_single;
+    wire                    ref_bad;
+    wire                    loop_uses;
+    wire                    loop_last;
+    wire                    mvd_last;
+    wire                    mb_intra16;
+    wire                    mb_pcm;
+    wire                    mb_t8x8;
+    wire [             3:0] mb_cbp_luma;
+    wire [             1:0] mb_cbp_chroma;
+    wire [            63:0] header_word;
+    wire [            63:0] sub_ref_word;
+    wire [            63:0] modes_word;
+    wire [            63:0] mvd_word;
+    wire [             6:0] header_words;
+
+    reg  [             4:0] state_next;
+    reg  [             1:0] err_next;
+    reg  [             5:0] fsm_consume;
+    reg                     use_eg;
+    reg                     advance_mb;
 
     // ------------------------------------------------------------------------
     // Exp-Golomb decode
@@ -197,7 +203,7 @@ module lv_cavlc #(
         .count_wr_slot (resid_slot),
         .count_wr_value(count_wr_value),
         .mb_end        (mb_end),
-        .mb_end_pcm    (pcm_mb && (state_reg != S_SKIP_MB))
+        .mb_end_pcm    (mb_pcm && (state_reg != S_SKIP_MB))
     );
 
     wire        resid_busy;
@@ -231,10 +237,10 @@ module lv_cavlc #(
         .rst_n         (rst_n),
         .start         (resid_start),
         .abort         (resid_abort),
-        .intra16       (kind_reg == `LV_KIND_I_16X16),
-        .eight         (t8x8_reg),
-        .cbp_luma      (cbp_luma_reg),
-        .cbp_chroma    (cbp_chroma_reg),
+        .intra16       (mb_intra16),
+        .eight         (mb_t8x8),
+        .cbp_luma      (mb_cbp_luma),
+        .cbp_chroma    (mb_cbp_chroma),
         .busy          (resid_busy),
         .done          (resid_done),
         .error         (resid_error),
@@ -309,44 +315,25 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     // MB record words
     // ------------------------------------------------------------------------
-    reg [63:0] header_word;
     reg [63:0] skip_word;
-    reg [63:0] sub_ref_word;
     reg [63:0] err_word;
     reg [63:0] pcm_block_word;
 
     always @(*) begin
-        header_word                     = 64'd0;
-        header_word[`LV_REC_TYPE]       = `LV_REC_MB;
-        header_word[`LV_MB_ADDR]        = addr_reg;
-        header_word[`LV_MB_KIND]        = kind_reg;
-        header_word[`LV_MB_PART]        = part_reg;
-        header_word[`LV_MB_PRED0]       = pred0_reg;
-        header_word[`LV_MB_PRED1]       = pred1_reg;
-        header_word[`LV_MB_T8X8]        = t8x8_reg;
-        header_word[`LV_MB_CBP_CHROMA]  = cbp_chroma_reg;
-        header_word[`LV_MB_CBP_LUMA]    = cbp_luma_reg;
-        header_word[`LV_MB_QP]          = pcm_mb ? {`LV_QP_W{1'b0}} : qp_reg;
-        header_word[`LV_MB_I16_MODE]    = i16_mode_reg;
-        header_word[`LV_MB_CHROMA_MODE] = chroma_mode_reg;
-        header_word[`LV_MB_NMVD]        = nmvd_reg;
+        skip_word                   = 64'd0;
+        skip_word[`LV_REC_TYPE]     = `LV_REC_MB;
+        skip_word[`LV_MB_ADDR]      = addr_reg;
+        skip_word[`LV_MB_KIND]      = slice_b ? `LV_KIND_B_SKIP : `LV_KIND_P_SKIP;
+        skip_word[`LV_MB_QP]        = qp_reg;
 
-        skip_word                       = 64'd0;
-        skip_word[`LV_REC_TYPE]         = `LV_REC_MB;
-        skip_word[`LV_MB_ADDR]          = addr_reg;
-        skip_word[`LV_MB_KIND]          = slice_b ? `LV_KIND_B_SKIP : `LV_KIND_P_SKIP;
-        skip_word[`LV_MB_QP]            = qp_reg;
+        err_word                    = 64'd0;
+        err_word[`LV_REC_TYPE]      = `LV_REC_ERR;
+        err_word[`LV_REC_LEN]       = 9'd1;
+        err_word[`LV_ERR_MB_ADDR]   = addr_reg;
+        err_word[`LV_ERR_CODE]      = error_code(err_reg);
 
-        sub_ref_word                    = {sub_reg, 8'd0, ref_reg};
-
-        err_word                        = 64'd0;
-        err_word[`LV_REC_TYPE]          = `LV_REC_ERR;
-        err_word[`LV_REC_LEN]           = 9'd1;
-        err_word[`LV_ERR_MB_ADDR]       = addr_reg;
-        err_word[`LV_ERR_CODE]          = error_code(err_reg);
-
-        pcm_block_word                  = 64'd0;
-        pcm_block_word[`LV_BLK_CAT]     = `LV_CAT_PCM;
+        pcm_block_word              = 64'd0;
+        pcm_block_word[`LV_BLK_CAT] = `LV_CAT_PCM;
     end
 
     function [15:0] error_code;
@@ -361,120 +348,62 @@ module lv_cavlc #(
         end
     endfunction
 
-    wire [4:0] mvd_word_index = count_reg[4:0] - 5'd3;
-    wire mvd_pair_full = ({mvd_word_index[3:0], 1'b1} < nmvd_reg[4:0]) || nmvd_reg[5];
-    wire [63:0] mvd_word = {
-        mvd_pair_full ? mvd_reg[{mvd_word_index[3:0], 1'b1}] : 32'd0,
-        mvd_reg[{mvd_word_index[3:0], 1'b0}]
-    };
-    wire [6:0] hdr_words = 7'd3 + {1'b0, nmvd_reg[5:1]} + {6'd0, nmvd_reg[0]};
-
     // ------------------------------------------------------------------------
-    // mb_type decode
+    // MB prediction syntax
     // ------------------------------------------------------------------------
-    reg [5:0] intra_type;
-    reg type_intra;
-    reg type_bad;
-
-    always @(*) begin
-        type_intra = 1'b0;
-        type_bad   = 1'b0;
-        intra_type = eg_code[5:0];
-        case (slice_type_reg)
-            `LV_SLICE_I: begin
-                type_intra = 1'b1;
-                type_bad   = (eg_code > 32'd25);
-            end
-            `LV_SLICE_P: begin
-                type_intra = (eg_code >= 32'd5);
-                intra_type = eg_code[5:0] - 6'd5;
-                type_bad   = (eg_code > 32'd30);
-            end
-            default: begin
-                type_intra = (eg_code >= 32'd23);
-                intra_type = eg_code[5:0] - 6'd23;
-                type_bad   = (eg_code > 32'd48);
-            end
-        endcase
-    end
-
-    // Intra 16x16: prediction mode, chroma and luma coded block pattern
-    wire [4:0] i16_index = intra_type[4:0] - 5'd1;
-    wire [2:0] i16_group = i16_index[4:2];
-    wire [1:0] i16_chroma = (i16_group >= 3'd3) ? (i16_group[1:0] - 2'd3) : i16_group[1:0];
-
-    // B 16x8 and 8x16 prediction pairs, types 4 to 21
-    reg  [3:0] b_pair;
-
-    always @(*) begin
-        case (eg_code[4:0] - 5'd4)
-            5'd0, 5'd1:   b_pair = {`LV_PRED_L0, `LV_PRED_L0};
-            5'd2, 5'd3:   b_pair = {`LV_PRED_L1, `LV_PRED_L1};
-            5'd4, 5'd5:   b_pair = {`LV_PRED_L0, `LV_PRED_L1};
-            5'd6, 5'd7:   b_pair = {`LV_PRED_L1, `LV_PRED_L0};
-            5'd8, 5'd9:   b_pair = {`LV_PRED_L0, `LV_PRED_BI};
-            5'd10, 5'd11: b_pair = {`LV_PRED_L1, `LV_PRED_BI};
-            5'd12, 5'd13: b_pair = {`LV_PRED_BI, `LV_PRED_L0};
-            5'd14, 5'd15: b_pair = {`LV_PRED_BI, `LV_PRED_L1};
-            default:      b_pair = {`LV_PRED_BI, `LV_PRED_BI};
-        endcase
-    end
-
-    // sub_mb_type: {shape, pred}
-    reg [3:0] sub_type;
-
-    always @(*) begin
-        if (!slice_b) begin
-            sub_type = {eg_code[1:0], `LV_PRED_L0};
-        end else begin
-            case (eg_code[3:0])
-                4'd0:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_DIRECT};
-                4'd1:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_L0};
-                4'd2:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_L1};
-                4'd3:    sub_type = {`LV_SHAPE_8X8, `LV_PRED_BI};
-                4'd4:    sub_type = {`LV_SHAPE_8X4, `LV_PRED_L0};
-                4'd5:    sub_type = {`LV_SHAPE_4X8, `LV_PRED_L0};
-                4'd6:    sub_type = {`LV_SHAPE_8X4, `LV_PRED_L1};
-                4'd7:    sub_type = {`LV_SHAPE_4X8, `LV_PRED_L1};
-                4'd8:    sub_type = {`LV_SHAPE_8X4, `LV_PRED_BI};
-                4'd9:    sub_type = {`LV_SHAPE_4X8, `LV_PRED_BI};
-                4'd10:   sub_type = {`LV_SHAPE_4X4, `LV_PRED_L0};
-                4'd11:   sub_type = {`LV_SHAPE_4X4, `LV_PRED_L1};
-                default: sub_type = {`LV_SHAPE_4X4, `LV_PRED_BI};
-            endcase
-        end
-    end
-    wire sub_bad = slice_b ? (eg_code > 32'd12) : (eg_code > 32'd3);
-    wire sub_small = (sub_type[`LV_SUB_PRED] == `LV_PRED_DIRECT) ? !direct_8x8_reg :
-        (sub_type[`LV_SUB_SHAPE] != `LV_SHAPE_8X8);
-
-    // coded_block_pattern: {chroma, luma}
-    wire [5:0] cbp_value = intra_nxn_reg ? cbp_intra_map(
-        eg_code[5:0]
-    ) : cbp_inter_map(
-        eg_code[5:0]
-    );
-
-    // ------------------------------------------------------------------------
-    // Partition loops for ref_idx and mvd
-    // ------------------------------------------------------------------------
-    wire eight_parts = (nparts_reg == 3'd4);
-    wire [3:0] loop_sub_type = sub_reg[{loop_part_reg, 2'b00}+:4];
-    wire [1:0] loop_pred = eight_parts ? loop_sub_type[`LV_SUB_PRED] :
-        (loop_part_reg == 2'd0) ? pred0_reg : pred1_reg;
-    wire loop_uses = list_reg ? loop_pred[1] : loop_pred[0];
-    wire [4:0] loop_nref = list_reg ? nref1_reg : nref0_reg;
-    wire ref_present = loop_uses && (loop_nref != 5'd0) && !ref0_reg;
-    wire [2:0] loop_nsub = !eight_parts ? 3'd1 :
-        (loop_sub_type[`LV_SUB_SHAPE] == `LV_SHAPE_8X8) ? 3'd1 :
-        (loop_sub_type[`LV_SUB_SHAPE] == `LV_SHAPE_4X4) ? 3'd4 : 3'd2;
-    wire last_part = ({1'b0, loop_part_reg} + 3'd1 == nparts_reg);
-    wire last_sub = ({1'b0, loop_sub_reg} + 3'd1 == loop_nsub);
-
-    // te() of range 1 is one inverted bit
-    wire [31:0] ref_value = (loop_nref == 5'd1) ? {31'd0, !bw_bits[63]} : eg_code;
-    wire ref_single = (loop_nref == 5'd1);
+    wire element_ok = bw_valid && (err_next == ERR_NONE);
     wire ref_ready = ref_single || eg_done;
+
+    lv_cavlc_mb u_mb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .slice_type(slice_type_reg),
+        .nref0(nref0_reg),
+        .nref1(nref1_reg),
+        .t8x8_mode(t8x8_mode_reg),
+        .direct_8x8(direct_8x8_reg),
+        .addr(addr_reg),
+        .qp(qp_reg),
+        .head(bw_bits[63:60]),
+        .code_num(eg_code),
+        .signed_value(eg_signed[15:0]),
+        .count(count_reg[4:0]),
+        .type_load((state_reg == S_MB_TYPE) && element_ok && eg_done),
+        .t8x8_load(((state_reg == S_T8_INTRA) || (state_reg == S_T8_INTER)) && element_ok),
+        .mode_load((state_reg == S_PRED_MODE) && element_ok),
+        .chroma_load((state_reg == S_CHROMA) && element_ok && eg_done),
+        .sub_load((state_reg == S_SUB_TYPE) && element_ok && eg_done),
+        .ref_step    ((state_reg == S_REF) && (err_next == ERR_NONE) &&
+                      (!ref_present || (bw_valid && ref_ready))),
+        .mvd_step    ((state_reg == S_MVD) && (err_next == ERR_NONE) &&
+                      (!loop_uses || (bw_valid && eg_done))),
+        .cbp_load((state_reg == S_CBP) && element_ok && eg_done),
+        .type_bad(type_bad),
+        .type_nxn(type_nxn),
+        .type_pcm(type_pcm),
+        .type_direct(type_direct),
+        .type_eight(type_eight),
+        .type_intra(type_intra),
+        .sub_bad(sub_bad),
+        .cbp_value(cbp_value),
+        .t8x8_allowed(t8x8_allowed),
+        .ref_present(ref_present),
+        .ref_single(ref_single),
+        .ref_bad(ref_bad),
+        .loop_uses(loop_uses),
+        .loop_last(loop_last),
+        .mvd_last(mvd_last),
+        .intra16(mb_intra16),
+        .pcm_mb(mb_pcm),
+        .t8x8(mb_t8x8),
+        .cbp_luma(mb_cbp_luma),
+        .cbp_chroma(mb_cbp_chroma),
+        .header_word(header_word),
+        .sub_ref_word(sub_ref_word),
+        .modes_word(modes_word),
+        .mvd_word(mvd_word),
+        .header_words(header_words)
+    );
 
     // ------------------------------------------------------------------------
     // QP update, modulo 52 without a divider
@@ -499,11 +428,6 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     // Control
     // ------------------------------------------------------------------------
-    reg [4:0] state_next;
-    reg [1:0] err_next;
-    reg [5:0] fsm_consume;
-    reg use_eg;
-    reg advance_mb;
 
     // Bit errors are taken only in states that read the window, so a queued
     // record word is never withdrawn.
@@ -571,17 +495,15 @@ module lv_cavlc #(
                     if (eg_invalid || (eg_done && type_bad)) begin
                         err_next = ERR_ENTROPY;
                     end else if (eg_done) begin
-                        if (type_intra) begin
-                            if (intra_type == 6'd0) begin
-                                state_next = t8x8_mode_reg ? S_T8_INTRA : S_PRED_MODE;
-                            end else if (intra_type == 6'd25) begin
-                                state_next = S_PCM_ALIGN;
-                            end else begin
-                                state_next = S_CHROMA;
-                            end
-                        end else if (slice_b && (eg_code == 32'd0)) begin
+                        if (type_nxn) begin
+                            state_next = t8x8_mode_reg ? S_T8_INTRA : S_PRED_MODE;
+                        end else if (type_pcm) begin
+                            state_next = S_PCM_ALIGN;
+                        end else if (type_intra) begin
+                            state_next = S_CHROMA;
+                        end else if (type_direct) begin
                             state_next = S_CBP;
-                        end else if (nparts_from_code(eg_code[4:0], slice_b) == 3'd4) begin
+                        end else if (type_eight) begin
                             state_next = S_SUB_TYPE;
                         end else begin
                             state_next = S_REF;
@@ -632,7 +554,7 @@ module lv_cavlc #(
             S_PRED_MODE: begin
                 if (bw_valid) begin
                     fsm_consume = bw_bits[63] ? 6'd1 : 6'd4;
-                    if (count_reg + 7'd1 == (t8x8_reg ? 7'd4 : 7'd16)) begin
+                    if (count_reg + 7'd1 == (mb_t8x8 ? 7'd4 : 7'd16)) begin
                         state_next = S_CHROMA;
                     end
                 end
@@ -643,7 +565,7 @@ module lv_cavlc #(
                     if (eg_invalid || (eg_done && (eg_code > 32'd3))) begin
                         err_next = ERR_ENTROPY;
                     end else if (eg_done) begin
-                        state_next = (kind_reg == `LV_KIND_I_16X16) ? S_QPD : S_CBP;
+                        state_next = mb_intra16 ? S_QPD : S_CBP;
                     end
                 end
             end
@@ -659,7 +581,7 @@ module lv_cavlc #(
             end
             S_REF: begin
                 if (!ref_present) begin
-                    if (last_part && list_reg) begin
+                    if (loop_last) begin
                         state_next = S_MVD;
                     end
                 end else if (bw_valid) begin
@@ -670,23 +592,23 @@ module lv_cavlc #(
                     end
                     if (!ref_single && eg_invalid) begin
                         err_next = ERR_ENTROPY;
-                    end else if (ref_ready && (ref_value > {27'd0, loop_nref})) begin
+                    end else if (ref_ready && ref_bad) begin
                         err_next = ERR_ENTROPY;
-                    end else if (ref_ready && last_part && list_reg) begin
+                    end else if (ref_ready && loop_last) begin
                         state_next = S_MVD;
                     end
                 end
             end
             S_MVD: begin
                 if (!loop_uses) begin
-                    if (last_part && list_reg) begin
+                    if (loop_last) begin
                         state_next = S_CBP;
                     end
                 end else if (bw_valid) begin
                     use_eg = 1'b1;
                     if (eg_invalid || (eg_done && mvd_bad)) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done && loop_y_reg && last_sub && last_part && list_reg) begin
+                    end else if (eg_done && mvd_last) begin
                         state_next = S_CBP;
                     end
                 end
@@ -698,9 +620,7 @@ module lv_cavlc #(
                         err_next = ERR_ENTROPY;
                     end else if (eg_done) begin
                         state_next = S_HDR;
-                        if (cbp_value[3:0] != 4'd0 && t8x8_mode_reg && !intra_nxn_reg &&
-                            !small_sub_reg &&
-                            ((kind_reg != `LV_KIND_B_DIRECT) || direct_8x8_reg)) begin
+                        if ((cbp_value[3:0] != 4'd0) && t8x8_allowed) begin
                             state_next = S_T8_INTER;
                         end else if (cbp_value != 6'd0) begin
                             state_next = S_QPD;
@@ -729,10 +649,10 @@ module lv_cavlc #(
                 case (count_reg)
                     7'd0: fsm_cmd_word = header_word;
                     7'd1: fsm_cmd_word = sub_ref_word;
-                    7'd2: fsm_cmd_word = modes_reg;
+                    7'd2: fsm_cmd_word = modes_word;
                     default: fsm_cmd_word = mvd_word;
                 endcase
-                if (fsm_push && (count_reg + 7'd1 == hdr_words)) begin
+                if (fsm_push && (count_reg + 7'd1 == header_words)) begin
                     state_next = S_RESID_GO;
                 end
             end
@@ -799,19 +719,6 @@ module lv_cavlc #(
             state_next  = S_ERR;
         end
     end
-
-    function [2:0] nparts_from_code;
-        input [4:0] code;
-        input b_slice;
-        begin
-            if (b_slice) begin
-                nparts_from_code = (code == 5'd22) ? 3'd4 : (code <= 5'd3) ? 3'd1 : 3'd2;
-            end else begin
-                nparts_from_code = (code >= 5'd3) ? 3'd4 : (code == 5'd0) ? 3'd1 : 3'd2;
-            end
-        end
-    endfunction
-
 
     always @(*) begin
         resid_abort = (state_reg == S_RESID) && (err_next != ERR_NONE);
@@ -951,198 +858,23 @@ module lv_cavlc #(
         end
     end
 
-    // MB syntax fields
+    // I_PCM sample words
     always @(posedge clk) begin
         if (!rst_n) begin
-            kind_reg        <= `LV_KIND_I_NXN;
-            part_reg        <= `LV_PART_16X16;
-            pred0_reg       <= `LV_PRED_DIRECT;
-            pred1_reg       <= `LV_PRED_DIRECT;
-            nparts_reg      <= 3'd1;
-            intra_nxn_reg   <= 1'b0;
-            ref0_reg        <= 1'b0;
-            t8x8_reg        <= 1'b0;
-            cbp_luma_reg    <= 4'd0;
-            cbp_chroma_reg  <= 2'd0;
-            i16_mode_reg    <= 2'd0;
-            chroma_mode_reg <= 2'd0;
-            sub_reg         <= 16'd0;
-            ref_reg         <= 40'd0;
-            modes_reg       <= 64'd0;
-            nmvd_reg        <= 6'd0;
-            mvd_x_reg       <= 16'd0;
-            small_sub_reg   <= 1'b0;
-            list_reg        <= 1'b0;
-            loop_part_reg   <= 2'd0;
-            loop_sub_reg    <= 2'd0;
-            loop_y_reg      <= 1'b0;
-            pcm_low_reg     <= 32'd0;
-            pcm_high_reg    <= 32'd0;
-        end else if (err_next == ERR_NONE) begin
-            case (state_reg)
-                S_MB_TYPE: begin
-                    if (bw_valid && eg_done) begin
-                        part_reg        <= `LV_PART_16X16;
-                        pred0_reg       <= `LV_PRED_DIRECT;
-                        pred1_reg       <= `LV_PRED_DIRECT;
-                        nparts_reg      <= nparts_from_code(eg_code[4:0], slice_b);
-                        intra_nxn_reg   <= 1'b0;
-                        ref0_reg        <= !slice_b && (eg_code == 32'd4);
-                        t8x8_reg        <= 1'b0;
-                        cbp_luma_reg    <= 4'd0;
-                        cbp_chroma_reg  <= 2'd0;
-                        i16_mode_reg    <= 2'd0;
-                        chroma_mode_reg <= 2'd0;
-                        sub_reg         <= 16'd0;
-                        ref_reg         <= 40'd0;
-                        modes_reg       <= 64'd0;
-                        nmvd_reg        <= 6'd0;
-                        small_sub_reg   <= 1'b0;
-                        list_reg        <= 1'b0;
-                        loop_part_reg   <= 2'd0;
-                        loop_sub_reg    <= 2'd0;
-                        loop_y_reg      <= 1'b0;
-                        if (type_intra) begin
-                            if (intra_type == 6'd0) begin
-                                kind_reg      <= `LV_KIND_I_NXN;
-                                intra_nxn_reg <= 1'b1;
-                            end else if (intra_type == 6'd25) begin
-                                kind_reg <= `LV_KIND_I_PCM;
-                            end else begin
-                                kind_reg       <= `LV_KIND_I_16X16;
-                                i16_mode_reg   <= i16_index[1:0];
-                                cbp_chroma_reg <= i16_chroma;
-                                cbp_luma_reg   <= (intra_type >= 6'd13) ? 4'd15 : 4'd0;
-                            end
-                        end else if (!slice_b) begin
-                            kind_reg <= `LV_KIND_P;
-                            pred0_reg <= `LV_PRED_L0;
-                            pred1_reg <= (eg_code == 32'd1 || eg_code == 32'd2) ?
-                                `LV_PRED_L0 : `LV_PRED_DIRECT;
-                            case (eg_code[2:0])
-                                3'd0:    part_reg <= `LV_PART_16X16;
-                                3'd1:    part_reg <= `LV_PART_16X8;
-                                3'd2:    part_reg <= `LV_PART_8X16;
-                                default: part_reg <= `LV_PART_8X8;
-                            endcase
-                            if (eg_code >= 32'd3) begin
-                                pred0_reg <= `LV_PRED_DIRECT;
-                            end
-                        end else if (eg_code == 32'd0) begin
-                            kind_reg <= `LV_KIND_B_DIRECT;
-                        end else begin
-                            kind_reg <= `LV_KIND_B;
-                            if (eg_code <= 32'd3) begin
-                                pred0_reg <= eg_code[1:0];
-                            end else if (eg_code == 32'd22) begin
-                                part_reg <= `LV_PART_8X8;
-                            end else begin
-                                part_reg  <= eg_code[0] ? `LV_PART_8X16 : `LV_PART_16X8;
-                                pred0_reg <= b_pair[3:2];
-                                pred1_reg <= b_pair[1:0];
-                            end
-                        end
-                    end
-                end
-                S_T8_INTRA: begin
-                    if (bw_valid) begin
-                        t8x8_reg <= bw_bits[63];
-                    end
-                end
-                S_PRED_MODE: begin
-                    if (bw_valid) begin
-                        modes_reg[{
-                            count_reg[3:0], 2'b00
-                        }+:4] <= bw_bits[63] ? 4'b1000 : {1'b0, bw_bits[62:60]};
-                    end
-                end
-                S_CHROMA: begin
-                    if (bw_valid && eg_done) begin
-                        chroma_mode_reg <= eg_code[1:0];
-                    end
-                end
-                S_SUB_TYPE: begin
-                    if (bw_valid && eg_done) begin
-                        sub_reg[{count_reg[1:0], 2'b00}+:4] <= sub_type;
-                        if (sub_small) begin
-                            small_sub_reg <= 1'b1;
-                        end
-                    end
-                end
-                S_REF: begin
-                    if (!ref_present || (bw_valid && ref_ready)) begin
-                        if (ref_present) begin
-                            ref_reg[{list_reg, 2'b00} * 5 + {2'd0, loop_part_reg} * 5+:5] <=
-                                ref_value[4:0];
-                        end
-                        if (last_part) begin
-                            loop_part_reg <= 2'd0;
-                            list_reg      <= !list_reg;
-                        end else begin
-                            loop_part_reg <= loop_part_reg + 2'd1;
-                        end
-                    end
-                end
-                S_MVD: begin
-                    if (!loop_uses || (bw_valid && eg_done)) begin
-                        if (loop_uses && !loop_y_reg) begin
-                            mvd_x_reg  <= eg_signed[15:0];
-                            loop_y_reg <= 1'b1;
-                        end else begin
-                            loop_y_reg <= 1'b0;
-                            if (loop_uses) begin
-                                nmvd_reg <= nmvd_reg + 6'd1;
-                            end
-                            if (loop_uses && !last_sub) begin
-                                loop_sub_reg <= loop_sub_reg + 2'd1;
-                            end else begin
-                                loop_sub_reg <= 2'd0;
-                                if (last_part) begin
-                                    loop_part_reg <= 2'd0;
-                                    list_reg      <= !list_reg;
-                                end else begin
-                                    loop_part_reg <= loop_part_reg + 2'd1;
-                                end
-                            end
-                        end
-                    end
-                end
-                S_CBP: begin
-                    if (bw_valid && eg_done) begin
-                        cbp_luma_reg   <= cbp_value[3:0];
-                        cbp_chroma_reg <= cbp_value[5:4];
-                    end
-                end
-                S_T8_INTER: begin
-                    if (bw_valid) begin
-                        t8x8_reg <= bw_bits[63];
-                    end
-                end
-                S_PCM_DATA: begin
-                    if (fsm_consume != 6'd0) begin
-                        if (count_reg[0]) begin
-                            pcm_high_reg <= pcm_bytes;
-                        end else begin
-                            pcm_low_reg <= pcm_bytes;
-                        end
-                    end
-                end
-                default: ;
-            endcase
-        end
-    end
-
-    // Motion vector differences, {y, x} in syntax order
-    always @(posedge clk) begin
-        if (state_reg == S_MVD && loop_uses && loop_y_reg && bw_valid && eg_done) begin
-            mvd_reg[nmvd_reg[4:0]] <= {eg_signed[15:0], mvd_x_reg};
+            pcm_low_reg  <= 32'd0;
+            pcm_high_reg <= 32'd0;
+        end else if ((state_reg == S_PCM_DATA) && (fsm_consume != 6'd0)) begin
+            if (count_reg[0]) begin
+                pcm_high_reg <= pcm_bytes;
+            end else begin
+                pcm_low_reg <= pcm_bytes;
+            end
         end
     end
 
     // Unused upper bits of wide intermediates
     // verilator lint_off UNUSEDSIGNAL
-    wire unused_bits = &{qp_wrapped[7:6], eg_zeros[5], skip_end[32], i16_index[0], eg_signed[31:16],
-        mvd_word_index[4], resid_busy};
+    wire unused_bits = &{qp_wrapped[7:6], eg_zeros[5], skip_end[32], eg_signed[31:16], resid_busy};
     // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -636,9 +636,9 @@ function [8:0] run_before_lookup;
 endfunction
 
 function [5:0] cbp_intra_map;
-    input [5:0] code_num;
+    input [5:0] code_index;
     begin
-        case (code_num)
+        case (code_index)
             6'd0: cbp_intra_map = 6'd47;
             6'd1: cbp_intra_map = 6'd31;
             6'd2: cbp_intra_map = 6'd15;
@@ -693,9 +693,9 @@ function [5:0] cbp_intra_map;
 endfunction
 
 function [5:0] cbp_inter_map;
-    input [5:0] code_num;
+    input [5:0] code_index;
     begin
-        case (code_num)
+        case (code_index)
             6'd0: cbp_inter_map = 6'd0;
             6'd1: cbp_inter_map = 6'd16;
             6'd2: cbp_inter_map = 6'd1;
