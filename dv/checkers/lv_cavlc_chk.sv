@@ -22,8 +22,8 @@ module lv_cavlc_chk (
     input wire [65:0] resid_cmd_data,
     input wire        fsm_push,
     input wire        bank_claim,
-    input wire        bank_sel,
-    input wire [ 1:0] bank_free,
+    input wire [ 1:0] bank_sel,
+    input wire [ 3:0] bank_free,
     input wire        bank_write
 );
 
@@ -83,7 +83,7 @@ module lv_cavlc_chk (
     c_error_done: cover property (@(posedge clk) disable iff (!rst_n)
         sd_done && sd_done_error);
     c_bank_wait: cover property (@(posedge clk) disable iff (!rst_n)
-        bank_free == 2'b00);
+        bank_free == 4'b0000);
 
 endmodule
 

@@ -212,7 +212,7 @@ module lv_cavlc #(
     wire [ 5:0] resid_consume;
     reg         resid_start;
     reg         resid_abort;
-    wire        bank_sel;
+    wire [ 1:0] bank_sel;
     wire [ 1:0] bank_group;
     wire        t1_wr_en;
     wire [ 1:0] t1_count;
@@ -227,7 +227,7 @@ module lv_cavlc #(
     wire        start_wr_en;
     wire [ 3:0] start_wr_value;
     wire        bank_claim;
-    wire [ 1:0] bank_free;
+    wire [ 3:0] bank_free;
     wire        resid_cmd_valid;
     wire [65:0] resid_cmd_data;
     wire        cmd_ready;

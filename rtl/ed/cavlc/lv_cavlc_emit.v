@@ -11,7 +11,7 @@ module lv_cavlc_emit (
     output wire        s_cmd_ready,
     input  wire [65:0] s_cmd_data,
     // Bank writes
-    input  wire        bank_sel,
+    input  wire [ 1:0] bank_sel,
     input  wire [ 1:0] bank_group,
     input  wire        t1_wr_en,
     input  wire [ 1:0] t1_count,
@@ -28,7 +28,7 @@ module lv_cavlc_emit (
     input  wire        start_wr_en,
     input  wire [ 3:0] start_wr_value,
     input  wire        bank_claim,
-    output wire [ 1:0] bank_free,
+    output wire [ 3:0] bank_free,
     // Record words
     output wire        m_rw_valid,
     input  wire        m_rw_ready,
@@ -53,36 +53,36 @@ module lv_cavlc_emit (
     // ------------------------------------------------------------------------
     // Entry 64b + 16g + i holds level i (reverse scan order) of group g, and
     // the start of a group is the position of its lowest level
-    reg [15:0] level_reg[0:127];
-    reg [3:0] run_reg[0:127];
-    reg [4:0] count_reg[0:7];
-    reg [3:0] start_reg[0:7];
-    reg [1:0] busy_reg;
+    reg [15:0] level_reg[0:255];
+    reg [3:0] run_reg[0:255];
+    reg [4:0] count_reg[0:15];
+    reg [3:0] start_reg[0:15];
+    reg [3:0] busy_reg;
 
-    wire [2:0] wr_group_index = {bank_sel, bank_group};
-    wire [6:0] wr_base = {bank_sel, bank_group, 4'd0};
+    wire [3:0] wr_group_index = {bank_sel, bank_group};
+    wire [7:0] wr_base = {bank_sel, bank_group, 4'd0};
     integer k;
 
     always @(posedge clk) begin
         if (t1_wr_en) begin
             for (k = 0; k < 3; k = k + 1) begin
                 if (k < t1_count) begin
-                    level_reg[wr_base+k[6:0]] <= t1_signs[k] ? 16'hFFFF : 16'h0001;
+                    level_reg[wr_base+k[7:0]] <= t1_signs[k] ? 16'hFFFF : 16'h0001;
                 end
             end
         end
         if (level_wr_en) begin
-            level_reg[wr_base+{3'd0, level_wr_index}] <= level_wr_value;
+            level_reg[wr_base+{4'd0, level_wr_index}] <= level_wr_value;
         end
     end
 
     always @(posedge clk) begin
         if (run_clear) begin
             for (k = 0; k < 16; k = k + 1) begin
-                run_reg[wr_base+k[6:0]] <= 4'd0;
+                run_reg[wr_base+k[7:0]] <= 4'd0;
             end
         end else if (run_wr_en) begin
-            run_reg[wr_base+{3'd0, run_wr_index}] <= run_wr_value;
+            run_reg[wr_base+{4'd0, run_wr_index}] <= run_wr_value;
         end
     end
 
@@ -150,7 +150,7 @@ module lv_cavlc_emit (
     // Entry walk
     // ------------------------------------------------------------------------
     reg state_reg;
-    reg bank_reg;
+    reg [1:0] bank_reg;
     reg eight_reg;
     reg [1:0] group_reg;
     reg [3:0] index_reg;
@@ -237,17 +237,17 @@ module lv_cavlc_emit (
 
     // First group of a block
     reg [1:0] first_group;
-    wire [3:0] first_index = count_reg[{cmd_word[0], first_group}][3:0] - 4'd1;
+    wire [3:0] first_index = count_reg[{cmd_word[1:0], first_group}][3:0] - 4'd1;
     integer g2;
 
     always @(*) begin
         first_group = 2'd0;
         for (g2 = 3; g2 >= 0; g2 = g2 - 1) begin
-            if (count_reg[{cmd_word[0], g2[1:0]}] != 5'd0) begin
+            if (count_reg[{cmd_word[1:0], g2[1:0]}] != 5'd0) begin
                 first_group = g2[1:0];
             end
         end
-        if (!cmd_word[1]) begin
+        if (!cmd_word[2]) begin
             first_group = 2'd0;
         end
     end
@@ -295,7 +295,7 @@ module lv_cavlc_emit (
                     end
                     CMD_BLOCK: begin
                         hold_load  = 1'b1;
-                        hold_next  = {cmd_word[63:2], 2'd0};
+                        hold_next  = {cmd_word[63:3], 3'd0};
                         out_push   = hold_valid_reg;
                         walk_start = 1'b1;
                     end
@@ -330,7 +330,7 @@ module lv_cavlc_emit (
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg <= E_IDLE;
-            bank_reg  <= 1'b0;
+            bank_reg  <= 2'd0;
             eight_reg <= 1'b0;
             group_reg <= 2'd0;
             index_reg <= 4'd0;
@@ -338,11 +338,11 @@ module lv_cavlc_emit (
             left_reg  <= 7'd0;
         end else if (walk_start) begin
             state_reg <= E_COEF;
-            bank_reg  <= cmd_word[0];
-            eight_reg <= cmd_word[1];
+            bank_reg  <= cmd_word[1:0];
+            eight_reg <= cmd_word[2];
             group_reg <= first_group;
             index_reg <= first_index;
-            pos_reg   <= start_reg[{cmd_word[0], first_group}];
+            pos_reg   <= start_reg[{cmd_word[1:0], first_group}];
             left_reg  <= cmd_word[`LV_BLK_NCOEF];
         end else if (walk_next) begin
             group_reg <= third[9:8];
@@ -358,7 +358,7 @@ module lv_cavlc_emit (
     // Bank ownership: claimed when the block command is queued
     always @(posedge clk) begin
         if (!rst_n) begin
-            busy_reg <= 2'b00;
+            busy_reg <= 4'b0000;
         end else begin
             if (bank_release) begin
                 busy_reg[bank_reg] <= 1'b0;

@@ -26,7 +26,7 @@ module lv_cavlc_resid (
     output reg         count_wr_en,
     output wire [ 4:0] count_wr_value,
     // Coefficient banks
-    output wire        bank_sel,
+    output wire [ 1:0] bank_sel,
     output wire [ 1:0] bank_group,
     output reg         t1_wr_en,
     output wire [ 1:0] t1_count,
@@ -41,7 +41,7 @@ module lv_cavlc_resid (
     output reg         start_wr_en,
     output reg  [ 3:0] start_wr_value,
     output reg         bank_claim,
-    input  wire [ 1:0] bank_free,
+    input  wire [ 3:0] bank_free,
     // Block commands
     output wire        m_cmd_valid,
     input  wire        m_cmd_ready,
@@ -75,7 +75,7 @@ module lv_cavlc_resid (
     reg [ 4:0] prefix_reg;
     reg [ 3:0] zeros_left_reg;
     reg [ 6:0] sum_reg;
-    reg        bank_reg;
+    reg [ 1:0] bank_reg;
     reg        cmd_valid_reg;
     reg [65:0] cmd_data_reg;
 
@@ -387,7 +387,7 @@ module lv_cavlc_resid (
     // ------------------------------------------------------------------------
     wire [ 6:0] block_total = blk_eight ? sum_reg : {2'd0, count_next};
     wire        block_push = finish && last_group && (block_total != 7'd0);
-    wire [63:0] block_word = {blk_cat, blk_idx, block_total, 47'd0, blk_eight, bank_reg};
+    wire [63:0] block_word = {blk_cat, blk_idx, block_total, 46'd0, blk_eight, bank_reg};
 
     always @(*) begin
         bank_claim = block_push;
@@ -425,7 +425,7 @@ module lv_cavlc_resid (
             prefix_reg     <= 5'd0;
             zeros_left_reg <= 4'd0;
             sum_reg        <= 7'd0;
-            bank_reg       <= 1'b0;
+            bank_reg       <= 2'd0;
             done           <= 1'b0;
         end else begin
             done <= 1'b0;
@@ -456,7 +456,7 @@ module lv_cavlc_resid (
                     sum_reg <= (first_group ? 7'd0 : sum_reg) + {2'd0, token_count};
                 end
                 if (block_push) begin
-                    bank_reg <= !bank_reg;
+                    bank_reg <= bank_reg + 2'd1;
                 end
                 if (finish) begin
                     slot_reg  <= following[4:0];
