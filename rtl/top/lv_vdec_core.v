@@ -717,7 +717,7 @@ module lv_vdec_core #(
     // ------------------------------------------------------------------------
 
     generate
-        if (L2_BUILT == 0) begin : g_l2_absent
+        if ((L2_BUILT == 0) && (HAS_L2 == 0)) begin : g_ref_direct
             for (g = 0; g < `LV_MAX_RE; g = g + 1) begin : g_ref
                 localparam RF = RID_REF0 + g;
 
@@ -745,15 +745,61 @@ module lv_vdec_core #(
             assign ref_rresp                        = rd_rresp;
             assign ref_rid                          = rd_rid;
 
-            // Without an L2 the invalidation has nothing to drop
-            assign l2_inval_ready                   = 1'b1;
-
             assign rd_arvalid[RID_L2]               = 1'b0;
             assign rd_araddr[RID_L2*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
             assign rd_arlen[RID_L2*LEN_W+:LEN_W]    = {LEN_W{1'b0}};
             assign rd_arid[RID_L2*LID_W+:LID_W]     = {LID_W{1'b0}};
             assign rd_rready[RID_L2]                = 1'b1;
-            assign rd_limit[RID_L2*OST_W+:OST_W]    = OST_L2;
+            assign rd_limit[RID_L2*OST_W+:OST_W]    = {OST_W{1'b0}};
+        end else if (L2_BUILT == 0) begin : g_ref_merged
+            // Until the L2 is built, the full build's reference reads pass
+            // through unchanged under the L2 requester index.
+            lv_ref_merge #(
+                .NUM_RE(NUM_RE)
+            ) u_ref_merge (
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .s_arvalid(ref_arvalid),
+                .s_arready(ref_arready),
+                .s_araddr (ref_araddr),
+                .s_arlen  (ref_arlen),
+                .s_arid   (ref_arid),
+                .s_rvalid (ref_rvalid),
+                .s_rready (ref_rready),
+                .s_rlast  (ref_rlast),
+                .s_rdata  (ref_rdata),
+                .s_rresp  (ref_rresp),
+                .s_rid    (ref_rid),
+                .m_arvalid(rd_arvalid[RID_L2]),
+                .m_arready(rd_arready[RID_L2]),
+                .m_araddr (rd_araddr[RID_L2*ADDR_W+:ADDR_W]),
+                .m_arlen  (rd_arlen[RID_L2*LEN_W+:LEN_W]),
+                .m_arid   (rd_arid[RID_L2*LID_W+:LID_W]),
+                .m_rvalid (rd_rvalid[RID_L2]),
+                .m_rready (rd_rready[RID_L2]),
+                .m_rlast  (rd_rlast),
+                .m_rdata  (rd_rdata),
+                .m_rresp  (rd_rresp),
+                .m_rid    (rd_rid)
+            );
+
+            assign rd_limit[RID_L2*OST_W+:OST_W] = OST_L2;
+
+            for (g = 0; g < `LV_MAX_RE; g = g + 1) begin : g_ref_idle
+                localparam RF = RID_REF0 + g;
+
+                assign rd_arvalid[RF]               = 1'b0;
+                assign rd_araddr[RF*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+                assign rd_arlen[RF*LEN_W+:LEN_W]    = {LEN_W{1'b0}};
+                assign rd_arid[RF*LID_W+:LID_W]     = {LID_W{1'b0}};
+                assign rd_rready[RF]                = 1'b1;
+                assign rd_limit[RF*OST_W+:OST_W]    = {OST_W{1'b0}};
+            end
+        end
+
+        if (L2_BUILT == 0) begin : g_l2_absent
+            // Without an L2 the invalidation has nothing to drop
+            assign l2_inval_ready = 1'b1;
 
             wire unused_l2 = &{1'b0, l2_inval_valid, l2_inval_base, l2_inval_pages, rws_active,
                 rws_thresh, re_cur_mb_addr, ctrl_l2_en};
