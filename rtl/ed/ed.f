@@ -1,4 +1,3 @@
--F ../common/common.f
 -F cabac/cabac.f
 -F cavlc/cavlc.f
 +incdir+../include
