@@ -41,16 +41,21 @@ module lv_deblock #(
     // ------------------------------------------------------------------------
     // Constants
     // ------------------------------------------------------------------------
-    localparam [311:0] QPC = {
+    // Indices 52 to 63 never occur and repeat the last entry
+    localparam [383:0] QPC = {
+        {12{6'd39}},
         24'h9e79e7,
         96'h9a69a59659248e38a286081f,
         192'h79d75c6da6585d65544d24503ce34c2ca2481c61440c2040
     };
-    localparam [415:0] ALPHA = {
+    localparam [511:0] ALPHA = {
+        {12{8'd255}},
         208'hffffe2cbb6a2907f71655a50473f38322d2824201c191614110f,
         208'h0d0c0a0908070605040400000000000000000000000000000000
     };
-    localparam [259:0] BETA = 260'h94a31841ef739ad6316b52929420e73188420c631884200000000000000000000;
+    localparam [319:0] BETA = {
+        {12{5'd18}}, 260'h94a31841ef739ad6316b52929420e73188420c631884200000000000000000000
+    };
 
     // tc0 for bS 1 to 3, five bits each, indexA 0 to 51
     function [14:0] tc0_row;

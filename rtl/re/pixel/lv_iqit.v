@@ -44,9 +44,13 @@ module lv_iqit (
         192'hffedefdbdf35ba77e6b74efacec95e5cf59d92bcb9e31aa3,
         192'h71538718d51b8a9c2885a4cc1442d2660611283089408040
     };
-    localparam [207:0] DIV6 = 208'h8888777777666666555555444444333333222222111111000000;
-    localparam [155:0] MOD6 = 156'h688b1a22c688b1a22c688b1a22c688b1a22c688;
-    localparam [311:0] QPC = {
+    localparam [255:0] DIV6 = {
+        {12{4'h8}}, 208'h8888777777666666555555444444333333222222111111000000
+    };
+    localparam [191:0] MOD6 = {{12{3'd3}}, 156'h688b1a22c688b1a22c688b1a22c688b1a22c688};
+    // Indices 52 to 63 never occur and repeat the last entry
+    localparam [383:0] QPC = {
+        {12{6'd39}},
         24'h9e79e7,
         96'h9a69a59659248e38a286081f,
         192'h79d75c6da6585d65544d24503ce34c2ca2481c61440c2040
@@ -569,6 +573,7 @@ module lv_iqit (
     reg                         dcc_cr_reg;
     reg         [          3:0] dcc_div6_reg;
     reg         [`LV_RES_W-1:0] dc_chroma_reg                                         [0:7];
+    wire        [`LV_RES_W-1:0] dcc_value                                             [0:3];
 
     wire signed [         31:0] c0 = {{2{dq_values[29]}}, dq_values[29:0]};
     wire signed [         31:0] c1 = {{2{dq_values[59]}}, dq_values[59:30]};
@@ -593,13 +598,17 @@ module lv_iqit (
             wire signed [39:0] wide = {{8{dcc_sum_reg[g][31]}}, dcc_sum_reg[g]};
             wire signed [39:0] scaled = (wide <<< dcc_div6_reg) >>> 5;
             // verilator lint_on UNUSEDSIGNAL
-            always @(posedge clk) begin
-                if (advance && dcc_sum_valid_reg) begin
-                    dc_chroma_reg[{dcc_cr_reg, g[1:0]}] <= scaled[`LV_RES_W-1:0];
-                end
-            end
+            assign dcc_value[g] = scaled[`LV_RES_W-1:0];
         end
     endgenerate
+
+    always @(posedge clk) begin
+        if (advance && dcc_sum_valid_reg) begin
+            for (k = 0; k < 4; k = k + 1) begin
+                dc_chroma_reg[{dcc_cr_reg, k[1:0]}] <= dcc_value[k];
+            end
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
