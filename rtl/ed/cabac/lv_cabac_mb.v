@@ -521,7 +521,9 @@ module lv_cabac_mb #(
                     end
                 end
                 S_ENG_INIT: begin
-                    if ((mb_y_reg >= height_reg) || (width_reg == 9'd0)) begin
+                    // A picture wider than the line buffer is refused as well.
+                    if ((mb_y_reg >= height_reg) || (width_reg == 9'd0) ||
+                        ({23'd0, width_reg} > MAX_WIDTH_MBS)) begin
                         raise_error = 1'b1;
                         raise_code  = 16'd1 << `LV_ERRF_MB_ORDER;
                     end else begin
