@@ -85,6 +85,20 @@ def main():
         if marks:
             for y in range(height):
                 print("  " + "".join(marks.get((y, x), ".") for x in range(width)))
+            first = min(marks)
+            print("  first MB (x %d, y %d), luma expected | seen:" % (first[1], first[0]))
+            for line in range(16):
+                offset = layout.offset["luma"] + (first[0] * 4 + line // 4) * layout.pitch + \
+                    first[1] * 64 + (line % 4) * 16
+                rows = []
+                for source in (expect, seen):
+                    row = []
+                    for byte in range(16):
+                        address = base + offset + byte
+                        word = source.get((number, address - address % 32))
+                        row.append("%02x" % word[0][address % 32] if word else "--")
+                    rows.append(" ".join(row))
+                print("  %s | %s" % tuple(rows))
 
 
 if __name__ == "__main__":
