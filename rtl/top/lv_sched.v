@@ -461,6 +461,8 @@ module lv_sched #(
     reg  [       RE_N-1:0] fence_clear_reg;
     reg  [            1:0] sync_count_reg;
     reg                    rws_reg;
+    reg                    rd_is_second_reg;
+    reg                    rd_pair_rws_reg;
     reg                    fence_clear_late_reg;
 
     wire [     NUM_RE-1:0] re_done_take = re_done_valid & re_done_ready;
@@ -629,6 +631,8 @@ module lv_sched #(
             re_mask_reg          <= {(RE_N * SLOTS) {1'b0}};
             sync_count_reg       <= 2'd0;
             rws_reg              <= 1'b0;
+            rd_is_second_reg     <= 1'b0;
+            rd_pair_rws_reg      <= 1'b0;
             fence_clear_late_reg <= 1'b0;
             fence_clear_reg      <= {RE_N{1'b0}};
             req_head_reg         <= {TAG_W{1'b0}};
@@ -713,12 +717,18 @@ module lv_sched #(
                         if (t_sync_reg[rd_tag_reg]) begin
                             sync_count_reg <= sync_count_reg + 1'b1;
                         end
+                        // Window synchronization starts with the second picture of
+                        // an eligible pair, decided when the first one starts.
+                        if (rd_is_second_reg) begin
+                            rws_reg <= rd_pair_rws_reg && re_busy_reg[0] && !re_done_take[0];
+                        end
+                        rd_is_second_reg <= rd_second_reg;
                         if (rd_second_reg) begin
                             rd_tag_reg <= second_tag;
                             rd_re_reg <= 1'b1;
                             rd_second_reg <= 1'b0;
                             rd_state_reg <= R_INVAL;
-                            rws_reg       <= t_indep_reg[rd_tag_reg] && ctrl_rws_en &&
+                            rd_pair_rws_reg <= t_indep_reg[rd_tag_reg] && ctrl_rws_en &&
                                 ctrl_l2_en && ctx_rws_en[rd_ctx[CI_W-1:0]];
                         end else begin
                             rd_state_reg <= R_IDLE;
