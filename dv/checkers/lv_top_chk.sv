@@ -122,7 +122,8 @@ module lv_sched_chk #(
     input wire [           9:0] re_ctx_reg,
     input wire [           9:0] re_slot_reg,
     input wire [           1:0] sync_count_reg,
-    input wire                  l2_inval_valid
+    input wire                  l2_inval_valid,
+    input wire                  rws_active
 );
 
     // Start handshakes hold their payload
@@ -164,6 +165,10 @@ module lv_sched_chk #(
     // Start waits for the invalidation
     a_inval_before_start: assert property (@(posedge clk) disable iff (!rst_n)
         l2_inval_valid |-> (re_start_valid == {NUM_RE{1'b0}}));
+
+    // Window synchronization only while both engines run a pair
+    a_rws_pair: assert property (@(posedge clk) disable iff (!rst_n)
+        rws_active |-> ((re_busy_reg == 2'b11) && (sync_count_reg == 2'd2)));
 
     // Sync units never exceed the engines
     a_sync_count: assert property (@(posedge clk) disable iff (!rst_n)
