@@ -310,7 +310,7 @@ module lv_rec_rd (
     wire         slice_head_ok = (head_slice_type != `LV_SLICE_B) && (head_slice_type != 2'd3)
         && (head_len == 9'd5 + ((head_slice_type == `LV_SLICE_P) ? head_weights : 9'd0))
         && (head_first_mb >= expected_reg) && (head_first_mb < total_reg)
-        && (head_nref0 <= 5'd15);
+        && (head_nref0 <= 5'd15) && !ring_error;
     wire         pic_head_ok = (head_len == 9'd46) && (head_word[`LV_PIC_TAG] == tag_reg)
         && (head_word[`LV_PIC_WIDTH] == width_reg) && (head_word[`LV_PIC_HEIGHT] == height_reg)
         && (head_word[`LV_PIC_NUM_DPB] <= 5'd16);
@@ -449,13 +449,28 @@ module lv_rec_rd (
     wire discard = (mode_reg == MODE_DISCARD);
     wire header_phase = (phase_reg == PHASE_HEADER) && beat_valid
         && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END);
-    wire head_stores = !discard && (((head_type == `LV_REC_PIC) && (mode_reg == MODE_PIC)
+    wire head_stores = !discard && !scan && (((head_type == `LV_REC_PIC) && (mode_reg == MODE_PIC)
         && pic_head_ok) || ((head_type == `LV_REC_SLICE) && (mode_reg != MODE_PIC)
         && slice_head_ok) || ((head_type == `LV_REC_MB) && (mode_reg == MODE_SLICE)
         && mb_head_ok));
-    wire head_eop = (head_type == `LV_REC_EOP);
+    // After a read error record lengths are no longer trusted: every word is
+    // taken alone until an end-of-picture record with the picture's tag.
+    wire scan = ring_error;
+    wire head_eop = (head_type == `LV_REC_EOP)
+        && (!scan || ((head_len == 9'd1) && (head_word[`LV_EOP_TAG] == tag_reg)));
+    wire [3:0] head_kind = ((head_type == `LV_REC_EOP) && !head_eop) ? 4'hF : head_type;
+
+    // A read error can zero the end-of-picture record. A word that looks like
+    // the next picture's record, 32-byte aligned with another tag, then ends
+    // this picture without being consumed.
+    wire lost_end_seen = header_phase && ring_error && (head_type == `LV_REC_PIC)
+        && (head_len == 9'd46) && (word_ptr_reg == 2'd0) && (head_word[3:0] == 4'd0)
+        && (mode_reg != MODE_PIC) && (head_word[`LV_PIC_TAG] != tag_reg);
+    wire lost_end = lost_end_seen && (discard || job_ready);
+
     // The end of picture needs a job slot for the concealment that follows.
-    wire header_go = header_phase && (!head_stores || half_free) && (!head_eop || job_ready);
+    wire header_go = header_phase && !lost_end_seen && (!head_stores || half_free)
+        && (!head_eop || job_ready);
 
     wire body_phase = (phase_reg == PHASE_BODY) && beat_valid;
     wire body_final = body_end && !walk_split;
@@ -466,10 +481,13 @@ module lv_rec_rd (
     wire [2:0] word_next = {1'b0, word_ptr_reg} + consumed;
     assign beat_ready = word_next[2];
 
-    wire slice_final_ok = rec_ok_reg && list_ok;
+    // After a read error the rest of the picture is concealed, from the
+    // record in progress on.
+    wire rec_good = rec_ok_reg && !ring_error;
+    wire slice_final_ok = rec_good && list_ok;
     reg word1_ok_reg;
     wire word1_ok_final = word1_here ? word1_ok : word1_ok_reg;
-    wire       mb_final_ok = rec_ok_reg && walk_ok && word1_ok_final
+    wire       mb_final_ok = rec_good && walk_ok && word1_ok_final
         && (is_pcm || (walk_next == rec_len_reg));
 
     // ------------------------------------------------------------------------
@@ -485,7 +503,7 @@ module lv_rec_rd (
         end else if (body_go && body_final && rec_store_reg) begin
             case (rec_type_reg)
                 `LV_REC_PIC: begin
-                    job_push = rec_ok_reg;
+                    job_push = rec_good;
                     job_type = JOB_PIC;
                 end
                 `LV_REC_MB: begin
@@ -554,6 +572,12 @@ module lv_rec_rd (
                 end else begin
                     word_ptr_reg <= word_next[1:0];
                 end
+                if (lost_end) begin
+                    record_error_reg <= 1'b1;
+                    ring_eop_seen    <= 1'b1;
+                    mode_reg         <= discard ? MODE_IDLE : MODE_END;
+                    phase_reg        <= discard ? PHASE_HEADER : PHASE_CONCEAL;
+                end
 
                 // Header word
                 if (header_go) begin
@@ -561,13 +585,13 @@ module lv_rec_rd (
                         if (head_eop) begin
                             mode_reg      <= MODE_IDLE;
                             ring_eop_seen <= 1'b1;
-                        end else if (head_span != 9'd1) begin
+                        end else if ((head_span != 9'd1) && !scan) begin
                             phase_reg <= PHASE_BODY;
                         end
                     end else begin
-                        case (head_type)
+                        case (head_kind)
                             `LV_REC_PIC, `LV_REC_SLICE, `LV_REC_MB: begin
-                                if (head_span != 9'd1) begin
+                                if ((head_span != 9'd1) && !scan) begin
                                     phase_reg <= PHASE_BODY;
                                 end
                                 // MB records of a skipped slice and B slices
@@ -600,7 +624,7 @@ module lv_rec_rd (
                             default: begin
                                 record_error_reg <= 1'b1;
                                 mode_reg         <= MODE_SKIP;
-                                if (head_span != 9'd1) begin
+                                if ((head_span != 9'd1) && !scan) begin
                                     phase_reg <= PHASE_BODY;
                                 end
                             end
@@ -618,8 +642,9 @@ module lv_rec_rd (
                         case (rec_type_reg)
                             `LV_REC_PIC: begin
                                 mode_reg <= MODE_SKIP;
-                                if (!rec_ok_reg) begin
-                                    record_error_reg <= 1'b1;
+                                if (!rec_good) begin
+                                    record_error_reg            <= 1'b1;
+                                    half_busy_reg[rec_half_reg] <= 1'b0;
                                 end
                             end
                             `LV_REC_SLICE: begin
@@ -695,6 +720,13 @@ module lv_rec_rd (
                 consumed_pos_reg <= consumed_pos_reg + {26'd0, consumed, 3'd0};
             end
 
+            if (lost_end && !discard) begin
+                target_reg <= total_reg;
+                follow_reg <= FOLLOW_EOP;
+                if (expected_reg != total_reg) begin
+                    slice_no_reg <= slice_no_reg + 1'b1;
+                end
+            end
             if (header_go) begin
                 rec_type_reg   <= head_type;
                 rec_len_reg    <= head_span;
@@ -738,6 +770,7 @@ module lv_rec_rd (
                 if (!walk_ok) begin
                     rec_ok_reg <= 1'b0;
                 end
+
                 // Picture record: DPB entry words 2 to 17
                 if ((rec_type_reg == `LV_REC_PIC) && rec_store_reg) begin
                     dpb_valid_reg <= (dpb_valid_reg & ~dpb_set_mask) | dpb_set_value;
