@@ -68,12 +68,22 @@ module lv_writeback (
     localparam KIND_LUMA = 2'd0;
     localparam KIND_CHROMA = 2'd1;
     localparam KIND_MOTION = 2'd2;
+    localparam KIND_OTHER = 2'd3;
 
     // Fill phases
-    localparam F_LUMA = 2'd0;
-    localparam F_CHROMA = 2'd1;
-    localparam F_MOTION = 2'd2;
-    localparam F_END = 2'd3;
+    localparam F_LUMA = 3'd0;
+    localparam F_CHROMA = 3'd1;
+    localparam F_COMP_LUMA = 3'd2;
+    localparam F_COMP_CHROMA = 3'd3;
+    localparam F_HDR_LUMA = 3'd4;
+    localparam F_HDR_CHROMA = 3'd5;
+    localparam F_MOTION = 3'd6;
+    localparam F_END = 3'd7;
+
+    // Sections
+    localparam SEC_RAW = 2'd0;
+    localparam SEC_COMP = 2'd1;
+    localparam SEC_HDR = 2'd2;
 
     // Tile rows counted at once per plane
     localparam WINDOW = 16;
@@ -146,6 +156,8 @@ module lv_writeback (
     // ------------------------------------------------------------------------
     reg src_valid;
     reg [1:0] src_kind;
+    reg [1:0] src_section;
+    reg src_chroma;
     reg [`LV_TROW_W-1:0] src_row;
     reg [`LV_MBX_W-1:0] src_x;
     reg [1:0] src_beat;
@@ -166,7 +178,9 @@ module lv_writeback (
     reg [`LV_MBADDR_W-1:0] mrec_next_reg;
 
     // Fill generator
-    reg [1:0] fill_phase_reg;
+    reg [2:0] fill_phase_reg;
+    reg [`LV_TROW_W-1:0] fill_luma_start_reg;
+    reg [`LV_TROW_W-1:0] fill_chroma_start_reg;
     reg [`LV_TROW_W-1:0] fill_row_reg;
     reg [`LV_MBX_W-1:0] fill_x_reg;
     reg [1:0] fill_beat_reg;
@@ -176,7 +190,12 @@ module lv_writeback (
     wire sinking = (state_reg == S_DRAIN) || (state_reg == S_FILL) || (state_reg == S_FLUSH);
     wire tile_in_window = s_tile_plane ? (s_tile_row < chroma_limit) : (s_tile_row < luma_limit);
     wire fill_in_window = (fill_phase_reg == F_CHROMA) ? (fill_row_reg < chroma_limit) :
-        (fill_row_reg < luma_limit);
+        (fill_phase_reg == F_LUMA) ? (fill_row_reg < luma_limit) : 1'b1;
+    wire fill_chroma = (fill_phase_reg == F_CHROMA) || (fill_phase_reg == F_COMP_CHROMA) ||
+        (fill_phase_reg == F_HDR_CHROMA);
+    wire fill_header = (fill_phase_reg == F_HDR_LUMA) || (fill_phase_reg == F_HDR_CHROMA);
+    // A header row of W four-byte headers takes ceil(W/8) beats
+    wire [`LV_MBX_W-1:0] header_beats = {3'd0, width_reg[8:3]} + {8'd0, |width_reg[2:0]};
 
     always @(*) begin
         take_tile     = 1'b0;
@@ -184,6 +203,8 @@ module lv_writeback (
         take_fill     = 1'b0;
         src_valid     = 1'b0;
         src_kind      = s_tile_plane ? KIND_CHROMA : KIND_LUMA;
+        src_section   = SEC_RAW;
+        src_chroma    = s_tile_plane;
         src_row       = s_tile_row;
         src_x         = s_tile_x;
         src_beat      = {1'b0, s_tile_half};
@@ -209,14 +230,23 @@ module lv_writeback (
                 src_valid = 1'b1;
             end
         end else if (state_reg == S_FILL) begin
-            src_kind      = (fill_phase_reg == F_CHROMA) ? KIND_CHROMA :
-                (fill_phase_reg == F_MOTION) ? KIND_MOTION : KIND_LUMA;
+            src_kind = (fill_phase_reg == F_LUMA) ? KIND_LUMA :
+                (fill_phase_reg == F_CHROMA) ? KIND_CHROMA :
+                (fill_phase_reg == F_MOTION) ? KIND_MOTION : KIND_OTHER;
+            src_section = fill_header ? SEC_HDR :
+                (fill_phase_reg == F_COMP_LUMA || fill_phase_reg == F_COMP_CHROMA) ? SEC_COMP :
+                SEC_RAW;
+            src_chroma = fill_chroma;
             src_row = fill_row_reg;
             src_x = fill_x_reg;
             src_beat = fill_beat_reg;
             src_mb_addr = mrec_next_reg;
             if (fill_phase_reg == F_MOTION) begin
                 src_unit_last = (fill_beat_reg == 2'd3);
+                src_data      = {`LV_MEM_DW{1'b0}};
+            end else if (fill_header) begin
+                // Zero headers mark the compressed tiles as stored raw
+                src_unit_last = 1'b1;
                 src_data      = {`LV_MEM_DW{1'b0}};
             end else begin
                 src_unit_last = fill_beat_reg[0];
@@ -243,6 +273,7 @@ module lv_writeback (
     reg [`LV_MEM_DW-1:0] a_data_reg;
     reg [          31:0] a_offset_reg;
     reg [          31:0] a_row_offset_reg;
+    reg [          31:0] a_section_reg;
 
     always @(posedge clk) begin
         if (advance) begin
@@ -250,22 +281,28 @@ module lv_writeback (
             a_row_reg       <= src_row;
             a_unit_last_reg <= src_unit_last;
             a_data_reg      <= src_data;
-            case (src_kind)
-                KIND_MOTION: begin
-                    a_offset_reg     <= layout_motion + {8'd0, src_mb_addr, 7'd0} +
-                        {25'd0, src_beat, 5'd0};
-                    a_row_offset_reg <= 32'd0;
-                end
-                KIND_CHROMA: begin
-                    a_offset_reg     <= layout_raw_chroma + {17'd0, src_x, 6'd0} +
-                        {26'd0, src_beat[0], 5'd0};
-                    a_row_offset_reg <= src_row * {16'd0, layout_tile_pitch};
-                end
-                default: begin
-                    a_offset_reg     <= {17'd0, src_x, 6'd0} + {26'd0, src_beat[0], 5'd0};
-                    a_row_offset_reg <= src_row * {16'd0, layout_tile_pitch};
-                end
-            endcase
+            if (src_kind == KIND_MOTION) begin
+                a_offset_reg <= layout_motion + {8'd0, src_mb_addr, 7'd0} + {25'd0, src_beat, 5'd0};
+                a_row_offset_reg <= 32'd0;
+            end else if (src_section == SEC_HDR) begin
+                a_offset_reg     <= (src_chroma ? layout_header_chroma : layout_header_luma) +
+                    {18'd0, src_x, 5'd0};
+                a_row_offset_reg <= src_row * {20'd0, layout_header_pitch};
+            end else begin
+                case ({
+                    src_section == SEC_COMP, src_chroma
+                })
+                    2'b00:   a_section_reg <= 32'd0;
+                    2'b01:   a_section_reg <= layout_raw_chroma;
+                    2'b10:   a_section_reg <= layout_comp_luma;
+                    default: a_section_reg <= layout_comp_chroma;
+                endcase
+                a_offset_reg     <= {17'd0, src_x, 6'd0} + {26'd0, src_beat[0], 5'd0};
+                a_row_offset_reg <= src_row * {16'd0, layout_tile_pitch};
+            end
+            if (src_kind == KIND_MOTION || src_section == SEC_HDR) begin
+                a_section_reg <= 32'd0;
+            end
         end
     end
 
@@ -281,11 +318,12 @@ module lv_writeback (
 
     always @(posedge clk) begin
         if (advance) begin
-            b_kind_reg      <= a_kind_reg;
-            b_row_reg       <= a_row_reg;
+            b_kind_reg <= a_kind_reg;
+            b_row_reg <= a_row_reg;
             b_unit_last_reg <= a_unit_last_reg;
-            b_data_reg      <= a_data_reg;
-            b_addr_reg      <= base_reg + {8'd0, a_offset_reg} + {8'd0, a_row_offset_reg};
+            b_data_reg <= a_data_reg;
+            b_addr_reg      <= base_reg + {8'd0, a_offset_reg} + {8'd0, a_row_offset_reg} +
+                {8'd0, a_section_reg};
         end
     end
 
@@ -600,33 +638,41 @@ module lv_writeback (
         end
     end
 
-    assign fill_phase_done = (fill_phase_reg == F_LUMA) ? (fill_row_reg >= luma_rows) :
-        (fill_phase_reg == F_CHROMA) ? (fill_row_reg >= chroma_rows) :
-        (fill_phase_reg == F_MOTION) ? (mrec_next_reg >= mb_total) : 1'b0;
+    assign fill_phase_done = (fill_phase_reg == F_MOTION) ? (mrec_next_reg >= mb_total) :
+        (fill_phase_reg == F_END) ? 1'b0 :
+        fill_chroma ? (fill_row_reg >= chroma_rows) : (fill_row_reg >= luma_rows);
+
+    wire [`LV_MBX_W-1:0] fill_last_x = fill_header ? header_beats - 1'b1 : width_reg - 1'b1;
+    wire [2:0] fill_next_phase = fill_phase_reg + 3'd1;
 
     always @(posedge clk) begin
         if (!rst_n || fill_start) begin
-            fill_phase_reg <= F_LUMA;
-            fill_row_reg   <= luma_done_reg;
-            fill_x_reg     <= {`LV_MBX_W{1'b0}};
-            fill_beat_reg  <= 2'd0;
+            fill_phase_reg        <= F_LUMA;
+            fill_row_reg          <= luma_done_reg;
+            fill_luma_start_reg   <= luma_done_reg;
+            fill_chroma_start_reg <= chroma_done_reg;
+            fill_x_reg            <= {`LV_MBX_W{1'b0}};
+            fill_beat_reg         <= 2'd0;
         end else if (state_reg == S_FILL && fill_phase_done) begin
-            fill_phase_reg <= fill_phase_reg + 2'd1;
-            fill_row_reg   <= chroma_done_reg;
-            fill_beat_reg  <= 2'd0;
+            fill_phase_reg <= fill_next_phase;
+            fill_row_reg   <= (fill_next_phase == F_CHROMA || fill_next_phase == F_COMP_CHROMA ||
+                               fill_next_phase == F_HDR_CHROMA) ? fill_chroma_start_reg :
+                fill_luma_start_reg;
+            fill_x_reg <= {`LV_MBX_W{1'b0}};
+            fill_beat_reg <= 2'd0;
         end else if (fill_step) begin
             if (fill_phase_reg == F_MOTION) begin
                 fill_beat_reg <= fill_beat_reg + 2'd1;
-            end else begin
-                fill_beat_reg[0] <= !fill_beat_reg[0];
-                if (fill_beat_reg[0]) begin
-                    if (fill_x_reg == width_reg - 1'b1) begin
-                        fill_x_reg   <= {`LV_MBX_W{1'b0}};
-                        fill_row_reg <= fill_row_reg + 1'b1;
-                    end else begin
-                        fill_x_reg <= fill_x_reg + 1'b1;
-                    end
+            end else if (fill_header || fill_beat_reg[0]) begin
+                fill_beat_reg <= 2'd0;
+                if (fill_x_reg == fill_last_x) begin
+                    fill_x_reg   <= {`LV_MBX_W{1'b0}};
+                    fill_row_reg <= fill_row_reg + 1'b1;
+                end else begin
+                    fill_x_reg <= fill_x_reg + 1'b1;
                 end
+            end else begin
+                fill_beat_reg <= 2'd1;
             end
         end
     end
@@ -723,7 +769,6 @@ module lv_writeback (
 
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, s_tile_last, m_wb_bid, wdata_count, aw_count, wlen_count, acct_count,
-        layout_header_pitch, layout_comp_luma, layout_comp_chroma, layout_header_luma,
-        layout_header_chroma, motion_sum[`LV_MBX_W], progress_next[`LV_TROW_W+:2], acct_row[`LV_TROW_W-1:4]};
+        motion_sum[`LV_MBX_W], progress_next[`LV_TROW_W+:2], acct_row[`LV_TROW_W-1:4]};
     // verilator lint_on UNUSEDSIGNAL
 endmodule
