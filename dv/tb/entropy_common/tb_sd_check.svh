@@ -1,0 +1,497 @@
+// ============================================================================
+// tb_sd_check.svh : bit window, slice driver and record scoreboard
+// ============================================================================
+// Included inside tb_cabac and tb_cavlc. The including module defines
+// SD_STIM_FILE, SD_HAS_BINS and instantiates the parser on the signals below.
+
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1 clk = ~clk;
+
+    integer checks = 0;
+    integer errors = 0;
+    integer cycle = 0;
+    always @(posedge clk) cycle <= cycle + 1;
+
+    // ------------------------------------------------------------------------
+    // Parser signals
+    // ------------------------------------------------------------------------
+    reg                     bw_valid;
+    reg  [63:0]             bw_bits;
+    reg  [6:0]              bw_rbsp_left;
+    wire [5:0]              bw_consume;
+    reg                     bw_overrun;
+    reg  [2:0]              bw_bit_phase;
+
+    reg                     sd_start;
+    reg  [1:0]              sd_slice_type;
+    reg  [`LV_MBADDR_W-1:0] sd_first_mb;
+    reg  [5:0]              sd_slice_qp;
+    reg  [1:0]              sd_cabac_init_idc;
+    reg  [4:0]              sd_nref0;
+    reg  [4:0]              sd_nref1;
+    reg                     sd_direct_spatial;
+    reg  [8:0]              sd_width_mbs;
+    reg  [8:0]              sd_height_mbs;
+    reg                     sd_t8x8_mode;
+    reg                     sd_direct_8x8;
+    reg                     sd_cip;
+    wire                    sd_done;
+    wire                    sd_done_error;
+    wire [15:0]             sd_done_code;
+    wire [`LV_MBADDR_W-1:0] sd_done_last_mb;
+
+    wire                    m_rw_valid;
+    reg                     m_rw_ready;
+    wire [63:0]             m_rw_data;
+    wire                    m_rw_last;
+
+    // ------------------------------------------------------------------------
+    // Bit window model
+    // ------------------------------------------------------------------------
+    // Registered outputs; a consume is applied to the next cycle's window and
+    // bits past the NAL end read as zero.
+    byte unsigned nal_data[];
+    longint       nal_bits = 0;
+    longint       nal_stop = 0;
+    longint       win_pos = 0;
+    integer       stall_pct = 0;
+    bit           win_loading = 1'b1;
+
+    function automatic bit nal_bit(longint p);
+        if (p < 0 || p >= nal_bits) return 1'b0;
+        return nal_data[p >> 3][7 - (p & 7)];
+    endfunction
+
+    function automatic [63:0] window_at(longint p);
+        reg [63:0] w;
+        for (int i = 0; i < 64; i++) w[63-i] = nal_bit(p + i);
+        return w;
+    endfunction
+
+    task automatic window_show();
+        longint left;
+        bw_bits      <= window_at(win_pos);
+        left          = nal_stop - win_pos;
+        bw_rbsp_left <= (left <= 0) ? 7'd0 : (left > 127) ? 7'd127 : left[6:0];
+        bw_bit_phase <= win_pos[2:0];
+        if (win_pos > nal_bits) bw_overrun <= 1'b1;
+        bw_valid     <= ($urandom_range(99) >= stall_pct);
+    endtask
+
+    always @(posedge clk) begin
+        if (!win_loading) begin
+            if (bw_consume != 6'd0) begin
+                if (!bw_valid) begin
+                    $error("window: consume of %0d bits while bw_valid is low (cycle %0d)",
+                           bw_consume, cycle);
+                    errors = errors + 1;
+                end
+                if (bw_consume > 6'd32) begin
+                    $error("window: consume of %0d bits, above 32", bw_consume);
+                    errors = errors + 1;
+                end
+            end
+            win_pos = win_pos + bw_consume;
+            window_show();
+        end
+    end
+
+    task automatic window_load(input longint start_bit);
+        longint s;
+        win_loading = 1'b1;
+        nal_bits    = nal_data.size() * 8;
+        nal_stop    = -1;
+        for (s = nal_bits - 1; s >= 0; s--) begin
+            if (nal_bit(s)) begin
+                nal_stop = s;
+                break;
+            end
+        end
+        win_pos    = start_bit;
+        bw_overrun <= 1'b0;
+        @(posedge clk);
+        window_show();
+        bw_overrun <= 1'b0;
+        win_loading = 1'b0;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Record capture and handshake rules
+    // ------------------------------------------------------------------------
+    integer     ready_pct = 100;
+    reg [63:0]  got_word[$];
+    reg         got_last[$];
+    reg         held_valid = 1'b0;
+    reg [64:0]  held_payload;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            m_rw_ready <= 1'b0;
+            held_valid <= 1'b0;
+        end else begin
+            if (held_valid && !m_rw_valid) begin
+                $error("records: m_rw_valid dropped before the transfer (cycle %0d)", cycle);
+                errors = errors + 1;
+            end
+            if (held_valid && m_rw_valid && {m_rw_last, m_rw_data} != held_payload) begin
+                $error("records: payload changed while waiting for ready (cycle %0d)", cycle);
+                errors = errors + 1;
+            end
+            if (m_rw_valid && m_rw_ready) begin
+                got_word.push_back(m_rw_data);
+                got_last.push_back(m_rw_last);
+            end
+            held_valid   <= m_rw_valid && !m_rw_ready;
+            held_payload <= {m_rw_last, m_rw_data};
+            m_rw_ready   <= ($urandom_range(99) < ready_pct);
+        end
+    end
+
+    integer bins_sum = 0;
+    integer bins_at_start = 0;
+    integer done_seen = 0;
+    reg     done_error_q;
+    reg [15:0] done_code_q;
+    reg [`LV_MBADDR_W-1:0] done_last_q;
+    always @(posedge clk) begin
+`ifdef SD_HAS_BINS
+        bins_sum <= bins_sum + bins_count;
+`endif
+        if (sd_done) begin
+            done_seen    <= done_seen + 1;
+            done_error_q <= sd_done_error;
+            done_code_q  <= sd_done_code;
+            done_last_q  <= sd_done_last_mb;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Expected records
+    // ------------------------------------------------------------------------
+    reg [63:0] exp_word[$];
+    integer    exp_code[$];
+    integer    exp_mb[$];
+
+    function automatic string code_name(integer c);
+        case (c)
+            0: return "header word 0";
+            1: return "word 1 (references, sub-MB types)";
+            2: return "word 2 (intra modes)";
+            3: return "motion vector difference word";
+            4: return "residual block header";
+            5: return "coefficient word";
+            6: return "PCM sample word";
+            default: return "word";
+        endcase
+    endfunction
+
+    task automatic field_diff(string name, reg [63:0] got, reg [63:0] exp, integer hi, integer lo);
+        reg [63:0] mask;
+        mask = ((64'd1 << (hi - lo + 1)) - 1) << lo;
+        if ((got & mask) != (exp & mask))
+            $display("    field %s: got %0d, expected %0d", name, (got & mask) >> lo,
+                     (exp & mask) >> lo);
+    endtask
+
+    task automatic report_word(integer slice_id, integer first_mb, integer i, reg [63:0] got);
+        reg [63:0] exp;
+        exp = exp_word[i];
+        $error("slice %0d MB %0d %s (record word %0d): got %016h, expected %016h",
+               slice_id, first_mb + exp_mb[i], code_name(exp_code[i]), i, got, exp);
+        if (exp_code[i] == 0) begin
+            field_diff("REC_TYPE", got, exp, 63, 60);
+            field_diff("REC_LEN", got, exp, 59, 51);
+            field_diff("MB_ADDR", got, exp, 50, 34);
+            field_diff("MB_KIND", got, exp, 33, 30);
+            field_diff("MB_PART", got, exp, 29, 28);
+            field_diff("MB_PRED0", got, exp, 27, 26);
+            field_diff("MB_PRED1", got, exp, 25, 24);
+            field_diff("MB_T8X8", got, exp, 23, 23);
+            field_diff("MB_CBP_CHROMA", got, exp, 22, 21);
+            field_diff("MB_CBP_LUMA", got, exp, 20, 17);
+            field_diff("MB_QP", got, exp, 16, 11);
+            field_diff("MB_I16_MODE", got, exp, 10, 9);
+            field_diff("MB_CHROMA_MODE", got, exp, 8, 7);
+            field_diff("MB_NMVD", got, exp, 6, 1);
+            field_diff("unused bits", got, exp, 0, 0);
+        end else if (exp_code[i] == 1) begin
+            for (int k = 0; k < 4; k++) begin
+                field_diff($sformatf("MB_SUB%0d", k), got, exp, 51 + 4 * k, 48 + 4 * k);
+                field_diff($sformatf("MB_REF%0d_L0", k), got, exp, 4 + 5 * k, 5 * k);
+                field_diff($sformatf("MB_REF%0d_L1", k), got, exp, 24 + 5 * k, 20 + 5 * k);
+            end
+            field_diff("unused bits", got, exp, 47, 40);
+        end else if (exp_code[i] == 4) begin
+            field_diff("BLK_CAT", got, exp, 63, 60);
+            field_diff("BLK_IDX", got, exp, 59, 56);
+            field_diff("BLK_NCOEF", got, exp, 55, 49);
+        end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Slice sequence
+    // ------------------------------------------------------------------------
+    string  out_dir;
+    integer fd;
+    integer slices_total;
+    integer slice_type, first_mb, slice_qp, init_idc, nref0, nref1, dspatial;
+    integer width_mbs, height_mbs, t8x8, d8x8, cip, start_bit, nbytes, nwords;
+    integer trunc, min_mbs, max_mbs, model_bins, measure, slice_id;
+
+    task automatic read_slice();
+        string tag;
+        integer r, v, code, mb;
+        reg [63:0] w;
+        r = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+                    tag, slice_type, first_mb, slice_qp, init_idc, nref0, nref1, dspatial,
+                    width_mbs, height_mbs, t8x8, d8x8, cip, start_bit, nbytes, nwords,
+                    trunc, min_mbs, max_mbs, model_bins, measure, slice_id);
+        if (r != 22 || tag != "SLICE") $fatal(1, "stimulus: bad slice line (%0d fields)", r);
+        nal_data = new[nbytes];
+        for (int i = 0; i < nbytes; i++) begin
+            r = $fscanf(fd, "%h", v);
+            if (r != 1) $fatal(1, "stimulus: short byte list in slice %0d", slice_id);
+            nal_data[i] = v[7:0];
+        end
+        exp_word.delete();
+        exp_code.delete();
+        exp_mb.delete();
+        for (int i = 0; i < nwords; i++) begin
+            r = $fscanf(fd, "%h %d %d", w, code, mb);
+            if (r != 3) $fatal(1, "stimulus: short word list in slice %0d", slice_id);
+            exp_word.push_back(w);
+            exp_code.push_back(code);
+            exp_mb.push_back(mb);
+        end
+    endtask
+
+    function automatic string trunc_name();
+        return (trunc == 2) ? "invalid value" : "truncated";
+    endfunction
+
+    function automatic bit exp_last(integer i);
+        return (i == exp_word.size() - 1) || (exp_code[i + 1] == 0);
+    endfunction
+
+    task automatic check_slice(integer cycles);
+        integer n_got, n_cmp, records;
+        reg [15:0] err_code;
+        bit     ok;
+        reg [63:0] err_word;
+
+        ok    = 1'b1;
+        n_got = got_word.size();
+
+        // MB records: every word written must be the expected one
+        n_cmp = trunc ? n_got - 1 : n_got;
+        if (n_cmp < 0) n_cmp = 0;
+        for (int i = 0; i < n_cmp && ok; i++) begin
+            if (i >= exp_word.size()) begin
+                $error("slice %0d: record word %0d %016h written after the last expected MB",
+                       slice_id, i, got_word[i]);
+                ok = 1'b0;
+            end else begin
+                checks = checks + 1;
+                if (got_word[i] !== exp_word[i]) begin
+                    report_word(slice_id, first_mb, i, got_word[i]);
+                    ok = 1'b0;
+                end else if (got_last[i] !== exp_last(i)) begin
+                    $error("slice %0d MB %0d %s (record word %0d): m_rw_last %0d, expected %0d",
+                           slice_id, first_mb + exp_mb[i], code_name(exp_code[i]), i,
+                           got_last[i], exp_last(i));
+                    ok = 1'b0;
+                end
+            end
+        end
+
+        if (!trunc) begin
+            checks = checks + 1;
+            if (ok && n_got < exp_word.size()) begin
+                $error("slice %0d: %0d record words written, %0d expected (next: MB %0d %s)",
+                       slice_id, n_got, exp_word.size(), first_mb + exp_mb[n_got],
+                       code_name(exp_code[n_got]));
+                ok = 1'b0;
+            end
+            checks = checks + 1;
+            if (done_error_q !== 1'b0) begin
+                $error("slice %0d: sd_done_error set (code %04h) on a complete slice", slice_id,
+                       done_code_q);
+                ok = 1'b0;
+            end
+            checks = checks + 1;
+            if (done_last_q !== first_mb + max_mbs - 1) begin
+                $error("slice %0d: sd_done_last_mb %0d, expected %0d", slice_id, done_last_q,
+                       first_mb + max_mbs - 1);
+                ok = 1'b0;
+            end
+`ifdef SD_HAS_BINS
+            checks = checks + 1;
+            if (bins_sum - bins_at_start != model_bins) begin
+                $error("slice %0d: bins_count sums to %0d, the model decodes %0d bins", slice_id,
+                       bins_sum - bins_at_start, model_bins);
+                ok = 1'b0;
+            end
+`endif
+        end else begin
+            // truncated (code 1) or invalid (code 2): whole MB records, then one ERR record
+            err_code = (trunc == 2) ? (16'd1 << `LV_ERRF_ENTROPY) : (16'd1 << `LV_ERRF_OVERRUN);
+            records = 0;
+            for (int i = 0; i < n_cmp && i < exp_word.size(); i++)
+                if (exp_code[i] == 0) records = records + 1;
+            checks = checks + 1;
+            if (n_got == 0) begin
+                $error("slice %0d (%s): no ERR record written", slice_id, trunc_name());
+                ok = 1'b0;
+            end else if (ok) begin
+                err_word = got_word[n_got-1];
+                if (n_cmp < exp_word.size() && exp_code[n_cmp] != 0) begin
+                    $error("slice %0d (%s): MB %0d written in part (%0d words)",
+                           slice_id, trunc_name(), first_mb + exp_mb[n_cmp], n_cmp);
+                    ok = 1'b0;
+                end
+                checks = checks + 1;
+                if (records < min_mbs || records > max_mbs) begin
+                    $error("slice %0d (%s): %0d MB records written, %0d to %0d expected",
+                           slice_id, trunc_name(), records, min_mbs, max_mbs);
+                    ok = 1'b0;
+                end
+                checks = checks + 1;
+                if (err_word[63:60] != `LV_REC_ERR || !got_last[n_got-1]
+                    || (err_word[59:51] != 0 && err_word[59:51] != 1)
+                    || err_word[50:34] != first_mb + records
+                    || err_word[33:16] != 0
+                    || err_word[15:0] != err_code) begin
+                    $error({"slice %0d (%s): last word %016h, expected an ERR record of ",
+                            "MB %0d with code %04h"}, slice_id, trunc_name(), err_word,
+                           first_mb + records, err_code);
+                    ok = 1'b0;
+                end
+                checks = checks + 1;
+                if (done_error_q !== 1'b1 || done_code_q !== err_code) begin
+                    $error("slice %0d (%s): sd_done_error %0d code %04h, expected 1 and %04h",
+                           slice_id, trunc_name(), done_error_q, done_code_q, err_code);
+                    ok = 1'b0;
+                end
+                if (records > 0) begin
+                    checks = checks + 1;
+                    if (done_last_q !== first_mb + records - 1) begin
+                        $error("slice %0d (%s): sd_done_last_mb %0d, expected %0d",
+                               slice_id, trunc_name(), done_last_q, first_mb + records - 1);
+                        ok = 1'b0;
+                    end
+                end
+            end
+        end
+        if (trunc && n_got > 0)
+            $display("slice %0d (%s): %0d MB records (%0d to %0d allowed), then %016h", slice_id,
+                     trunc_name(), records, min_mbs, max_mbs, got_word[n_got-1]);
+        if (!ok) errors = errors + 1;
+`ifdef SD_HAS_BINS
+        if (measure) begin
+            $display("%s bins per cycle: %0.3f (%0d bins in %0d cycles from sd_start to sd_done, %0d MBs)",
+                     SD_UNIT_NAME, real'(model_bins) / real'(cycles), model_bins, cycles, max_mbs);
+            checks = checks + 1;
+            if (real'(model_bins) / real'(cycles) < SD_MIN_BINS_PER_CYCLE) begin
+                $error("%s bins per cycle %0.3f below the target %0.2f", SD_UNIT_NAME,
+                       real'(model_bins) / real'(cycles), SD_MIN_BINS_PER_CYCLE);
+                errors = errors + 1;
+            end
+        end
+`endif
+    endtask
+
+    task automatic run_slice();
+        integer cycles, limit, done_before;
+        stall_pct = measure ? 0 : $urandom_range(2) * 8;
+        ready_pct = measure ? 100 : (slice_id % 3 == 0) ? 100 : (slice_id % 3 == 1) ? 70 : 25;
+        window_load(start_bit);
+        got_word.delete();
+        got_last.delete();
+        repeat (2) @(posedge clk);
+
+        sd_slice_type     <= slice_type[1:0];
+        sd_first_mb       <= first_mb;
+        sd_slice_qp       <= slice_qp[5:0];
+        sd_cabac_init_idc <= init_idc[1:0];
+        sd_nref0          <= nref0[4:0];
+        sd_nref1          <= nref1[4:0];
+        sd_direct_spatial <= dspatial[0];
+        sd_width_mbs      <= width_mbs[8:0];
+        sd_height_mbs     <= height_mbs[8:0];
+        sd_t8x8_mode      <= t8x8[0];
+        sd_direct_8x8     <= d8x8[0];
+        sd_cip            <= cip[0];
+        sd_start          <= 1'b1;
+        bins_at_start      = bins_sum;
+        done_before        = done_seen;
+        @(posedge clk);
+        sd_start <= 1'b0;
+
+        cycles = 0;
+        limit  = 4000 + 200 * nbytes;
+        while (done_seen == done_before && cycles < limit) begin
+            @(posedge clk);
+            cycles = cycles + 1;
+        end
+        if (done_seen == done_before) begin
+            $error("slice %0d: watchdog, no sd_done within %0d cycles (%0d record words so far)",
+                   slice_id, limit, got_word.size());
+            errors = errors + 1;
+            $display("TEST FAILED checks=%0d errors=%0d", checks, errors);
+            $finish;
+        end
+
+        // drain record words still in flight
+        ready_pct = 100;
+        repeat (40) @(posedge clk);
+        checks = checks + 1;
+        if (done_seen != done_before + 1) begin
+            $error("slice %0d: %0d sd_done pulses", slice_id, done_seen - done_before);
+            errors = errors + 1;
+        end
+        check_slice(cycles);
+    endtask
+
+    initial begin
+        sd_start          = 1'b0;
+        sd_slice_type     = 2'd0;
+        sd_first_mb       = '0;
+        sd_slice_qp       = 6'd26;
+        sd_cabac_init_idc = 2'd0;
+        sd_nref0          = 5'd0;
+        sd_nref1          = 5'd0;
+        sd_direct_spatial = 1'b0;
+        sd_width_mbs      = 9'd1;
+        sd_height_mbs     = 9'd1;
+        sd_t8x8_mode      = 1'b0;
+        sd_direct_8x8     = 1'b0;
+        sd_cip            = 1'b0;
+        bw_valid          = 1'b0;
+        bw_bits           = 64'd0;
+        bw_rbsp_left      = 7'd0;
+        bw_overrun        = 1'b0;
+        bw_bit_phase      = 3'd0;
+        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+        fd = $fopen({out_dir, "/", SD_STIM_FILE}, "r");
+        if (fd == 0) $fatal(1, "cannot open %s/%s (run the prep script)", out_dir, SD_STIM_FILE);
+        if ($fscanf(fd, "%d", slices_total) != 1 || slices_total <= 0)
+            $fatal(1, "stimulus: no slice count");
+
+        repeat (5) @(posedge clk);
+        rst_n <= 1'b1;
+        repeat (5) @(posedge clk);
+
+        for (int s = 0; s < slices_total; s++) begin
+            read_slice();
+            run_slice();
+        end
+        $fclose(fd);
+
+        if (errors == 0 && checks > 0) begin
+            $display("TEST PASSED checks=%0d", checks);
+        end else begin
+            $error("TEST FAILED checks=%0d errors=%0d", checks, errors);
+        end
+        $finish;
+    end
