@@ -1,0 +1,223 @@
+// ============================================================================
+// tb_inter.sv : inter prediction against the interpolation model
+// ============================================================================
+`include "lv_defs.vh"
+
+module tb_inter;
+
+    localparam MAX_ROWS   = 65536;
+    localparam MAX_PREDS  = 32768;
+    localparam GROUPS     = 4;
+    localparam MEASURED   = 3;
+    localparam WATCHDOG   = 20000;
+    localparam RW_RATE    = 75;
+    localparam PRED_RATE  = 60;
+
+    reg clk = 1'b0;
+    reg rst_n = 1'b0;
+    always #1 clk = ~clk;
+
+    // ------------------------------------------------------------------------
+    // Stimulus and expected beats
+    // ------------------------------------------------------------------------
+    reg     [287:0] rw_mem        [0:MAX_ROWS-1];
+    reg     [135:0] pred_mem      [0:MAX_PREDS-1];
+    integer         group_mbs     [0:GROUPS-1];
+    integer         preds_before  [0:GROUPS];
+    integer         n_rows;
+    integer         n_preds;
+    string          out_dir;
+
+    initial begin
+        integer fd;
+        integer code;
+        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+        fd = $fopen({out_dir, "/inter_cfg.txt"}, "r");
+        if (fd == 0) begin
+            $error("cannot open %s/inter_cfg.txt", out_dir);
+            $finish;
+        end
+        code = $fscanf(fd, "%d %d", n_rows, n_preds);
+        for (int g = 0; g < GROUPS; g++) code = $fscanf(fd, "%d", group_mbs[g]);
+        $fclose(fd);
+        if (n_rows > MAX_ROWS || n_preds > MAX_PREDS || n_rows <= 0) begin
+            $error("stimulus size out of range: %0d rows, %0d beats", n_rows, n_preds);
+            $finish;
+        end
+        preds_before[0] = 0;
+        for (int g = 0; g < GROUPS; g++) preds_before[g+1] = preds_before[g] + 24 * group_mbs[g];
+        if (preds_before[GROUPS] != n_preds) begin
+            $error("group sizes do not add up to %0d beats", n_preds);
+            $finish;
+        end
+        $readmemh({out_dir, "/inter_rw.hex"}, rw_mem, 0, n_rows - 1);
+        $readmemh({out_dir, "/inter_pred.hex"}, pred_mem, 0, n_preds - 1);
+    end
+
+    // ------------------------------------------------------------------------
+    // Unit under test
+    // ------------------------------------------------------------------------
+    reg                        rw_valid;
+    wire                       rw_ready;
+    reg  [               31:0] rw_index;
+    wire [              287:0] rw_beat = rw_mem[rw_index];
+    wire                       pred_valid;
+    reg                        pred_ready;
+    wire [`LV_PRED_BEAT_W-1:0] pred_data;
+    wire [ `LV_PRED_BLK_W-1:0] pred_blk;
+    wire                       pred_mb_last;
+
+    lv_inter u_dut (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .rw_valid    (rw_valid),
+        .rw_ready    (rw_ready),
+        .rw_data     (rw_beat[255:0]),
+        .rw_plane    (rw_beat[256]),
+        .rw_first    (rw_beat[257]),
+        .rw_last     (rw_beat[258]),
+        .rw_mb_last  (rw_beat[259]),
+        .rw_frac_x   (rw_beat[262:260]),
+        .rw_frac_y   (rw_beat[265:263]),
+        .rw_blk_x    (rw_beat[267:266]),
+        .rw_blk_y    (rw_beat[269:268]),
+        .rw_width    (rw_beat[271:270]),
+        .pred_valid  (pred_valid),
+        .pred_ready  (pred_ready),
+        .pred_data   (pred_data),
+        .pred_blk    (pred_blk),
+        .pred_mb_last(pred_mb_last)
+    );
+
+    // ------------------------------------------------------------------------
+    // Window rows in order, each group after the previous one has drained
+    // ------------------------------------------------------------------------
+    integer cycle = 0;
+    integer pred_count = 0;
+    integer active_group = 0;
+    integer group_start [0:GROUPS-1];
+    integer group_end   [0:GROUPS-1];
+    integer idle = 0;
+
+    always @(posedge clk) cycle <= cycle + 1;
+
+    always @(posedge clk) begin
+        integer next_index;
+        integer next_group;
+        if (!rst_n) begin
+            rw_index <= 0;
+            rw_valid <= 1'b0;
+            active_group <= 0;
+        end else begin
+            next_index = rw_index;
+            if (rw_valid && rw_ready) begin
+                next_index = rw_index + 1;
+                if (rw_index == 0 || rw_mem[rw_index][279:272] != rw_mem[rw_index-1][279:272])
+                    group_start[rw_mem[rw_index][279:272]] = cycle;
+            end
+            rw_index <= next_index;
+            if (!(rw_valid && !rw_ready)) begin
+                rw_valid <= 1'b0;
+                if (next_index < n_rows) begin
+                    next_group = rw_mem[next_index][279:272];
+                    if (next_group == active_group || pred_count == preds_before[next_group]) begin
+                        active_group <= next_group;
+                        rw_valid <= (next_group < MEASURED) || ($urandom % 100 < RW_RATE);
+                    end
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Prediction beats against the model
+    // ------------------------------------------------------------------------
+    integer checks = 0;
+    integer errors = 0;
+
+    function automatic integer group_of(input integer beat);
+        integer g;
+        g = 0;
+        while (g < GROUPS - 1 && beat >= preds_before[g+1]) g = g + 1;
+        return g;
+    endfunction
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pred_ready <= 1'b0;
+        end else begin
+            pred_ready <= (group_of(pred_count) < MEASURED) || ($urandom % 100 < PRED_RATE);
+        end
+    end
+
+    always @(posedge clk) begin
+        reg [135:0] expect_beat;
+        if (rst_n && pred_valid && pred_ready) begin
+            if (pred_count >= n_preds) begin
+                $error("prediction beat %0d beyond the %0d expected", pred_count, n_preds);
+                errors = errors + 1;
+            end else begin
+                expect_beat = pred_mem[pred_count];
+                checks = checks + 1;
+                if (pred_blk != expect_beat[132:128] || pred_mb_last != expect_beat[133]) begin
+                    errors = errors + 1;
+                    if (errors <= 20)
+                        $error("beat %0d: block %0d last %0d, expected block %0d last %0d",
+                               pred_count, pred_blk, pred_mb_last, expect_beat[132:128],
+                               expect_beat[133]);
+                end
+                for (int j = 0; j < 16; j++) begin
+                    checks = checks + 1;
+                    if (pred_data[8*j+:8] != expect_beat[8*j+:8]) begin
+                        errors = errors + 1;
+                        if (errors <= 20)
+                            $error("MB %0d block %0d sample %0d: %0d, expected %0d",
+                                   pred_count / 24, expect_beat[132:128], j,
+                                   pred_data[8*j+:8], expect_beat[8*j+:8]);
+                    end
+                end
+                group_end[group_of(pred_count)] = cycle;
+            end
+            pred_count = pred_count + 1;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Watchdog and end of test
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if ((rw_valid && rw_ready) || (pred_valid && pred_ready)) idle <= 0;
+        else idle <= idle + 1;
+        if (rst_n && idle > WATCHDOG) begin
+            $error("watchdog: no transfer for %0d cycles, %0d of %0d rows, %0d of %0d beats",
+                   WATCHDOG, rw_index, n_rows, pred_count, n_preds);
+            $finish;
+        end
+    end
+
+    initial begin
+        repeat (10) @(posedge clk);
+        rst_n <= 1'b1;
+        wait (pred_count >= n_preds && rw_index >= n_rows);
+        repeat (200) @(posedge clk);
+        if (pred_valid) begin
+            $error("prediction beat offered after the last MB");
+            errors = errors + 1;
+        end
+        $display("cycles per MB, 16x16 partitions:         %0.2f",
+                 real'(group_end[0] - group_start[0] + 1) / group_mbs[0]);
+        $display("cycles per MB, 8x8 partitions:           %0.2f",
+                 real'(group_end[1] - group_start[1] + 1) / group_mbs[1]);
+        $display("cycles per MB, 8x8 with 4x4 sub-MBs:     %0.2f",
+                 real'(group_end[2] - group_start[2] + 1) / group_mbs[2]);
+        $display("cycles per MB, random under backpressure: %0.2f",
+                 real'(group_end[3] - group_start[3] + 1) / group_mbs[3]);
+        if (errors == 0 && checks > 0) begin
+            $display("TEST PASSED checks=%0d", checks);
+        end else begin
+            $error("TEST FAILED errors=%0d checks=%0d", errors, checks);
+        end
+        $finish;
+    end
+
+endmodule
