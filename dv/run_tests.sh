@@ -35,7 +35,7 @@ for t in "${tests[@]}"; do
         # A random start state: the file names the module whose state is drawn.
         if [ -f "$dir/random_state" ]; then
             : "${SIM_RANDOM:?SIM_RANDOM must give the random-state options}"
-            read -r -a extra < <(printf "$SIM_RANDOM\n" "$s" "$(head -1 "$dir/random_state")")
+            read -r -a extra < <(printf -- "$SIM_RANDOM\n" "$s" "$(head -1 "$dir/random_state")")
         fi
         timeout "${TEST_TIMEOUT:-1200}" $SIM -F "$dir/files.f" --top "tb_$t" --seed "$s" \
             "${extra[@]+"${extra[@]}"}" "+out_dir=$out" "${args[@]+"${args[@]}"}" > "$log" 2>&1
