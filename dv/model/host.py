@@ -655,8 +655,19 @@ class Bench:
             number, job.ctx, pic.number, "values" if values else "written"))
 
     def regions(self):
-        """Writable ranges (W) and padding that is never written (N)."""
+        """Writable (W) and readable (R) ranges, and padding that is never
+        written (N). Reads are allowed on whole 32-byte words."""
         out = []
+        for job in self.jobs:
+            out.append((job.desc_base, job.desc_base + job.ring_entries * D["DESC_BYTES"] - 1, "R"))
+            for pic in job.pictures:
+                length = struct.unpack_from("<I", pic.descriptor, D["D_BS_LEN"])[0]
+                start = pic.bs_addr - pic.bs_addr % MEM_WORD
+                out.append((start, align(pic.bs_addr + max(length, 1), MEM_WORD) - 1, "R"))
+            for base in sorted(set(p.base for p in job.pictures)):
+                out.append((base, base + job.layout.size - 1, "R"))
+        for base in getattr(self, "ring_bases", []):
+            out.append((base, base + self.ring_bytes - 1, "R"))
         for base in getattr(self, "ring_bases", []):
             out.append((base, base + self.ring_bytes - 1, "W"))
         for job in self.jobs:

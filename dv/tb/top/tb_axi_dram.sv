@@ -89,6 +89,23 @@ module tb_axi_dram #(
     } range_t;
     range_t writable[$];
     range_t forbidden[$];
+    range_t readable[$];
+
+    function automatic void check_read(logic [AW-1:0] address, int beats);
+        logic [AW-1:0] last;
+        bit contained;
+        if (readable.size() == 0) return;
+        last = address + beats * BYTES - 1;
+        contained = 1'b0;
+        foreach (readable[i])
+            if (address >= readable[i].low && last <= readable[i].high) contained = 1'b1;
+        if (!contained) begin
+            region_errors++;
+            if (region_errors <= 8)
+                $display("dram: read at %h, %0d beats, outside every readable range", address,
+                         beats);
+        end
+    endfunction
 
     function automatic void check_write(logic [AW-1:0] address, logic [DW/8-1:0] strobe);
         bit contained;
@@ -224,6 +241,7 @@ module tb_axi_dram #(
                 burst.beats = int'(s_axi_arlen) + 1;
                 burst.due = now + read_latency;
                 burst.resp = error_of(s_axi_araddr, burst.beats, 1'b0);
+                check_read(s_axi_araddr, burst.beats);
                 if (trace) $display("[%0d] dram: read  id %h addr %h beats %0d", now, burst.id,
                                     burst.addr, burst.beats);
                 reads.push_back(burst);

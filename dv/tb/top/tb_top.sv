@@ -276,6 +276,14 @@ module tb_top;
         m_axi_awvalid |-> m_axi_awid[IW-1:2] <= `LV_WID_RC0 + 4'd1)
     else $error("write ID %h names no requester", $sampled(m_axi_awid));
 
+    // no memory transaction before a descriptor has been queued
+    bit doorbell_seen = 1'b0;
+
+    quiet_until_doorbell :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !doorbell_seen |-> !m_axi_arvalid && !m_axi_awvalid)
+    else $error("memory transaction before any descriptor was queued");
+
     // no port accepts or presents a transfer while in reset
     reset_quiet :
     assert property (@(posedge clk)
@@ -457,6 +465,9 @@ module tb_top;
             (address - `LV_R_CTX_BASE) % `LV_R_CTX_STRIDE == `LV_RC_DESC_PROD &&
             first_prod_cycle < 0)
             first_prod_cycle = cycles;
+        if (address >= `LV_R_CTX_BASE &&
+            (address - `LV_R_CTX_BASE) % `LV_R_CTX_STRIDE == `LV_RC_DESC_PROD)
+            doorbell_seen = 1'b1;
         if (resp !== `LV_RESP_OKAY) fail($sformatf("write %h: response %b", address, resp));
         else pass();
     endtask
@@ -624,6 +635,7 @@ module tb_top;
         rst_n <= 1'b0;
         repeat (length) @(posedge clk);
         shadow_reset();
+        doorbell_seen = 1'b0;
         case (access)
             1: begin
                 fork
@@ -685,6 +697,7 @@ module tb_top;
         end
         while ($fscanf(fd, "%s %h %h", kind, low, high) == 3) begin
             if (kind == "W") u_dram.writable.push_back('{low, high});
+            else if (kind == "R") u_dram.readable.push_back('{low, high});
             else if (kind == "N") u_dram.forbidden.push_back('{low, high});
             else fail({"unknown region kind ", kind});
         end
