@@ -208,6 +208,8 @@ module lv_rec_emit (
     reg                  out_sel_reg;
     reg  [          2:0] out_beat_reg;
     reg  [          8:0] words_left_reg;
+    // The odd last word of a block holds one coefficient only.
+    reg  [          6:0] coefs_left_reg;
 
     function [3:0] cat_beats;
         input [`LV_CAT_W-1:0] category;
@@ -448,8 +450,10 @@ module lv_rec_emit (
             dense_cat_reg[fill_sel_reg] <= head_cat;
             dense_idx_reg[fill_sel_reg] <= word0[`LV_BLK_IDX];
             words_left_reg              <= head_words;
+            coefs_left_reg              <= head_count;
         end else if (walk_coef) begin
             words_left_reg <= words_left_reg - {6'd0, coef_take};
+            coefs_left_reg <= coefs_left_reg - {3'd0, coef_take, 1'b0};
         end
         if (block_done) begin
             dense_last_reg[fill_sel_reg] <= (after_block == length);
@@ -575,8 +579,7 @@ module lv_rec_emit (
             scatter_entry = scatter_word[32*entry[0]+:32];
             scatter_pos[entry] = scatter_entry[`LV_COEF_POS];
             scatter_level[entry] = scatter_entry[`LV_COEF_LEVEL];
-            scatter_en[entry]    = walk_coef && ((entry[3:1] < {1'b0, coef_take[1:0]})
-                || (coef_take == 3'd4));
+            scatter_en[entry]    = walk_coef && ({3'd0, entry[3:0]} < coefs_left_reg);
         end
     end
 
@@ -586,8 +589,12 @@ module lv_rec_emit (
                 dense_reg[{fill_sel_reg, scatter_pos[entry]}] <= scatter_level[entry];
             end
         end
-        // The buffer is cleared as its last beat leaves.
-        if (dense_out_last) begin
+        // The buffer is cleared as its last beat leaves, and both at reset.
+        if (!rst_n) begin
+            for (position = 0; position < 128; position = position + 1) begin
+                dense_reg[position] <= 16'd0;
+            end
+        end else if (dense_out_last) begin
             for (position = 0; position < 64; position = position + 1) begin
                 dense_reg[{out_sel_reg, position[5:0]}] <= 16'd0;
             end

@@ -297,7 +297,8 @@ module lv_rec_rd (
     wire [  8:0] walk_next = !mb_body ? next_block_reg :
         (block_b_here ? block_c_index : (block_a_here ? block_b_index : next_block_reg));
     wire walk_split = mb_body && block_c_here;
-    wire [15:0] walk_nz = (block_a_here ? block_a_nz : 16'd0) | (block_b_here ? block_b_nz : 16'd0);
+    wire [15:0] walk_nz = !mb_body ? 16'd0 :
+        ((block_a_here ? block_a_nz : 16'd0) | (block_b_here ? block_b_nz : 16'd0));
 
     // ------------------------------------------------------------------------
     // Slice and picture record checks
