@@ -185,3 +185,75 @@ def bad_level(rng, mbs, sp):
     i = rng.choice([i for i, v in enumerate(lv) if v])
     lv[i] = rng.choice([32768, -32769, 50000])
     return j
+
+
+def describe(mb):
+    """One line of an MB's syntax, for reading failures."""
+    names = ["I_NxN", "I_16x16", "I_PCM", "P", "B", "P_Skip", "B_Skip", "B_Direct"]
+    text = "MB %d %s mb_type %d" % (mb.addr, names[mb.kind], mb.mbtype)
+    if mb.kind in (m.KIND_P, m.KIND_B):
+        text += " part %d preds %s sub %s refs %s mvds %d" % (
+            mb.part, mb.preds, mb.sub, mb.refs, len(mb.mvds))
+    text += " t8x8 %d cbp %d/%d qpd %s qp %d" % (mb.t8x8, mb.cbp_l, mb.cbp_c, mb.qpd, mb.qp)
+    if mb.i16:
+        text += " i16mode %d" % mb.i16mode
+    blocks = ["%d.%d:%d" % (c, i, sum(1 for v in lv if v)) for (c, i), lv in sorted(mb.blocks.items())
+              if any(lv)]
+    if blocks:
+        text += " blocks " + " ".join(blocks)
+    if getattr(mb, "inject", None):
+        text += " INJECT " + mb.inject
+    return text
+
+
+def dump(path, cases):
+    with open(path, "w") as f:
+        for i, c in enumerate(cases):
+            f.write("slice %d type %d first %d qp %d nref %d/%d t8x8 %d d8x8 %d start_bit %d "
+                    "bytes %d trunc %d\n" % (i, c["type"], c["first"], c["qp"], c["nref0"],
+                                             c["nref1"], c["t8x8"], c["d8x8"], c["start_bit"],
+                                             len(c["data"]), c["trunc"]))
+            for mb in c["mbs"]:
+                f.write("  " + describe(mb) + "\n")
+
+
+# ----------------------------------------------------------------------------
+# Directed single-MB slices at the edges of the record ranges
+# ----------------------------------------------------------------------------
+def edge_mb(encode, levels=(1,), mvd=(0, 0), width=1):
+    pic = m.Picture(width, 1)
+    sp = dict(FIELD_DEFAULTS)
+    sp.update({"type": m.SLICE_P, "first": 0, "qp": 26, "w": width, "h": 1, "t8x8": 0, "d8x8": 1})
+    mb = m.MB(0, m.SLICE_P)
+    mb.kind = m.KIND_P
+    mb.mbtype = 0
+    mb.part, mb.preds[0], mb.preds[1] = m.P_TYPES[0]
+    mb.mvds.append((0, 0, 0, 16, 16, mvd[0], mvd[1]))
+    m.fill_area(mb.mvd4[0], 0, 0, 16, 16, mvd)
+    m.fill_area(mb.ref4[0], 0, 0, 16, 16, 0)
+    mb.cbp_l = 1
+    mb.qpd = 0
+    mb.qp = 26
+    mb.blocks[(m.CAT_LUMA_4X4, 0)] = list(levels) + [0] * (16 - len(levels))
+    for k in range(1, 4):
+        mb.blocks[(m.CAT_LUMA_4X4, k)] = [0] * 16
+    mb.tc_l[0] = sum(1 for v in levels if v)
+    mb.cbf_l[0] = int(mb.tc_l[0] > 0)
+    pic.mbs[0] = mb
+    enc = encode(pic, sp, [mb])
+    case = dict(sp)
+    case.update({"data": enc["data"], "start_bit": enc["start_bit"], "ends": enc["ends"],
+                 "checkpoints": enc.get("checkpoints", []), "bins": enc.get("bins", 0),
+                 "words": expected_words([mb]), "trunc": 0, "min_mbs": 1, "nmbs": 1,
+                 "measure": 0, "mbs": [mb]})
+    return case
+
+
+def edge_cases(encode):
+    out = []
+    for v in (16000, 32767, -32767, -32768):
+        out.append(edge_mb(encode, levels=(v,)))
+        out.append(edge_mb(encode, levels=(5, 0, v)))
+    for mv in ((-32768, 0), (0, -32768), (32767, -32767)):
+        out.append(edge_mb(encode, mvd=mv))
+    return out

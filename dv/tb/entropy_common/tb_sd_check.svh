@@ -227,6 +227,10 @@
             field_diff("BLK_IDX", got, exp, 59, 56);
             field_diff("BLK_NCOEF", got, exp, 55, 49);
         end
+        // the record around the mismatch, for the designers
+        for (int k = (i > 6) ? i - 6 : 0; k < i + 6 && k < exp_word.size(); k++)
+            $display("    word %0d %s: expected %016h got %s", k, code_name(exp_code[k]), exp_word[k],
+                     (k < got_word.size()) ? $sformatf("%016h", got_word[k]) : "-");
     endtask
 
     // ------------------------------------------------------------------------
