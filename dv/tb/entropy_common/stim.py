@@ -257,3 +257,16 @@ def edge_cases(encode):
     for mv in ((-32768, 0), (0, -32768), (32767, -32767)):
         out.append(edge_mb(encode, mvd=mv))
     return out
+
+
+def with_resets(rng, cases, count):
+    """Insert copies of random slices that the testbench interrupts with a
+    reset (mode 2); the slice after each one must decode normally."""
+    out = list(cases)
+    normal = [c for c in cases if c["trunc"] == 0 and c["measure"] == 0 and len(c["data"]) > 200]
+    for _ in range(count):
+        c = dict(rng.choice(normal))
+        c["measure"] = 2
+        at = rng.randrange(1, len(out))
+        out.insert(at, c)
+    return out

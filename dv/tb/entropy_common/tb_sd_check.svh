@@ -56,7 +56,8 @@
     longint       nal_stop = 0;
     longint       win_pos = 0;
     integer       stall_pct = 0;
-    bit           win_loading = 1'b1;
+    bit           reload_req = 1'b0;
+    longint       reload_pos = 0;
 
     function automatic bit nal_bit(longint p);
         if (p < 0 || p >= nal_bits) return 1'b0;
@@ -80,7 +81,12 @@
     endtask
 
     always @(posedge clk) begin
-        if (!win_loading) begin
+        if (reload_req) begin
+            win_pos    = reload_pos;
+            reload_req = 1'b0;
+            bw_overrun <= 1'b0;
+            window_show();
+        end else begin
             if (bw_consume != 6'd0) begin
                 if (!bw_valid) begin
                     $error("window: consume of %0d bits while bw_valid is low (cycle %0d)",
@@ -99,21 +105,17 @@
 
     task automatic window_load(input longint start_bit);
         longint s;
-        win_loading = 1'b1;
-        nal_bits    = nal_data.size() * 8;
-        nal_stop    = -1;
+        nal_bits = nal_data.size() * 8;
+        nal_stop = -1;
         for (s = nal_bits - 1; s >= 0; s--) begin
             if (nal_bit(s)) begin
                 nal_stop = s;
                 break;
             end
         end
-        win_pos    = start_bit;
-        bw_overrun <= 1'b0;
-        @(posedge clk);
-        window_show();
-        bw_overrun <= 1'b0;
-        win_loading = 1'b0;
+        reload_pos = start_bit;
+        reload_req = 1'b1;
+        repeat (2) @(posedge clk);
     endtask
 
     // ------------------------------------------------------------------------
@@ -392,7 +394,7 @@
                      trunc_name(), records, min_mbs, max_mbs, got_word[n_got-1]);
         if (!ok) errors = errors + 1;
 `ifdef SD_HAS_BINS
-        if (measure) begin
+        if (measure == 1) begin
             $display("%s bins per cycle: %0.3f (%0d bins in %0d cycles from sd_start to sd_done, %0d MBs)",
                      SD_UNIT_NAME, real'(model_bins) / real'(cycles), model_bins, cycles, max_mbs);
             checks = checks + 1;
@@ -406,9 +408,9 @@
     endtask
 
     task automatic run_slice();
-        integer cycles, limit, done_before;
-        stall_pct = measure ? 0 : $urandom_range(2) * 8;
-        ready_pct = measure ? 100 : (slice_id % 3 == 0) ? 100 : (slice_id % 3 == 1) ? 70 : 25;
+        integer cycles, limit, done_before, target;
+        stall_pct = (measure == 1) ? 0 : $urandom_range(2) * 8;
+        ready_pct = (measure == 1) ? 100 : (slice_id % 3 == 0) ? 100 : (slice_id % 3 == 1) ? 70 : 25;
         window_load(start_bit);
         got_word.delete();
         got_last.delete();
@@ -434,6 +436,35 @@
 
         cycles = 0;
         limit  = 4000 + 200 * nbytes;
+
+        // mode 2: reset in the middle of the slice, then the next slices must decode
+        if (measure == 2) begin
+            target = $urandom_range(nwords / 2, 1);
+            while (got_word.size() < target && done_seen == done_before && cycles < limit) begin
+                @(posedge clk);
+                cycles = cycles + 1;
+            end
+            rst_n <= 1'b0;
+            repeat (3) @(posedge clk);
+            rst_n <= 1'b1;
+            @(posedge clk);
+            checks = checks + 1;
+            if (m_rw_valid !== 1'b0 || sd_done !== 1'b0) begin
+                $error("slice %0d: m_rw_valid %0d sd_done %0d after reset", slice_id, m_rw_valid,
+                       sd_done);
+                errors = errors + 1;
+            end
+            repeat (20) @(posedge clk);
+            checks = checks + 1;
+            if (m_rw_valid !== 1'b0 || bw_consume !== 6'd0) begin
+                $error("slice %0d: parser not idle after reset (m_rw_valid %0d, bw_consume %0d)",
+                       slice_id, m_rw_valid, bw_consume);
+                errors = errors + 1;
+            end
+            $display("slice %0d: reset after %0d record words, parser idle", slice_id,
+                     got_word.size());
+            return;
+        end
         while (done_seen == done_before && cycles < limit) begin
             @(posedge clk);
             cycles = cycles + 1;
@@ -471,11 +502,6 @@
         sd_t8x8_mode      = 1'b0;
         sd_direct_8x8     = 1'b0;
         sd_cip            = 1'b0;
-        bw_valid          = 1'b0;
-        bw_bits           = 64'd0;
-        bw_rbsp_left      = 7'd0;
-        bw_overrun        = 1'b0;
-        bw_bit_phase      = 3'd0;
         if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
         fd = $fopen({out_dir, "/", SD_STIM_FILE}, "r");
         if (fd == 0) $fatal(1, "cannot open %s/%s (run the prep script)", out_dir, SD_STIM_FILE);
