@@ -163,7 +163,7 @@ class SliceEncoder:
         return (vals[0] + vals[1] + 1) >> 1 if len(vals) == 2 else vals[0] if vals else 0
 
     def residual(self, cur, bad):
-        self.bad_block = bad if bad in ("coeff_token", "ac_count") else None
+        self.bad_block = bad if bad in ("coeff_token", "ac_count", "tz_over") else None
         if cur.i16:
             self.block(cur.blocks[(CAT_LUMA_DC, 0)], self.nc_luma(cur, 0), 16)
         for b8 in range(4):
@@ -228,6 +228,10 @@ class SliceEncoder:
                 suffix += 1
         last = nz[-1][0]
         tz = last + 1 - tc
+        if self.bad_block == "tz_over" and maxnum == 15 and tc == 1 and tz == 14:
+            # total_zeros 15 after one coefficient does not fit a 15-coefficient block
+            self.bad_block = None
+            tz = 15
         if tc < maxnum:
             if maxnum == 4:
                 w.put(TABLES["cdc_total_zeros_bits"][tc - 1][tz], TABLES["cdc_total_zeros_len"][tc - 1][tz])

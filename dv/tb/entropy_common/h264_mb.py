@@ -307,7 +307,7 @@ def choose_mb(g, pic, cur, sp, prev_qp):
             cur.mbtype = rng.choice([0, 1, 2, 3, 3] + ([] if g.cabac else [4]))
             cur.part, cur.preds[0], cur.preds[1] = P_TYPES[cur.mbtype]
         else:
-            cur.mbtype = rng.randint(1, 22)
+            cur.mbtype = 22 if rng.random() < 0.25 else rng.randint(1, 21)
             cur.part, cur.preds[0], cur.preds[1] = B_TYPES[cur.mbtype]
         nref = [sp["nref0"], sp["nref1"]]
         if cur.part == PART_8X8:

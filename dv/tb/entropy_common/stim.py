@@ -270,3 +270,55 @@ def with_resets(rng, cases, count):
         at = rng.randrange(1, len(out))
         out.insert(at, c)
     return out
+
+
+def coverage(cases):
+    """Syntax kinds present in the cases, and the expected kinds missing."""
+    seen = set()
+    for c in cases:
+        seen.add(("slice type", c["type"]))
+        seen.add(("cabac_init_idc", c["idc"]))
+        for mb in c["mbs"]:
+            st = mb.stype
+            seen.add(("kind in slice", mb.kind, st))
+            if mb.kind == m.KIND_B:
+                seen.add(("B mb_type", mb.mbtype))
+            if mb.kind == m.KIND_P:
+                seen.add(("P mb_type", mb.mbtype))
+            if mb.kind in (m.KIND_P, m.KIND_B) and mb.part == m.PART_8X8:
+                for s in mb.sub:
+                    seen.add(("P sub" if mb.kind == m.KIND_P else "B sub", s))
+            if mb.i16:
+                seen.add(("I16 mode/cbp", mb.i16mode, mb.cbp_c, mb.cbp_l))
+            if mb.intra and not mb.pcm_mb:
+                seen.add(("chroma mode", mb.cmode))
+            if mb.inxn:
+                seen.add(("I_NxN t8x8", mb.t8x8))
+                for prev, rem in mb.ipred[:4 if mb.t8x8 else 16]:
+                    seen.add(("rem", rem) if not prev else ("prev", 1))
+            if mb.t8x8 and not mb.intra:
+                seen.add(("inter t8x8", mb.kind))
+            if mb.qpd is not None:
+                seen.add(("qpd", "min" if mb.qpd == -26 else "max" if mb.qpd == 25 else "mid"))
+            for (lst, x, y, w, h, mx, my) in mb.mvds:
+                seen.add(("mvd list", lst))
+                seen.add(("mvd >= 9", abs(mx) >= 9 or abs(my) >= 9))
+            for (cat, idx), lv in mb.blocks.items():
+                nz = [v for v in lv if v]
+                if nz:
+                    seen.add(("block cat", cat))
+                    seen.add(("level >= 15", cat, max(abs(v) for v in nz) >= 15))
+                    if len(nz) == len(lv):
+                        seen.add(("full block", cat))
+    want = [("slice type", t) for t in range(3)] + [("cabac_init_idc", i) for i in range(3)]
+    want += [("B mb_type", t) for t in range(1, 23)] + [("P mb_type", t) for t in range(4)]
+    want += [("P sub", s) for s in range(4)] + [("B sub", s) for s in range(13)]
+    want += [("I16 mode/cbp", a, b, c) for a in range(4) for b in range(3) for c in (0, 15)]
+    want += [("chroma mode", k) for k in range(4)] + [("rem", r) for r in range(8)] + [("prev", 1)]
+    want += [("kind in slice", k, st) for st in (0, 1) for k in range(3)]
+    want += [("kind in slice", k, 2) for k in range(3)]
+    want += [("block cat", c) for c in range(8)] + [("level >= 15", c, True) for c in range(8)]
+    want += [("mvd >= 9", True), ("mvd list", 1), ("inter t8x8", m.KIND_P), ("inter t8x8", m.KIND_B),
+             ("inter t8x8", m.KIND_B_DIRECT), ("I_NxN t8x8", 1)]
+    missing = [w for w in want if w not in seen]
+    return len(seen), missing
