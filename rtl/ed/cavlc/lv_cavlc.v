@@ -173,7 +173,7 @@ module lv_cavlc #(
     );
 
     // ------------------------------------------------------------------------
-    // Neighbour counts and residual decoder
+    // Neighbor counts and residual decoder
     // ------------------------------------------------------------------------
     wire left_avail = (mb_x_reg != {`LV_MBX_W{1'b0}}) && (addr_reg > first_mb_reg);
     wire [`LV_MBADDR_W:0] above_addr = {1'b0, addr_reg} - {9'd0, width_reg};

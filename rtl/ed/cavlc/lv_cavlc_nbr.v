@@ -1,5 +1,5 @@
 // ============================================================================
-// lv_cavlc_nbr.v : neighbour coefficient counts and nC selection
+// lv_cavlc_nbr.v : neighbor coefficient counts and nC selection
 // ============================================================================
 module lv_cavlc_nbr #(
     parameter MAX_WIDTH_MBS = 480,
@@ -53,7 +53,7 @@ module lv_cavlc_nbr #(
     wire               chroma_y = chroma_off[1];
 
     // ------------------------------------------------------------------------
-    // Neighbour counts
+    // Neighbor counts
     // ------------------------------------------------------------------------
     reg                has_a;
     reg                has_b;
@@ -152,7 +152,7 @@ module lv_cavlc_nbr #(
         end
     end
 
-    // Right column of the finished MB becomes the left neighbour
+    // Right column of the finished MB becomes the left neighbor
     always @(posedge clk) begin
         if (!rst_n) begin
             for (i = 0; i < 4; i = i + 1) begin

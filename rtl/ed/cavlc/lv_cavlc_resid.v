@@ -20,7 +20,7 @@ module lv_cavlc_resid (
     input  wire        bits_valid,
     input  wire [63:0] bits,
     output reg  [ 5:0] consume,
-    // Neighbour counts
+    // Neighbor counts
     output wire [ 4:0] slot,
     input  wire [ 2:0] nc_table,
     output reg         count_wr_en,
