@@ -668,8 +668,8 @@ module lv_iqit (
     ) u_idct4 (
         .clk          (clk),
         .rst_n        (rst_n),
-        .advance      (advance),
-        .in_valid     (idct4_in_valid),
+        .advance      (queue_in_ready),
+        .in_valid     (advance && idct4_in_valid),
         .in_bypass    (dq_kind == KIND_PCM),
         .in_coefs     (block_coefs),
         .in_tag       ({dq_kind == KIND_PCM, idct4_in_zero, dq_blk}),
@@ -732,8 +732,10 @@ module lv_iqit (
     wire [Q_W-1:0] queue_data;
     wire [    3:0] queue_count;
 
-    // Everything from the walker to the queue moves together, so a free queue
-    // slot and a free 8x8 engine are the only conditions.
+    // The front (walker to gather) also waits for the 8x8 engine. The 4x4
+    // transform keeps moving on a queue slot alone, because the output order
+    // may need a chroma block of the previous MB that is still inside it
+    // before the 8x8 engine can give up its results.
     assign advance = queue_in_ready && !(g8_launch && !idct8_can_launch);
 
     lv_fifo #(
@@ -742,7 +744,7 @@ module lv_iqit (
     ) u_queue (
         .clk    (clk),
         .rst_n  (rst_n),
-        .s_valid(advance && idct4_valid),
+        .s_valid(queue_in_ready && idct4_valid),
         .s_ready(queue_in_ready),
         .s_data ({idct4_tag, idct4_residuals}),
         .m_valid(queue_valid),
