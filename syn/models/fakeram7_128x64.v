@@ -1,0 +1,26 @@
+// ============================================================================
+// fakeram7_128x64.v : simulation model of the 128 x 64 one-port macro
+// ============================================================================
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output reg  [63:0] rd_out
+);
+
+    // A write leaves the read data as it was.
+    reg [63:0] mem[0:127];
+
+    always @(posedge clk) begin
+        if (ce_in) begin
+            if (we_in) begin
+                mem[addr_in] <= wd_in;
+            end else begin
+                rd_out <= mem[addr_in];
+            end
+        end
+    end
+
+endmodule
