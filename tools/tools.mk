@@ -8,3 +8,7 @@ VERILATOR    ?= verilator
 SLANG        ?= slang
 ELAB_LINT    ?= gatesyn lint --rules chip --no-latches
 export SIM SIM_RANDOM SIM_BUILD_ERROR
+
+# Synthesis at the slow corner: script TOP FILE_LIST SDC OUT_DIR THREADS
+SYNTH        ?= gatesyn tools/lv_synth.tcl
+SYNTH_THREADS ?= 4
