@@ -10,7 +10,7 @@ TESTS      ?=
 
 export BUILD
 
-.PHONY: all lint test elab model mutants clean format
+.PHONY: all lint test elab model mutants clean format synth synth-units synth-ram pnr
 
 FORMAT     := verible-verilog-format --indentation_spaces=4 --column_limit=100 --inplace
 
@@ -62,6 +62,36 @@ test-%:
 # ----------------------------------------------------------------------------
 mutants:
 	python3 dv/mutants/mutants.py run
+
+# ----------------------------------------------------------------------------
+# Synthesis at the slow corner (outside CI)
+# ----------------------------------------------------------------------------
+SDC         := syn/lv_vdec.sdc
+SYNTH_UNITS := lv_ed lv_engine lv_sched lv_regs lv_axi_fabric lv_cabac lv_cavlc \
+               lv_inter lv_intra lv_iqit lv_deblock lv_ref_fetch lv_mvd lv_rec_rd \
+               lv_writeback
+
+synth: synth-ram
+	mkdir -p $(BUILD)/synth
+	$(SYNTH) lv_vdec_full $(RTL_FULL) $(SDC) $(BUILD)/synth $(SYNTH_THREADS) \
+	    > $(BUILD)/synth/lv_vdec_full.log 2>&1 || { tail -20 $(BUILD)/synth/lv_vdec_full.log; exit 1; }
+	grep -A1 '^SUMMARY' $(BUILD)/synth/lv_vdec_full.log
+
+# The RAM wrappers with macros, against a plain array in the simulator
+synth-ram:
+	mkdir -p $(BUILD)/synth
+	$(SIM) -F syn/check/files.f --top tb_ram_map --seed 1 > $(BUILD)/synth/ram_map.log 2>&1; \
+	    rc=$$?; tail -1 $(BUILD)/synth/ram_map.log; \
+	    [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/synth/ram_map.log
+
+# One unit of the full build, each in its own folder (make -j4 synth-units)
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%:
+	mkdir -p $(BUILD)/synth/$*
+	$(SYNTH) $* $(RTL_FULL) $(SDC) $(BUILD)/synth/$* 1 \
+	    > $(BUILD)/synth/$*/$*.log 2>&1 || { tail -20 $(BUILD)/synth/$*/$*.log; exit 1; }
+	grep -A1 '^SUMMARY' $(BUILD)/synth/$*/$*.log
 
 clean:
 	rm -rf $(BUILD)
