@@ -317,8 +317,11 @@ module lv_rec_rd (
         && (head_word[`LV_PIC_NUM_DPB] <= 5'd16);
     wire mb_head_ok = header_ok && (head_word[`LV_MB_ADDR] == expected_reg) && (head_len <= 9'd256);
 
-    // List 0 entries 0 to NREF0 name used entries below D_NUM_DPB
-    reg [127:0] list0_reg;
+    // List 0 entries 0 to NREF0 name used entries below D_NUM_DPB. The list
+    // words may arrive in the last chunk of the record.
+    wire [127:0] list0 = {
+        word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg, word1_now
+    };
     reg list_ok;
     reg [15:0] list_mask;
     integer entry;
@@ -328,9 +331,9 @@ module lv_rec_rd (
         for (entry = 0; entry < 32; entry = entry + 1) begin
             if (entry <= {27'd0, rec_header_reg[`LV_SLC_NREF0]}
                     && (rec_header_reg[`LV_SLC_TYPE] == `LV_SLICE_P)) begin
-                list_mask[list0_reg[4*entry+:4]] = 1'b1;
-                if (({1'b0, list0_reg[4*entry+:4]} >= num_dpb_reg)
-                        || !dpb_valid_reg[list0_reg[4*entry+:4]]) begin
+                list_mask[list0[4*entry+:4]] = 1'b1;
+                if (({1'b0, list0[4*entry+:4]} >= num_dpb_reg)
+                        || !dpb_valid_reg[list0[4*entry+:4]]) begin
                     list_ok = 1'b0;
                 end
             end
@@ -775,15 +778,6 @@ module lv_rec_rd (
                 // Picture record: DPB entry words 2 to 17
                 if ((rec_type_reg == `LV_REC_PIC) && rec_store_reg) begin
                     dpb_valid_reg <= (dpb_valid_reg & ~dpb_set_mask) | dpb_set_value;
-                end
-                // Slice record: list 0 in words 1 and 2
-                if (rec_type_reg == `LV_REC_SLICE) begin
-                    if (word1_here) begin
-                        list0_reg[63:0] <= word1_now;
-                    end
-                    if (word2_here) begin
-                        list0_reg[127:64] <= chunk_word(beat_data, word_ptr_reg, word2_offset);
-                    end
                 end
                 if (body_final && rec_store_reg && (rec_type_reg == `LV_REC_SLICE)
                         && slice_final_ok) begin
