@@ -87,6 +87,10 @@
             bw_overrun <= 1'b0;
             window_show();
         end else begin
+            if (rst_n && $isunknown(bw_consume)) begin
+                $error("window: bw_consume unknown out of reset (cycle %0d)", cycle);
+                errors = errors + 1;
+            end
             if (bw_consume != 6'd0) begin
                 if (!bw_valid) begin
                     $error("window: consume of %0d bits while bw_valid is low (cycle %0d)",
@@ -132,11 +136,16 @@
             m_rw_ready <= 1'b0;
             held_valid <= 1'b0;
         end else begin
-            if (held_valid && !m_rw_valid) begin
+            if ($isunknown({m_rw_valid, sd_done}) || (m_rw_valid === 1'b1 && $isunknown(m_rw_last))) begin
+                $error("records: m_rw_valid %b, m_rw_last %b or sd_done %b unknown out of reset (cycle %0d)",
+                       m_rw_valid, m_rw_last, sd_done, cycle);
+                errors = errors + 1;
+            end
+            if (held_valid && m_rw_valid !== 1'b1) begin
                 $error("records: m_rw_valid dropped before the transfer (cycle %0d)", cycle);
                 errors = errors + 1;
             end
-            if (held_valid && m_rw_valid && {m_rw_last, m_rw_data} != held_payload) begin
+            if (held_valid && m_rw_valid && {m_rw_last, m_rw_data} !== held_payload) begin
                 $error("records: payload changed while waiting for ready (cycle %0d)", cycle);
                 errors = errors + 1;
             end
@@ -158,7 +167,13 @@
     reg [`LV_MBADDR_W-1:0] done_last_q;
     always @(posedge clk) begin
 `ifdef SD_HAS_BINS
-        bins_sum <= bins_sum + bins_count;
+        if (rst_n) begin
+            if ($isunknown(bins_count)) begin
+                $error("bins_count unknown out of reset (cycle %0d)", cycle);
+                errors = errors + 1;
+            end
+            bins_sum <= bins_sum + bins_count;
+        end
 `endif
         if (sd_done) begin
             done_seen    <= done_seen + 1;
@@ -280,12 +295,52 @@
         return (i == exp_word.size() - 1) || (exp_code[i + 1] == 0);
     endfunction
 
+    // mode 3: a slice of a real stream, without expected records; the MB
+    // records are counted and the bins per cycle measured
+    integer real_bins = 0;
+    integer real_cycles = 0;
+
+    task automatic check_real(integer cycles);
+        integer records, expect_addr;
+        bit     ok;
+        ok = 1'b1;
+        records = 0;
+        expect_addr = first_mb;
+        for (int i = 0; i < got_word.size(); i++) begin
+            if (i == 0 || got_last[i-1]) begin
+                if (got_word[i][63:60] !== `LV_REC_MB || got_word[i][50:34] !== expect_addr) begin
+                    $error("slice %0d (stream): record %0d starts with %016h, expected the MB record of MB %0d",
+                           slice_id, records, got_word[i], expect_addr);
+                    ok = 1'b0;
+                    break;
+                end
+                records = records + 1;
+                expect_addr = expect_addr + 1;
+            end
+        end
+        checks = checks + 1;
+        if (ok && (records != max_mbs || done_error_q !== 1'b0)) begin
+            $error("slice %0d (stream): %0d MB records, sd_done_error %0d; expected %0d records and no error",
+                   slice_id, records, done_error_q, max_mbs);
+            ok = 1'b0;
+        end
+        if (!ok) errors = errors + 1;
+        real_bins   = real_bins + (bins_sum - bins_at_start);
+        real_cycles = real_cycles + cycles;
+        $display("slice %0d (stream): %0d MB records, %0d bins in %0d cycles", slice_id, records,
+                 bins_sum - bins_at_start, cycles);
+    endtask
+
     task automatic check_slice(integer cycles);
         integer n_got, n_cmp, records;
         reg [15:0] err_code;
         bit     ok;
         reg [63:0] err_word;
 
+        if (measure == 3) begin
+            check_real(cycles);
+            return;
+        end
         ok    = 1'b1;
         n_got = got_word.size();
 
@@ -333,7 +388,7 @@
             end
 `ifdef SD_HAS_BINS
             checks = checks + 1;
-            if (bins_sum - bins_at_start != model_bins) begin
+            if (bins_sum - bins_at_start !== model_bins) begin
                 $error("slice %0d: bins_count sums to %0d, the model decodes %0d bins", slice_id,
                        bins_sum - bins_at_start, model_bins);
                 ok = 1'b0;
@@ -363,11 +418,11 @@
                     ok = 1'b0;
                 end
                 checks = checks + 1;
-                if (err_word[63:60] != `LV_REC_ERR || !got_last[n_got-1]
-                    || (err_word[59:51] != 0 && err_word[59:51] != 1)
-                    || err_word[50:34] != first_mb + records
-                    || err_word[33:16] != 0
-                    || err_word[15:0] != err_code) begin
+                if (err_word[63:60] !== `LV_REC_ERR || got_last[n_got-1] !== 1'b1
+                    || (err_word[59:51] !== 0 && err_word[59:51] !== 1)
+                    || err_word[50:34] !== first_mb + records
+                    || err_word[33:16] !== 0
+                    || err_word[15:0] !== err_code) begin
                     $error({"slice %0d (%s): last word %016h, expected an ERR record of ",
                             "MB %0d with code %04h"}, slice_id, trunc_name(), err_word,
                            first_mb + records, err_code);
@@ -409,8 +464,8 @@
 
     task automatic run_slice();
         integer cycles, limit, done_before, target;
-        stall_pct = (measure == 1) ? 0 : $urandom_range(2) * 8;
-        ready_pct = (measure == 1) ? 100 : (slice_id % 3 == 0) ? 100 : (slice_id % 3 == 1) ? 70 : 25;
+        stall_pct = (measure == 1 || measure == 3) ? 0 : $urandom_range(2) * 8;
+        ready_pct = (measure == 1 || measure == 3) ? 100 : (slice_id % 3 == 0) ? 100 : (slice_id % 3 == 1) ? 70 : 25;
         window_load(start_bit);
         got_word.delete();
         got_last.delete();
@@ -517,6 +572,18 @@
             run_slice();
         end
         $fclose(fd);
+`ifdef SD_HAS_BINS
+        if (real_cycles > 0) begin
+            $display("%s bins per cycle on the stream I slices: %0.3f (%0d bins in %0d cycles)",
+                     SD_UNIT_NAME, real'(real_bins) / real'(real_cycles), real_bins, real_cycles);
+            checks = checks + 1;
+            if (real'(real_bins) / real'(real_cycles) < SD_MIN_BINS_PER_CYCLE) begin
+                $error("%s bins per cycle on the stream %0.3f below the target %0.2f", SD_UNIT_NAME,
+                       real'(real_bins) / real'(real_cycles), SD_MIN_BINS_PER_CYCLE);
+                errors = errors + 1;
+            end
+        end
+`endif
 
         if (errors == 0 && checks > 0) begin
             $display("TEST PASSED checks=%0d", checks);
