@@ -82,7 +82,11 @@ module lv_ref_fetch_chk (
     input wire [                       7:0] check_slot_reg,
     input wire [                       7:0] read_slot,
     input wire                              pic_start,
-    input wire                              axi_idle
+    input wire                              axi_idle,
+    input wire [                       6:0] slot_refs_reg    [0:255],
+    input wire [                     255:0] slot_pending_reg,
+    input wire                              fill_done,
+    input wire [                       7:0] fill_slot
 );
 
     // Fence: no tile request of a fenced entry passes beyond the partner's
@@ -115,6 +119,17 @@ module lv_ref_fetch_chk (
     // A picture starts only with no read in flight
     a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
         pic_start |-> axi_idle);
+
+    // A slot is read only while a queued request holds it, refilled only
+    // when free, and a fill completes only a pending slot
+    a_read_held: assert property (@(posedge clk) disable iff (!rst_n)
+        read_en |-> ((slot_refs_reg[read_slot] != 7'd0) && !slot_pending_reg[read_slot]));
+    a_miss_free: assert property (@(posedge clk) disable iff (!rst_n)
+        check_miss |-> (slot_refs_reg[check_slot_reg] == 7'd0));
+    a_fill_pending: assert property (@(posedge clk) disable iff (!rst_n)
+        fill_done |-> slot_pending_reg[fill_slot]);
+    a_refs_limit: assert property (@(posedge clk) disable iff (!rst_n)
+        check_go |-> (slot_refs_reg[check_slot_reg] != 7'd127));
 
     c_fence_wait: cover property (@(posedge clk) disable iff (!rst_n)
         fence_active && !req_take && ref_fenced[iter_entry_reg]);
@@ -210,7 +225,16 @@ module lv_rec_rd_chk (
     input wire                       job_push,
     input wire                       job_ready,
     input wire [                1:0] word_ptr_reg,
-    input wire [                2:0] consumed
+    input wire [                2:0] consumed,
+    input wire                       header_go,
+    input wire                       head_stores,
+    input wire                       half_pick,
+    input wire                       release_valid,
+    input wire                       release_half,
+    input wire [               16:0] expected_reg,
+    input wire [               16:0] total_reg,
+    input wire                       m_coef_mb_last,
+    input wire                       m_coef_blk_last
 );
 
     a_mbi_stable: assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,6 +247,20 @@ module lv_rec_rd_chk (
         job_push |-> job_ready);
     a_beat_words: assert property (@(posedge clk) disable iff (!rst_n)
         ({1'b0, word_ptr_reg} + consumed) <= 3'd4);
+
+    // Record buffer halves: stored only when free, released only when held
+    a_half_free: assert property (@(posedge clk) disable iff (!rst_n)
+        (header_go && head_stores) |-> !half_busy_reg[half_pick]);
+    a_half_release: assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid |-> half_busy_reg[release_half]);
+
+    // Never more MBs than the picture holds
+    a_mb_count: assert property (@(posedge clk) disable iff (!rst_n)
+        expected_reg <= total_reg);
+
+    // The last beat of an MB closes a block
+    a_mb_last_block: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_coef_valid && m_coef_mb_last) |-> m_coef_blk_last);
 
 endmodule
 
@@ -298,6 +336,46 @@ module lv_engine_chk (
 endmodule
 
 // ----------------------------------------------------------------------------
+// FIFO in a RAM
+// ----------------------------------------------------------------------------
+module lv_deep_fifo_chk #(
+    parameter WIDTH  = 64,
+    parameter DEPTH  = 64,
+    parameter ADDR_W = 6
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             s_valid,
+    input wire             s_ready,
+    input wire [WIDTH-1:0] s_data,
+    input wire             m_valid,
+    input wire             m_ready,
+    input wire [WIDTH-1:0] m_data,
+    input wire [ ADDR_W:0] stored
+);
+
+    // The pointers wrap by their width, so the depth is a power of two
+    initial begin
+        if ((1 << ADDR_W) != DEPTH) begin
+            $error("lv_deep_fifo depth %0d is not a power of two", DEPTH);
+        end
+    end
+
+    a_stored: assert property (@(posedge clk) disable iff (!rst_n)
+        stored <= DEPTH);
+    a_full: assert property (@(posedge clk) disable iff (!rst_n)
+        (stored == DEPTH) |-> !s_ready);
+    a_in_stable: assume property (@(posedge clk) disable iff (!rst_n)
+        (s_valid && !s_ready) |=> (s_valid && $stable(s_data)));
+    a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_valid && !m_ready) |=> (m_valid && $stable(m_data)));
+
+    c_full: cover property (@(posedge clk) disable iff (!rst_n)
+        stored == DEPTH);
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Binds
 // ----------------------------------------------------------------------------
 bind lv_inter lv_inter_chk u_lv_inter_chk (.*);
@@ -307,3 +385,8 @@ bind lv_mvd lv_mvd_chk u_lv_mvd_chk (.*);
 bind lv_rec_rd lv_rec_rd_chk u_lv_rec_rd_chk (.*);
 bind lv_rec_ring lv_rec_ring_chk u_lv_rec_ring_chk (.*);
 bind lv_engine lv_engine_chk u_lv_engine_chk (.*);
+bind lv_deep_fifo lv_deep_fifo_chk #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_lv_deep_fifo_chk (.*);

@@ -694,7 +694,30 @@ module lv_rec_rd (
     // Record and picture registers
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
-        if (start_go) begin
+        if (!rst_n) begin
+            tag_reg          <= {`LV_TAG_W{1'b0}};
+            width_reg        <= {`LV_MBX_W{1'b0}};
+            height_reg       <= {`LV_MBY_W{1'b0}};
+            total_reg        <= 17'd0;
+            conceal_copy_reg <= 1'b0;
+            consumed_pos_reg <= {`LV_POS_W{1'b0}};
+            expected_reg     <= 17'd0;
+            expected_x_reg   <= {`LV_MBX_W{1'b0}};
+            expected_y_reg   <= {`LV_MBY_W{1'b0}};
+            target_reg       <= 17'd0;
+            follow_reg       <= FOLLOW_SLICE;
+            err_covered_reg  <= 1'b0;
+            slice_no_reg     <= 16'd0;
+            mb_records_reg   <= 17'd0;
+            dpb_valid_reg    <= 16'd0;
+            num_dpb_reg      <= 5'd0;
+            slice_type_reg   <= `LV_SLICE_I;
+            nref0_reg        <= 5'd0;
+            decoded_count    <= {`LV_MBADDR_W{1'b0}};
+            concealed_count  <= {`LV_MBADDR_W{1'b0}};
+            error_map        <= {`LV_ERRMAP_W{1'b0}};
+            ref_used         <= {`LV_MAX_DPB{1'b0}};
+        end else if (start_go) begin
             tag_reg          <= s_start_tag;
             width_reg        <= s_start_width_mbs;
             height_reg       <= s_start_height_mbs;
