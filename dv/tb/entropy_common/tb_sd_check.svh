@@ -423,9 +423,8 @@
                     || err_word[50:34] !== first_mb + records
                     || err_word[33:16] !== 0
                     || err_word[15:0] !== err_code) begin
-                    $error({"slice %0d (%s): last word %016h, expected an ERR record of ",
-                            "MB %0d with code %04h"}, slice_id, trunc_name(), err_word,
-                           first_mb + records, err_code);
+                    $error("slice %0d (%s): last word %016h, expected an ERR record of MB %0d code %04h",
+                           slice_id, trunc_name(), err_word, first_mb + records, err_code);
                     ok = 1'b0;
                 end
                 checks = checks + 1;
@@ -464,7 +463,7 @@
 
     task automatic run_slice();
         integer cycles, limit, done_before, target;
-        stall_pct = (measure == 1 || measure == 3) ? 0 : $urandom_range(2) * 8;
+        stall_pct = (measure == 1 || measure == 3) ? 0 : (slice_id % 7 == 3) ? 50 : $urandom_range(2) * 8;
         ready_pct = (measure == 1 || measure == 3) ? 100 : (slice_id % 3 == 0) ? 100 : (slice_id % 3 == 1) ? 70 : 25;
         window_load(start_bit);
         got_word.delete();
