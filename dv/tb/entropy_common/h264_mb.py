@@ -191,8 +191,9 @@ class Picture:
 # Random generation
 # ----------------------------------------------------------------------------
 class Gen:
-    """Draws MBs. profile: 'normal', 'dense' (QP 18 like intra content) or
-    'gentle' (small vectors and levels, for the ffmpeg cross-check)."""
+    """Draws MBs. profile: 'normal', 'dense' (QP 18 like intra content),
+    'gentle' (small vectors and levels, for the ffmpeg cross-check) or 'skips'
+    (mostly skipped MBs)."""
 
     def __init__(self, rng, entropy, profile="normal"):
         self.rng = rng
@@ -264,7 +265,7 @@ def choose_mb(g, pic, cur, sp, prev_qp):
         kind = KIND_I_PCM if r < 0.03 else KIND_I_16X16 if r < (0.25 if dense else 0.45) else KIND_I_NXN
     else:
         r = rng.random()
-        if r < 0.22:
+        if r < (0.9 if g.profile == "skips" else 0.22):
             kind = KIND_P_SKIP if st == SLICE_P else KIND_B_SKIP
         elif r < 0.3:
             kind = rng.choice([KIND_I_NXN, KIND_I_16X16, KIND_I_16X16, KIND_I_PCM, KIND_I_NXN])
