@@ -143,6 +143,7 @@ module lv_cavlc #(
     wire [             6:0] header_words;
 
     reg  [             4:0] state_next;
+    reg  [             6:0] error_span;
     reg  [             1:0] err_next;
     reg  [             5:0] fsm_consume;
     reg                     use_eg;
@@ -209,6 +210,7 @@ module lv_cavlc #(
     wire        resid_busy;
     wire        resid_done;
     wire        resid_error;
+    wire [ 5:0] resid_error_span;
     wire [ 5:0] resid_consume;
     reg         resid_start;
     reg         resid_abort;
@@ -244,6 +246,7 @@ module lv_cavlc #(
         .busy          (resid_busy),
         .done          (resid_done),
         .error         (resid_error),
+        .error_span    (resid_error_span),
         .bits_valid    (bw_valid && (state_reg == S_RESID)),
         .bits          (bw_bits),
         .consume       (resid_consume),
@@ -317,23 +320,20 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     reg [63:0] skip_word;
     reg [63:0] err_word;
-    reg [63:0] pcm_block_word;
 
     always @(*) begin
-        skip_word                   = 64'd0;
-        skip_word[`LV_REC_TYPE]     = `LV_REC_MB;
-        skip_word[`LV_MB_ADDR]      = addr_reg;
-        skip_word[`LV_MB_KIND]      = slice_b ? `LV_KIND_B_SKIP : `LV_KIND_P_SKIP;
-        skip_word[`LV_MB_QP]        = qp_reg;
+        skip_word                 = 64'd0;
+        skip_word[`LV_REC_TYPE]   = `LV_REC_MB;
+        skip_word[`LV_MB_ADDR]    = addr_reg;
+        skip_word[`LV_MB_KIND]    = slice_b ? `LV_KIND_B_SKIP : `LV_KIND_P_SKIP;
+        skip_word[`LV_MB_QP]      = qp_reg;
 
-        err_word                    = 64'd0;
-        err_word[`LV_REC_TYPE]      = `LV_REC_ERR;
-        err_word[`LV_REC_LEN]       = 9'd1;
-        err_word[`LV_ERR_MB_ADDR]   = addr_reg;
-        err_word[`LV_ERR_CODE]      = error_code(err_reg);
+        err_word                  = 64'd0;
+        err_word[`LV_REC_TYPE]    = `LV_REC_ERR;
+        err_word[`LV_REC_LEN]     = 9'd1;
+        err_word[`LV_ERR_MB_ADDR] = addr_reg;
+        err_word[`LV_ERR_CODE]    = error_code(err_reg);
 
-        pcm_block_word              = 64'd0;
-        pcm_block_word[`LV_BLK_CAT] = `LV_CAT_PCM;
     end
 
     function [15:0] error_code;
@@ -412,7 +412,7 @@ module lv_cavlc #(
     wire [7:0] qp_wrapped = qp_sum[7] ? (qp_sum + 8'd52) :
         (qp_sum >= 8'd52) ? (qp_sum - 8'd52) : qp_sum;
     wire qpd_bad = (eg_code > 32'd52) || (eg_code == 32'd51);
-    wire mvd_bad = eg_code > 32'd65534;
+    wire mvd_bad = eg_code > 32'd65536;
 
     // ------------------------------------------------------------------------
     // MB address stepping
@@ -525,10 +525,9 @@ module lv_cavlc #(
                 fsm_cmd_valid = 1'b1;
                 case (count_reg[1:0])
                     2'd0: fsm_cmd_word = header_word;
-                    2'd3: fsm_cmd_word = pcm_block_word;
                     default: fsm_cmd_word = 64'd0;
                 endcase
-                if (fsm_push && (count_reg[1:0] == 2'd3)) begin
+                if (fsm_push && (count_reg[1:0] == 2'd2)) begin
                     state_next = S_PCM_DATA;
                 end
             end
@@ -711,12 +710,30 @@ module lv_cavlc #(
         end else if (use_eg) begin
             fsm_consume = eg_length;
         end
+        // An element that fails on bits at or past the rbsp_stop_one_bit was
+        // cut by the end of the NAL unit, so it counts as an overrun.
+        if ((err_next == ERR_ENTROPY) && (bw_rbsp_left < error_span)) begin
+            err_next = ERR_OVERRUN;
+        end
         if (parsing && bw_overrun) begin
             err_next = ERR_OVERRUN;
         end
         if (err_next != ERR_NONE) begin
             fsm_consume = 6'd0;
             state_next  = S_ERR;
+        end
+    end
+
+    // Bits an element looked at when it failed
+    always @(*) begin
+        if (state_reg == S_RESID) begin
+            error_span = {1'b0, resid_error_span};
+        end else if (state_reg == S_PCM_ALIGN) begin
+            error_span = {4'd0, pcm_pad};
+        end else if (eg_invalid) begin
+            error_span = 7'd32;
+        end else begin
+            error_span = {1'b0, eg_length};
         end
     end
 

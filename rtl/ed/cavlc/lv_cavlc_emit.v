@@ -45,8 +45,6 @@ module lv_cavlc_emit (
     localparam [1:0] CMD_END = 2'd2;
     localparam [1:0] CMD_ERR = 2'd3;
 
-    localparam [0:0] E_IDLE = 1'b0;
-    localparam [0:0] E_COEF = 1'b1;
 
     // ------------------------------------------------------------------------
     // Coefficient banks
@@ -120,93 +118,108 @@ module lv_cavlc_emit (
         .count  (cmd_count)
     );
 
-    wire [ 1:0] cmd_type = cmd_data[65:64];
-    wire [63:0] cmd_word = cmd_data[63:0];
-
-    // ------------------------------------------------------------------------
-    // Output queue
-    // ------------------------------------------------------------------------
-    reg         out_push;
-    reg  [64:0] out_data;
-    wire        out_ready;
-    wire [ 1:0] out_count;
-
-    lv_fifo #(
-        .WIDTH(65),
-        .DEPTH(2)
-    ) u_out_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(out_push),
-        .s_ready(out_ready),
-        .s_data (out_data),
-        .m_valid(m_rw_valid),
-        .m_ready(m_rw_ready),
-        .m_data ({m_rw_last, m_rw_data}),
-        .count  (out_count)
-    );
+    wire    [ 1:0] cmd_type = cmd_data[65:64];
+    wire    [63:0] cmd_word = cmd_data[63:0];
 
     // ------------------------------------------------------------------------
     // Entry walk
     // ------------------------------------------------------------------------
-    reg state_reg;
-    reg [1:0] bank_reg;
-    reg eight_reg;
-    reg [1:0] group_reg;
-    reg [3:0] index_reg;
-    reg [3:0] pos_reg;
-    reg [6:0] left_reg;
+    // The four interleaved groups of an 8x8 block are merged by position, so
+    // entries leave in increasing 8x8 scan position. Within a group the walk
+    // goes from the last decoded level back to the first, and the position
+    // rises by one plus the run.
+    reg     [ 1:0] state_reg;
+    reg     [ 1:0] bank_reg;
+    reg            eight_reg;
+    reg     [ 3:0] head_valid_reg;
+    reg     [15:0] head_index_reg;
+    reg     [15:0] head_pos_reg;
+    reg     [ 6:0] left_reg;
 
-    // Counts and starts of the bank being walked
-    wire [19:0] walk_counts = {
-        count_reg[{bank_reg, 2'd3}],
-        count_reg[{bank_reg, 2'd2}],
-        count_reg[{bank_reg, 2'd1}],
-        count_reg[{bank_reg, 2'd0}]
-    };
-    wire [15:0] walk_starts = {
-        start_reg[{bank_reg, 2'd3}],
-        start_reg[{bank_reg, 2'd2}],
-        start_reg[{bank_reg, 2'd1}],
-        start_reg[{bank_reg, 2'd0}]
-    };
+    // Next two positions of every group
+    reg     [15:0] next_pos;
+    reg     [15:0] next2_pos;
+    integer        g;
 
-    // Step from one entry to the next in ascending scan order: within a group
-    // the walk goes from the last decoded level back to the first, so the
-    // position rises by one plus the run, then it moves to the next group.
-    function [9:0] walk_step;
-        input [1:0] group;
-        input [3:0] index;
-        input [3:0] pos;
-        input [3:0] run;
-        input [19:0] counts;
-        input [15:0] starts;
-        input eight;
-        reg     [3:0] last_index;
-        reg     [1:0] next_group;
+    always @(*) begin
+        for (g = 0; g < 4; g = g + 1) begin
+            next_pos[4*g+:4] = head_pos_reg[4*g+:4] + 4'd1 +
+                run_reg[{bank_reg, g[1:0], head_index_reg[4*g+:4] - 4'd1}];
+            next2_pos[4*g+:4] = next_pos[4*g+:4] + 4'd1 +
+                run_reg[{bank_reg, g[1:0], head_index_reg[4*g+:4] - 4'd2}];
+        end
+    end
+
+    // Group whose head has the lowest position, ties to the lower group
+    function [2:0] lowest_head;
+        input [3:0] valid;
+        input [15:0] pos;
+        reg     [1:0] best;
+        reg     [3:0] best_pos;
         reg           found;
-        integer       g;
+        integer       k2;
         begin
-            if (index != 4'd0) begin
-                walk_step = {group, index - 4'd1, pos + 4'd1 + run};
-            end else begin
-                found      = 1'b0;
-                next_group = group;
-                for (g = 3; g >= 0; g = g - 1) begin
-                    if (eight && (g > group) && (counts[5*g+:5] != 5'd0)) begin
-                        next_group = g[1:0];
-                        found      = 1'b1;
-                    end
-                end
-                // A group holds 16 levels at most, so its last index fits four bits
-                last_index = counts[5*next_group+:4] - 4'd1;
-                walk_step  = {next_group, last_index, starts[4*next_group+:4]};
-                if (!found) begin
-                    walk_step = {group, index, pos};
+            best     = 2'd0;
+            best_pos = 4'd0;
+            found    = 1'b0;
+            for (k2 = 0; k2 < 4; k2 = k2 + 1) begin
+                if (valid[k2] && (!found || (pos[4*k2+:4] < best_pos))) begin
+                    best     = k2[1:0];
+                    best_pos = pos[4*k2+:4];
+                    found    = 1'b1;
                 end
             end
+            lowest_head = {found, best};
         end
     endfunction
+
+    // First entry of the word
+    wire [ 2:0] pick_a = lowest_head(head_valid_reg, head_pos_reg);
+    wire [ 1:0] group_a = pick_a[1:0];
+    wire [ 3:0] index_a = head_index_reg[4*group_a+:4];
+    wire [ 3:0] pos_a = head_pos_reg[4*group_a+:4];
+
+    // Heads after the first entry is taken
+    reg  [ 3:0] valid_b;
+    reg  [15:0] index_b;
+    reg  [15:0] pos_b;
+
+    always @(*) begin
+        valid_b = head_valid_reg;
+        index_b = head_index_reg;
+        pos_b   = head_pos_reg;
+        if (index_a == 4'd0) begin
+            valid_b[group_a] = 1'b0;
+        end
+        index_b[4*group_a+:4] = index_a - 4'd1;
+        pos_b[4*group_a+:4]   = next_pos[4*group_a+:4];
+    end
+
+    // Second entry of the word
+    wire [ 2:0] pick_b = lowest_head(valid_b, pos_b);
+    wire [ 1:0] group_b = pick_b[1:0];
+    wire [ 3:0] index_b_sel = index_b[4*group_b+:4];
+    wire [ 3:0] pos_b_sel = pos_b[4*group_b+:4];
+
+    // Heads after both entries are taken
+    reg  [ 3:0] valid_c;
+    reg  [15:0] index_c;
+    reg  [15:0] pos_c;
+
+    always @(*) begin
+        valid_c = valid_b;
+        index_c = index_b;
+        pos_c   = pos_b;
+        if (index_b_sel == 4'd0) begin
+            valid_c[group_b] = 1'b0;
+        end
+        index_c[4*group_b+:4] = index_b_sel - 4'd1;
+        if (group_b == group_a) begin
+            pos_c[4*group_b+:4] = next2_pos[4*group_b+:4];
+        end else begin
+            pos_c[4*group_b+:4] = next_pos[4*group_b+:4];
+        end
+    end
 
     function [31:0] coef_entry;
         input [1:0] group;
@@ -220,46 +233,95 @@ module lv_cavlc_emit (
         end
     endfunction
 
-    wire [3:0] first_run = run_reg[{bank_reg, group_reg, index_reg-4'd1}];
-    wire [9:0] second = walk_step(
-        group_reg, index_reg, pos_reg, first_run, walk_counts, walk_starts, eight_reg
-    );
-    wire [3:0] second_run = run_reg[{bank_reg, second[9:8], second[7:4]-4'd1}];
-    wire [9:0] third = walk_step(
-        second[9:8], second[7:4], second[3:0], second_run, walk_counts, walk_starts, eight_reg
-    );
-    wire [15:0] first_level = level_reg[{bank_reg, group_reg, index_reg}];
-    wire [15:0] second_level = level_reg[{bank_reg, second[9:8], second[7:4]}];
-    wire [31:0] entry_low = coef_entry(group_reg, pos_reg, first_level, eight_reg);
-    wire [31:0] entry_high = coef_entry(second[9:8], second[3:0], second_level, eight_reg);
+    wire [15:0] level_a = level_reg[{bank_reg, group_a, index_a}];
+    wire [15:0] level_b = level_reg[{bank_reg, group_b, index_b_sel}];
+    wire [31:0] entry_low = coef_entry(group_a, pos_a, level_a, eight_reg);
+    wire [31:0] entry_high = coef_entry(group_b, pos_b_sel, level_b, eight_reg);
     wire last_pair = (left_reg <= 7'd2);
     wire [63:0] pair_word = {(left_reg >= 7'd2) ? entry_high : 32'd0, entry_low};
 
-    // First group of a block
-    reg [1:0] first_group;
-    wire [3:0] first_index = count_reg[{cmd_word[1:0], first_group}][3:0] - 4'd1;
-    integer g2;
+    // Heads of a new block
+    wire [1:0] new_bank = cmd_word[1:0];
+    wire new_eight = cmd_word[2];
+    reg [3:0] new_valid;
+    reg [15:0] new_index;
+    reg [15:0] new_pos;
 
     always @(*) begin
-        first_group = 2'd0;
-        for (g2 = 3; g2 >= 0; g2 = g2 - 1) begin
-            if (count_reg[{cmd_word[1:0], g2[1:0]}] != 5'd0) begin
-                first_group = g2[1:0];
-            end
-        end
-        if (!cmd_word[2]) begin
-            first_group = 2'd0;
+        for (g = 0; g < 4; g = g + 1) begin
+            new_valid[g]      = (count_reg[{new_bank, g[1:0]}] != 5'd0) && (new_eight || (g == 0));
+            new_index[4*g+:4] = count_reg[{new_bank, g[1:0]}][3:0] - 4'd1;
+            new_pos[4*g+:4]   = start_reg[{new_bank, g[1:0]}];
         end
     end
 
     // ------------------------------------------------------------------------
+    // Record buffer
+    // ------------------------------------------------------------------------
+    // Words of the record being built are held until its end, so a slice
+    // error can drop the MB in progress. Committed words are read out in order.
+    localparam BUF_DEPTH = 512;
+    localparam BUF_W = 9;
+
+    reg  [BUF_W:0] wr_ptr_reg;
+    reg  [BUF_W:0] commit_ptr_reg;
+    reg  [BUF_W:0] rd_ptr_reg;
+    wire [BUF_W:0] buf_used = wr_ptr_reg - rd_ptr_reg;
+    wire           buf_room = (buf_used < BUF_DEPTH[BUF_W:0]);
+
+    reg            buf_wr_en;
+    reg  [   64:0] buf_wr_data;
+    wire [   64:0] buf_rd_data;
+    wire           buf_rd_en;
+    reg            rd_pending_reg;
+    wire           out_ready;
+    wire [    1:0] out_count;
+
+    lv_ram_tp #(
+        .WIDTH(65),
+        .DEPTH(BUF_DEPTH)
+    ) u_record_buf (
+        .clk    (clk),
+        .wr_en  (buf_wr_en),
+        .wr_addr(wr_ptr_reg[BUF_W-1:0]),
+        .wr_data(buf_wr_data),
+        .rd_en  (buf_rd_en),
+        .rd_addr(rd_ptr_reg[BUF_W-1:0]),
+        .rd_data(buf_rd_data)
+    );
+
+    // A read is issued only with room for its word in the output queue
+    assign buf_rd_en = (rd_ptr_reg != commit_ptr_reg) &&
+        ({1'b0, out_count} + {1'b0, rd_pending_reg} < 3'd2);
+
+    lv_fifo #(
+        .WIDTH(65),
+        .DEPTH(2)
+    ) u_out_fifo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(rd_pending_reg),
+        .s_ready(out_ready),
+        .s_data (buf_rd_data),
+        .m_valid(m_rw_valid),
+        .m_ready(m_rw_ready),
+        .m_data ({m_rw_last, m_rw_data}),
+        .count  (out_count)
+    );
+
+    // ------------------------------------------------------------------------
     // Held word: the last flag of a record is known only at its end
     // ------------------------------------------------------------------------
+    localparam [1:0] E_IDLE = 2'd0;
+    localparam [1:0] E_COEF = 2'd1;
+
     reg        hold_valid_reg;
     reg [63:0] hold_data_reg;
     reg        hold_load;
     reg [63:0] hold_next;
     reg        hold_clear;
+    reg        commit;
+    reg        rollback;
     reg        walk_start;
     reg        walk_next;
     reg        bank_release;
@@ -268,21 +330,23 @@ module lv_cavlc_emit (
     assign cmd_pop = pop;
 
     always @(*) begin
-        out_push     = 1'b0;
-        out_data     = {1'b0, hold_data_reg};
+        buf_wr_en    = 1'b0;
+        buf_wr_data  = {1'b0, hold_data_reg};
         hold_load    = 1'b0;
         hold_next    = cmd_word;
         hold_clear   = 1'b0;
+        commit       = 1'b0;
+        rollback     = 1'b0;
         walk_start   = 1'b0;
         walk_next    = 1'b0;
         bank_release = 1'b0;
         pop          = 1'b0;
-        if (out_ready) begin
+        if (buf_room) begin
             if (state_reg == E_COEF) begin
                 walk_next = 1'b1;
                 hold_load = 1'b1;
                 hold_next = pair_word;
-                out_push  = hold_valid_reg;
+                buf_wr_en = hold_valid_reg;
                 if (last_pair) begin
                     bank_release = 1'b1;
                 end
@@ -291,22 +355,23 @@ module lv_cavlc_emit (
                 case (cmd_type)
                     CMD_WORD: begin
                         hold_load = 1'b1;
-                        out_push  = hold_valid_reg;
+                        buf_wr_en = hold_valid_reg;
                     end
                     CMD_BLOCK: begin
                         hold_load  = 1'b1;
                         hold_next  = {cmd_word[63:3], 3'd0};
-                        out_push   = hold_valid_reg;
+                        buf_wr_en  = hold_valid_reg;
                         walk_start = 1'b1;
                     end
                     CMD_END: begin
-                        out_push   = hold_valid_reg;
-                        out_data   = {1'b1, hold_data_reg};
-                        hold_clear = 1'b1;
+                        buf_wr_en   = hold_valid_reg;
+                        buf_wr_data = {1'b1, hold_data_reg};
+                        hold_clear  = 1'b1;
+                        commit      = 1'b1;
                     end
                     CMD_ERR: begin
-                        out_push  = hold_valid_reg;
-                        out_data  = {1'b1, hold_data_reg};
+                        // Drop the record in progress, then hold the error word
+                        rollback  = 1'b1;
                         hold_load = 1'b1;
                     end
                     default: ;
@@ -327,28 +392,52 @@ module lv_cavlc_emit (
         end
     end
 
+    // Buffer pointers
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg <= E_IDLE;
-            bank_reg  <= 2'd0;
-            eight_reg <= 1'b0;
-            group_reg <= 2'd0;
-            index_reg <= 4'd0;
-            pos_reg   <= 4'd0;
-            left_reg  <= 7'd0;
+            wr_ptr_reg     <= {(BUF_W + 1) {1'b0}};
+            commit_ptr_reg <= {(BUF_W + 1) {1'b0}};
+            rd_ptr_reg     <= {(BUF_W + 1) {1'b0}};
+            rd_pending_reg <= 1'b0;
+        end else begin
+            if (rollback) begin
+                wr_ptr_reg <= commit_ptr_reg;
+            end else if (buf_wr_en) begin
+                wr_ptr_reg <= wr_ptr_reg + 1'b1;
+            end
+            if (commit) begin
+                commit_ptr_reg <= wr_ptr_reg + {{BUF_W{1'b0}}, buf_wr_en};
+            end
+            if (buf_rd_en) begin
+                rd_ptr_reg <= rd_ptr_reg + 1'b1;
+            end
+            rd_pending_reg <= buf_rd_en;
+        end
+    end
+
+    // Walk state
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            state_reg      <= E_IDLE;
+            bank_reg       <= 2'd0;
+            eight_reg      <= 1'b0;
+            head_valid_reg <= 4'd0;
+            head_index_reg <= 16'd0;
+            head_pos_reg   <= 16'd0;
+            left_reg       <= 7'd0;
         end else if (walk_start) begin
-            state_reg <= E_COEF;
-            bank_reg  <= cmd_word[1:0];
-            eight_reg <= cmd_word[2];
-            group_reg <= first_group;
-            index_reg <= first_index;
-            pos_reg   <= start_reg[{cmd_word[1:0], first_group}];
-            left_reg  <= cmd_word[`LV_BLK_NCOEF];
+            state_reg      <= E_COEF;
+            bank_reg       <= new_bank;
+            eight_reg      <= new_eight;
+            head_valid_reg <= new_valid;
+            head_index_reg <= new_index;
+            head_pos_reg   <= new_pos;
+            left_reg       <= cmd_word[`LV_BLK_NCOEF];
         end else if (walk_next) begin
-            group_reg <= third[9:8];
-            index_reg <= third[7:4];
-            pos_reg   <= third[3:0];
-            left_reg  <= left_reg - 7'd2;
+            head_valid_reg <= valid_c;
+            head_index_reg <= index_c;
+            head_pos_reg   <= pos_c;
+            left_reg       <= left_reg - 7'd2;
             if (last_pair) begin
                 state_reg <= E_IDLE;
             end
@@ -370,6 +459,12 @@ module lv_cavlc_emit (
     end
 
     assign idle = (state_reg == E_IDLE) && (cmd_count == 3'd0) && !hold_valid_reg &&
-        (out_count == 2'd0);
+        (rd_ptr_reg == wr_ptr_reg) && !rd_pending_reg && (out_count == 2'd0);
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Found flags are implied by the entry count, and the output queue is
+    // never offered a word without room
+    wire unused_bits = &{pick_a[2], pick_b[2], out_ready};
+    // verilator lint_on UNUSEDSIGNAL
 
 endmodule

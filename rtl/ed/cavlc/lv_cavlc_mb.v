@@ -108,7 +108,7 @@ module lv_cavlc_mb (
         header_word[`LV_MB_T8X8]        = t8x8_reg;
         header_word[`LV_MB_CBP_CHROMA]  = cbp_chroma_reg;
         header_word[`LV_MB_CBP_LUMA]    = cbp_luma_reg;
-        header_word[`LV_MB_QP]          = pcm_mb ? {`LV_QP_W{1'b0}} : qp;
+        header_word[`LV_MB_QP]          = qp;
         header_word[`LV_MB_I16_MODE]    = i16_mode_reg;
         header_word[`LV_MB_CHROMA_MODE] = chroma_mode_reg;
         header_word[`LV_MB_NMVD]        = nmvd_reg;

@@ -16,6 +16,7 @@ module lv_cavlc_resid (
     output wire        busy,
     output reg         done,
     output reg         error,
+    output reg  [ 5:0] error_span,
     // Bit window
     input  wire        bits_valid,
     input  wire [63:0] bits,
@@ -192,13 +193,13 @@ module lv_cavlc_resid (
     end
 
     wire long_prefix = (prefix >= 6'd16);
-    wire prefix_bad = (prefix > 6'd18);
+    wire prefix_bad = (prefix > 6'd19);
     wire [ 3:0] suffix_size = ((prefix == 6'd14) && (suffix_len_reg == 3'd0)) ? 4'd4 :
         (prefix == 6'd15) ? 4'd12 : {1'b0, suffix_len_reg};
     wire [11:0] suffix_window = bits[6'd62-{2'd0, prefix[3:0]}-:12];
     wire [11:0] short_suffix = suffix_window >> (4'd12 - suffix_size);
-    wire [3:0] long_size = prefix_reg[3:0] - 4'd3;
-    wire [15:0] long_suffix = bits[63:48] >> (5'd16 - {1'b0, long_size});
+    wire [4:0] long_size = prefix_reg - 5'd3;
+    wire [15:0] long_suffix = bits[63:48] >> (5'd16 - long_size);
     wire first_level = (index_reg == {2'd0, ones_reg}) && (ones_reg != 2'd3);
     wire [4:0] escape = (suffix_len_reg == 3'd0) ? 5'd15 : 5'd0;
 
@@ -218,6 +219,9 @@ module lv_cavlc_resid (
     end
 
     wire [15:0] level_abs = level_code[16:1] + 16'd1;
+
+    // Levels stay within 16 bits: -32,768 to 32,767
+    wire level_bad = (level_code > 17'd65535) || (!level_code[0] && (level_code > 17'd65532));
     wire [2:0] suffix_len_base = (suffix_len_reg == 3'd0) ? 3'd1 : suffix_len_reg;
     wire [15:0] suffix_threshold = 16'd3 << (suffix_len_base - 3'd1);
     wire [ 2:0] suffix_len_next = ((level_abs > suffix_threshold) && (suffix_len_base < 3'd6)) ?
@@ -267,6 +271,7 @@ module lv_cavlc_resid (
         consume           = 6'd0;
         finish            = 1'b0;
         error             = 1'b0;
+        error_span        = 6'd0;
         state_next        = state_reg;
         count_next        = count_reg;
         ones_next         = ones_reg;
@@ -285,7 +290,8 @@ module lv_cavlc_resid (
             R_TOKEN: begin
                 if (go && (!first_group || bank_free[bank_reg])) begin
                     if (!token_ok || (token_count > blk_max)) begin
-                        error = 1'b1;
+                        error      = 1'b1;
+                        error_span = token_ok ? {1'b0, token_len} : 6'd16;
                     end else begin
                         consume = {1'b0, token_len} + {4'd0, token_ones};
                         count_wr_en = 1'b1;
@@ -314,7 +320,8 @@ module lv_cavlc_resid (
                 if (go) begin
                     if ((state_reg == R_LEVEL) && long_prefix) begin
                         if (prefix_bad) begin
-                            error = 1'b1;
+                            error      = 1'b1;
+                            error_span = (prefix == 6'd32) ? 6'd32 : (prefix + 6'd1);
                         end else begin
                             consume     = prefix + 6'd1;
                             prefix_next = prefix[4:0];
@@ -322,11 +329,17 @@ module lv_cavlc_resid (
                         end
                     end else begin
                         if (state_reg == R_SUFFIX) begin
-                            consume = {2'd0, long_size};
+                            consume = {1'b0, long_size};
                         end else begin
                             consume = prefix + 6'd1 + {2'd0, suffix_size};
                         end
-                        level_wr_en       = 1'b1;
+                        level_wr_en = 1'b1;
+                        if (level_bad) begin
+                            error_span  = consume;
+                            error       = 1'b1;
+                            consume     = 6'd0;
+                            level_wr_en = 1'b0;
+                        end
                         index_next        = index_reg + 4'd1;
                         suffix_len_next_r = suffix_len_next;
                         state_next        = R_LEVEL;
@@ -345,7 +358,8 @@ module lv_cavlc_resid (
             R_ZEROS: begin
                 if (go) begin
                     if (!zeros_ok || (zeros_sum > {1'b0, blk_max})) begin
-                        error = 1'b1;
+                        error      = 1'b1;
+                        error_span = zeros_ok ? {2'd0, zeros_len} : 6'd9;
                     end else begin
                         consume         = {2'd0, zeros_len};
                         start_wr_value  = {3'd0, blk_ac} + total_zeros;
@@ -363,7 +377,8 @@ module lv_cavlc_resid (
             R_RUN: begin
                 if (go) begin
                     if (!run_ok) begin
-                        error = 1'b1;
+                        error      = 1'b1;
+                        error_span = run_code[8] ? {2'd0, run_len} : 6'd11;
                     end else begin
                         consume         = {2'd0, run_len};
                         run_wr_en       = 1'b1;
