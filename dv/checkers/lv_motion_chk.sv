@@ -25,11 +25,19 @@ module lv_inter_chk (
     input wire         rd_sel_reg
 );
 
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
     // Handshakes
-    a_rw_stable: assume property (@(posedge clk) disable iff (!rst_n)
+    a_rw_stable: assume property (@(posedge clk) disable iff (!active)
         (rw_valid && !rw_ready) |=> (rw_valid && $stable(rw_data) && $stable(rw_plane)
         && $stable(rw_first) && $stable(rw_last)));
-    a_pred_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_pred_stable: assert property (@(posedge clk) disable iff (!active)
         (pred_valid && !pred_ready) |=> (pred_valid && $stable(pred_data) && $stable(pred_blk)));
 
     // Blocks leave in decoding order, the last one closing the MB
@@ -41,13 +49,13 @@ module lv_inter_chk (
             next_blk <= pred_mb_last ? 5'd0 : pred_blk + 5'd1;
         end
     end
-    a_pred_order: assert property (@(posedge clk) disable iff (!rst_n)
+    a_pred_order: assert property (@(posedge clk) disable iff (!active)
         pred_valid |-> (pred_blk == next_blk));
-    a_pred_last: assert property (@(posedge clk) disable iff (!rst_n)
+    a_pred_last: assert property (@(posedge clk) disable iff (!active)
         pred_valid |-> (pred_mb_last == (pred_blk == 5'd23)));
 
     // The writer never fills the buffer the reader still owns
-    a_buffers: assert property (@(posedge clk) disable iff (!rst_n)
+    a_buffers: assert property (@(posedge clk) disable iff (!active)
         (full_reg == 2'b11) |-> (wr_sel_reg == rd_sel_reg));
 
 endmodule
@@ -89,51 +97,59 @@ module lv_ref_fetch_chk (
     input wire [                       7:0] fill_slot
 );
 
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
     // Fence: no tile request of a fenced entry passes beyond the partner's
     // progress, hit or miss
-    a_fence_luma: assert property (@(posedge clk) disable iff (!rst_n)
+    a_fence_luma: assert property (@(posedge clk) disable iff (!active)
         (req_take && fence_active && ref_fenced[iter_entry_reg] && !iter_plane)
         |-> ({1'b0, partner_progress} > {1'b0, iter_tile_row_reg}));
-    a_fence_chroma: assert property (@(posedge clk) disable iff (!rst_n)
+    a_fence_chroma: assert property (@(posedge clk) disable iff (!active)
         (req_take && fence_active && ref_fenced[iter_entry_reg] && iter_plane)
         |-> ({1'b0, partner_progress} > {iter_tile_row_reg, 1'b1}));
 
     // Outstanding misses
-    a_misses: assert property (@(posedge clk) disable iff (!rst_n)
+    a_misses: assert property (@(posedge clk) disable iff (!active)
         misses_reg <= 7'd64);
 
     // Read address handshake, and no read issued during an abort
-    a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_ar_stable: assert property (@(posedge clk) disable iff (!active)
         (m_ref_arvalid && !m_ref_arready) |=> (m_ref_arvalid && $stable(m_ref_araddr)));
-    a_ar_abort: assert property (@(posedge clk) disable iff (!rst_n)
+    a_ar_abort: assert property (@(posedge clk) disable iff (!active)
         (abort_request && !ar_hold_reg) |-> !m_ref_arvalid);
-    a_ar_aligned: assert property (@(posedge clk) disable iff (!rst_n)
+    a_ar_aligned: assert property (@(posedge clk) disable iff (!active)
         m_ref_arvalid |-> (m_ref_araddr[5:0] == 6'd0));
 
     // Window rows and jobs
-    a_rw_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_rw_stable: assert property (@(posedge clk) disable iff (!active)
         (rw_valid && !rw_ready) |=> (rw_valid && $stable(rw_data)));
-    a_job_stable: assume property (@(posedge clk) disable iff (!rst_n)
+    a_job_stable: assume property (@(posedge clk) disable iff (!active)
         (s_job_valid && !s_job_ready) |=> s_job_valid);
 
     // A picture starts only with no read in flight
-    a_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    a_start_idle: assert property (@(posedge clk) disable iff (!active)
         pic_start |-> axi_idle);
 
     // A slot is read only while a queued request holds it, refilled only
     // when free, and a fill completes only a pending slot
-    a_read_held: assert property (@(posedge clk) disable iff (!rst_n)
+    a_read_held: assert property (@(posedge clk) disable iff (!active)
         read_en |-> ((slot_refs_reg[read_slot] != 7'd0) && !slot_pending_reg[read_slot]));
-    a_miss_free: assert property (@(posedge clk) disable iff (!rst_n)
+    a_miss_free: assert property (@(posedge clk) disable iff (!active)
         check_miss |-> (slot_refs_reg[check_slot_reg] == 7'd0));
-    a_fill_pending: assert property (@(posedge clk) disable iff (!rst_n)
+    a_fill_pending: assert property (@(posedge clk) disable iff (!active)
         fill_done |-> slot_pending_reg[fill_slot]);
-    a_refs_limit: assert property (@(posedge clk) disable iff (!rst_n)
+    a_refs_limit: assert property (@(posedge clk) disable iff (!active)
         check_go |-> (slot_refs_reg[check_slot_reg] != 7'd127));
 
-    c_fence_wait: cover property (@(posedge clk) disable iff (!rst_n)
+    c_fence_wait: cover property (@(posedge clk) disable iff (!active)
         fence_active && !req_take && ref_fenced[iter_entry_reg]);
-    c_miss_and_read: cover property (@(posedge clk) disable iff (!rst_n)
+    c_miss_and_read: cover property (@(posedge clk) disable iff (!active)
         check_go && read_en && (check_slot_reg == read_slot));
 
 endmodule
@@ -153,12 +169,20 @@ module lv_ref_asm_chk (
     input wire        load_sel_reg
 );
 
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
     // Every emitted row comes from the tile row held in its staging buffer
-    a_row_staged: assert property (@(posedge clk) disable iff (!rst_n)
+    a_row_staged: assert property (@(posedge clk) disable iff (!active)
         emit_go |-> (stage_row_reg[emit_sel_reg] == emit_clamped[12:2]));
 
     // The loader writes only a free staging buffer
-    a_load_free: assert property (@(posedge clk) disable iff (!rst_n)
+    a_load_free: assert property (@(posedge clk) disable iff (!active)
         load_go |-> !stage_valid_reg[load_sel_reg]);
 
 endmodule
@@ -186,22 +210,30 @@ module lv_mvd_chk (
     input wire [           2:0] state_reg
 );
 
-    a_mvi_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
+    a_mvi_stable: assert property (@(posedge clk) disable iff (!active)
         (m_mvi_valid && !m_mvi_ready) |=> (m_mvi_valid && $stable(m_mvi_data)
         && $stable(m_mvi_quad)));
-    a_mrec_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_mrec_stable: assert property (@(posedge clk) disable iff (!active)
         (m_mrec_valid && !m_mrec_ready) |=> (m_mrec_valid && $stable(m_mrec_data)
         && $stable(m_mrec_beat)));
-    a_mvi_quads: assert property (@(posedge clk) disable iff (!rst_n)
+    a_mvi_quads: assert property (@(posedge clk) disable iff (!active)
         (m_mvi_valid && m_mvi_ready && (m_mvi_quad != 2'd3)) |=>
         (m_mvi_quad == $past(m_mvi_quad) + 2'd1));
-    a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    a_job_hold: assert property (@(posedge clk) disable iff (!active)
         (m_job_valid && !m_job_ready) |=> m_job_valid);
-    a_mbi_hold: assume property (@(posedge clk) disable iff (!rst_n)
+    a_mbi_hold: assume property (@(posedge clk) disable iff (!active)
         (s_mbi_valid && !s_mbi_ready) |=> s_mbi_valid);
-    a_mvs_hold: assume property (@(posedge clk) disable iff (!rst_n)
+    a_mvs_hold: assume property (@(posedge clk) disable iff (!active)
         (s_mvs_valid && !s_mvs_ready) |=> s_mvs_valid);
-    a_state: assert property (@(posedge clk) disable iff (!rst_n)
+    a_state: assert property (@(posedge clk) disable iff (!active)
         state_reg <= 3'd5);
 
 endmodule
@@ -234,32 +266,42 @@ module lv_rec_rd_chk (
     input wire [               16:0] expected_reg,
     input wire [               16:0] total_reg,
     input wire                       m_coef_mb_last,
-    input wire                       m_coef_blk_last
+    input wire                       m_coef_blk_last,
+    input wire                       flush
 );
 
-    a_mbi_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    // The output streams are also cleared by a flush after an abort.
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n && !flush;
+    end
+
+    a_mbi_stable: assert property (@(posedge clk) disable iff (!active)
         (m_mbi_valid && !m_mbi_ready) |=> (m_mbi_valid && $stable(m_mbi_data)));
-    a_coef_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_coef_stable: assert property (@(posedge clk) disable iff (!active)
         (m_coef_valid && !m_coef_ready) |=> (m_coef_valid && $stable(m_coef_data)));
-    a_mvs_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_mvs_stable: assert property (@(posedge clk) disable iff (!active)
         (m_mvs_valid && !m_mvs_ready) |=> (m_mvs_valid && $stable(m_mvs_data)));
-    a_job_room: assert property (@(posedge clk) disable iff (!rst_n)
+    a_job_room: assert property (@(posedge clk) disable iff (!active)
         job_push |-> job_ready);
-    a_beat_words: assert property (@(posedge clk) disable iff (!rst_n)
+    a_beat_words: assert property (@(posedge clk) disable iff (!active)
         ({1'b0, word_ptr_reg} + consumed) <= 3'd4);
 
     // Record buffer halves: stored only when free, released only when held
-    a_half_free: assert property (@(posedge clk) disable iff (!rst_n)
+    a_half_free: assert property (@(posedge clk) disable iff (!active)
         (header_go && head_stores) |-> !half_busy_reg[half_pick]);
-    a_half_release: assert property (@(posedge clk) disable iff (!rst_n)
+    a_half_release: assert property (@(posedge clk) disable iff (!active)
         release_valid |-> half_busy_reg[release_half]);
 
     // Never more MBs than the picture holds
-    a_mb_count: assert property (@(posedge clk) disable iff (!rst_n)
+    a_mb_count: assert property (@(posedge clk) disable iff (!active)
         expected_reg <= total_reg);
 
     // The last beat of an MB closes a block
-    a_mb_last_block: assert property (@(posedge clk) disable iff (!rst_n)
+    a_mb_last_block: assert property (@(posedge clk) disable iff (!active)
         (m_coef_valid && m_coef_mb_last) |-> m_coef_blk_last);
 
 endmodule
@@ -281,16 +323,24 @@ module lv_rec_ring_chk (
     input wire [           6:0] used
 );
 
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
     // Reads stay below the acknowledged position and inside one 256-byte block
     wire [`LV_POS_W-1:0] gap = ring_ack_pos - fetch_pos_reg;
-    a_below_ack: assert property (@(posedge clk) disable iff (!rst_n)
+    a_below_ack: assert property (@(posedge clk) disable iff (!active)
         form |-> (!gap[31] && (gap >= {23'd0, burst_beats, 5'd0})));
-    a_block: assert property (@(posedge clk) disable iff (!rst_n)
+    a_block: assert property (@(posedge clk) disable iff (!active)
         m_rec_arvalid |-> (({1'b0, m_rec_araddr[7:5]} + {1'b0, m_rec_arlen}) <= 4'd7));
-    a_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_ar_stable: assert property (@(posedge clk) disable iff (!active)
         (m_rec_arvalid && !m_rec_arready) |=> (m_rec_arvalid && $stable(m_rec_araddr)
         && $stable(m_rec_arlen)));
-    a_credits: assert property (@(posedge clk) disable iff (!rst_n)
+    a_credits: assert property (@(posedge clk) disable iff (!active)
         used <= 7'd64);
 
 endmodule
@@ -311,26 +361,41 @@ module lv_engine_chk (
     input wire [   `LV_MBY_W-1:0] height_reg,
     input wire                    fence_active_reg,
     input wire                    fence_clear,
-    input wire                    aborted_reg
+    input wire                    aborted_reg,
+    input wire                    flush_reg,
+    input wire                    m_ref_arvalid,
+    input wire                    m_ref_rvalid
 );
 
-    a_done_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
+    a_done_stable: assert property (@(posedge clk) disable iff (!active)
         (m_done_valid && !m_done_ready) |=> (m_done_valid && $stable(m_done_result)
         && $stable(m_done_flags)));
 
     // Every picture ends with full progress, whatever its result
-    a_done_progress: assert property (@(posedge clk) disable iff (!rst_n)
+    a_done_progress: assert property (@(posedge clk) disable iff (!active)
         m_done_valid |-> (progress == {height_reg, 2'b00}));
 
     // A timeout carries its flag
-    a_timeout_flag: assert property (@(posedge clk) disable iff (!rst_n)
+    a_timeout_flag: assert property (@(posedge clk) disable iff (!active)
         (m_done_valid && (m_done_result == `LV_RESULT_TIMEOUT)) |->
         m_done_flags[`LV_ERRF_WD_RE]);
 
-    a_fence_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    a_fence_clear: assert property (@(posedge clk) disable iff (!active)
         (fence_clear && !(s_start_valid && s_start_ready)) |=> !fence_active_reg);
 
-    a_abort_result: assert property (@(posedge clk) disable iff (!rst_n)
+    // The pipeline is cleared only with no reference read presented or due
+    a_flush_idle: assert property (@(posedge clk) disable iff (!active)
+        flush_reg |-> (!m_ref_arvalid && !m_ref_rvalid));
+
+    a_abort_result: assert property (@(posedge clk) disable iff (!active)
         (m_done_valid && aborted_reg) |-> (m_done_result == `LV_RESULT_TIMEOUT));
 
 endmodule
@@ -354,6 +419,14 @@ module lv_deep_fifo_chk #(
     input wire [ ADDR_W:0] stored
 );
 
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
     // The pointers wrap by their width, so the depth is a power of two
     initial begin
         if ((1 << ADDR_W) != DEPTH) begin
@@ -361,16 +434,16 @@ module lv_deep_fifo_chk #(
         end
     end
 
-    a_stored: assert property (@(posedge clk) disable iff (!rst_n)
+    a_stored: assert property (@(posedge clk) disable iff (!active)
         stored <= DEPTH);
-    a_full: assert property (@(posedge clk) disable iff (!rst_n)
+    a_full: assert property (@(posedge clk) disable iff (!active)
         (stored == DEPTH) |-> !s_ready);
-    a_in_stable: assume property (@(posedge clk) disable iff (!rst_n)
+    a_in_stable: assume property (@(posedge clk) disable iff (!active)
         (s_valid && !s_ready) |=> (s_valid && $stable(s_data)));
-    a_out_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    a_out_stable: assert property (@(posedge clk) disable iff (!active)
         (m_valid && !m_ready) |=> (m_valid && $stable(m_data)));
 
-    c_full: cover property (@(posedge clk) disable iff (!rst_n)
+    c_full: cover property (@(posedge clk) disable iff (!active)
         stored == DEPTH);
 
 endmodule

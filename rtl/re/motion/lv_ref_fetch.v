@@ -506,7 +506,7 @@ module lv_ref_fetch (
     );
 
     assign m_ref_rready = 1'b1;
-    assign axi_idle     = (fill_count == 7'd0);
+    assign axi_idle     = (fill_count == 7'd0) && !m_ref_arvalid;
 
     wire         fill_write = m_ref_rvalid && fill_valid;
     wire         fill_done = fill_write && m_ref_rlast;
