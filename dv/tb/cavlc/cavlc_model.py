@@ -163,7 +163,7 @@ class SliceEncoder:
         return (vals[0] + vals[1] + 1) >> 1 if len(vals) == 2 else vals[0] if vals else 0
 
     def residual(self, cur, bad):
-        self.bad_block = bad if bad in ("coeff_token", "ac_count", "tz_over") else None
+        self.bad_block = bad if bad in ("coeff_token", "ac_count", "tz_over", "run_over") else None
         if cur.i16:
             self.block(cur.blocks[(CAT_LUMA_DC, 0)], self.nc_luma(cur, 0), 16)
         for b8 in range(4):
@@ -244,6 +244,10 @@ class SliceEncoder:
                 break
             run = pos[k] - pos[k + 1] - 1
             t = min(left, 7) - 1
+            if self.bad_block == "run_over" and tc == 2 and left == 7 and run == 7:
+                # run_before 8 with seven zeros left
+                self.bad_block = None
+                run = 8
             w.put(TABLES["run_bits"][t][run], TABLES["run_len"][t][run])
             left -= run
 
