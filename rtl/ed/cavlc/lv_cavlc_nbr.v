@@ -34,7 +34,9 @@ module lv_cavlc_nbr #(
     reg  [COUNT_W-1:0] left_luma_reg                                         [ 0:3];
     reg  [COUNT_W-1:0] left_chroma_reg                                       [ 0:3];
 
-    wire [ENTRY_W-1:0] above_entry;
+    wire [ENTRY_W-1:0] above_rd_data;
+    reg  [ENTRY_W-1:0] above_entry_reg;
+    reg                above_read_reg;
     wire [ENTRY_W-1:0] bottom_entry;
 
     // ------------------------------------------------------------------------
@@ -74,7 +76,7 @@ module lv_cavlc_nbr #(
                 count_b = chroma_reg[{chroma_c, 1'b0, chroma_x}];
             end else begin
                 has_b   = above_avail;
-                count_b = above_entry[COUNT_W*(4+2*chroma_c+chroma_x)+:COUNT_W];
+                count_b = above_entry_reg[COUNT_W*(4+2*chroma_c+chroma_x)+:COUNT_W];
             end
         end else begin
             if (luma_x != 2'd0) begin
@@ -89,7 +91,7 @@ module lv_cavlc_nbr #(
                 count_b = luma_reg[{luma_y-2'd1, luma_x}];
             end else begin
                 has_b   = above_avail;
-                count_b = above_entry[COUNT_W*luma_x+:COUNT_W];
+                count_b = above_entry_reg[COUNT_W*luma_x+:COUNT_W];
             end
         end
     end
@@ -190,7 +192,21 @@ module lv_cavlc_nbr #(
         .wr_data(bottom_entry),
         .rd_en  (above_read),
         .rd_addr(mb_x),
-        .rd_data(above_entry)
+        .rd_data(above_rd_data)
     );
+
+    // The above entry is registered, so no RAM output reaches the nC decode.
+    // The residual decode starts several cycles after the read.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            above_read_reg  <= 1'b0;
+            above_entry_reg <= {ENTRY_W{1'b0}};
+        end else begin
+            above_read_reg <= above_read;
+            if (above_read_reg) begin
+                above_entry_reg <= above_rd_data;
+            end
+        end
+    end
 
 endmodule
