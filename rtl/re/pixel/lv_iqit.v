@@ -659,6 +659,7 @@ module lv_iqit (
         (dq_kind == KIND_C4 && dq_last));
     wire idct4_in_zero = (dq_kind == KIND_U4) && (dq_dc == DC_NONE || block_dc == 0);
 
+    wire queue_in_ready;
     wire idct4_valid;
     wire [16*`LV_RES_W-1:0] idct4_residuals;
     wire [6:0] idct4_tag;
@@ -726,7 +727,6 @@ module lv_iqit (
     // ------------------------------------------------------------------------
     localparam Q_W = 16 * `LV_RES_W + 7;
 
-    wire           queue_in_ready;
     wire           queue_valid;
     wire           queue_ready;
     wire [Q_W-1:0] queue_data;
