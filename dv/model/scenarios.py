@@ -75,6 +75,19 @@ def simple(*cases, irq=False, sync=False, rc=False, wd_limit=None):
     return scenario
 
 
+def memory(latency, ready, data, reorder, *cases):
+    def scenario(bench):
+        bench.commands.append("DRAM latency %d" % latency)
+        bench.commands.append("DRAM wlatency %d" % latency)
+        bench.commands.append("DRAM ready %d" % ready)
+        bench.commands.append("DRAM data %d" % data)
+        bench.commands.append("DRAM reorder %d" % reorder)
+        for ctx, case in enumerate(cases):
+            prepare(bench.add_job(case, ctx))
+        run_all(bench)
+    return scenario
+
+
 def sync_modes(bench):
     # a sync context beside an async one, and a sync context with one picture
     prepare(bench.add_job("p_cabac", 0, sync=True))
@@ -313,6 +326,46 @@ def err_hostile(bench):
     run_all(bench)
 
 
+CORRUPTIONS = ("flip", "truncate", "drop", "duplicate", "garbage")
+
+
+def corrupt(pic, kind, generator):
+    """Damage the slice NAL units of one picture; the descriptor stays valid."""
+    units = [bytearray(s["nal"]) for s in pic.slices]
+    target = generator.randrange(len(units))
+    if kind == "flip":
+        for _ in range(1 + generator.randrange(8)):
+            unit = units[target]
+            position = 5 + generator.randrange(len(unit) - 5)
+            unit[position] ^= 1 << generator.randrange(8)
+    elif kind == "truncate":
+        unit = units[target]
+        units[target] = unit[:6 + generator.randrange(len(unit) - 6)]
+    elif kind == "drop" and len(units) > 1:
+        del units[target]
+    elif kind == "duplicate" or kind == "drop":
+        units.insert(target, bytearray(units[target]))
+    elif kind == "garbage":
+        noise = bytes(generator.randrange(1, 256) for _ in range(8 + generator.randrange(64)))
+        units.insert(target, bytearray(b"\x00\x00\x00\x01" + bytes([0x41]) + noise))
+    pic.bitstream = b"".join(bytes(u) for u in units)
+
+
+def err_corrupt(bench, contexts=8, seed=2026):
+    """Seeded damage to the first group of pictures of each context; the
+    pictures from the next IDR on must match ffmpeg."""
+    generator = random.Random(seed)
+    for ctx in range(contexts):
+        job = bench.add_job("idr_cabac" if ctx % 2 == 0 else "idr_slices", ctx)
+        prepare(job)
+        kind = CORRUPTIONS[ctx % len(CORRUPTIONS)]
+        number = generator.randrange(3)
+        corrupt(job.pictures[number], kind, generator)
+        job.outcomes[number] = {"any_result": True, "flags": 0, "flags_mask": 0, "loose": True}
+        bench.notes.append("ctx %d: %s on picture %d" % (ctx, kind, number))
+    run_all(bench, counters=False)
+
+
 # ----------------------------------------------------------------------------
 # Reset tests
 # ----------------------------------------------------------------------------
@@ -387,4 +440,7 @@ SCENARIOS = {
     "sync_modes": sync_modes,
     "multi_ctx": multi_ctx,
     "err_flush": err_flush,
+    "err_corrupt": err_corrupt,
+    "mem_slow": memory(600, 30, 50, 1, "p_cavlc", "slices_cabac"),
+    "mem_fast": memory(1, 100, 100, 0, "p_cabac", "one_mb_wide"),
 }

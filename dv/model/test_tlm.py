@@ -229,6 +229,28 @@ class SpecificationRules(unittest.TestCase):
         self.assertEqual(statuses[3].words[D["ST_WORD_FLAGS"]], 1 << D["ERRF_REF_ERROR"])
 
 
+class OpenOutcomes(unittest.TestCase):
+    def test_open_flags_leave_later_ref_error_open(self):
+        # picture 1 may or may not fail; picture 2 refers to it, picture 3 to
+        # picture 2, picture 4 only to the intact IDR
+        loose = {1: {"any_result": True, "flags": 0, "flags_mask": 0, "loose": True}}
+        statuses = run([make_desc(slot=0), make_desc(slot=1, dpb=[(0, 1)]),
+                        make_desc(slot=2, dpb=[(1, 1)]), make_desc(slot=3, dpb=[(2, 1)]),
+                        make_desc(slot=4, dpb=[(0, 1)])], loose)
+        ref_error = 1 << D["ERRF_REF_ERROR"]
+        self.assertEqual(statuses[2].masks[D["ST_WORD_FLAGS"]] & ref_error, 0)
+        self.assertEqual(statuses[3].masks[D["ST_WORD_FLAGS"]] & ref_error, 0)
+        self.assertEqual(statuses[4].masks[D["ST_WORD_FLAGS"]], tlm.ALL)
+        self.assertEqual([s.clean for s in statuses], [True, False, False, False, True])
+
+    def test_known_failure_stays_exact(self):
+        failed = {1: {"result": D["RESULT_CONCEALED"], "flags": 1 << D["ERRF_MISSING_MB"]}}
+        statuses = run([make_desc(slot=0), make_desc(slot=1, dpb=[(0, 1)]),
+                        make_desc(slot=2, dpb=[(1, 1)])], failed)
+        self.assertEqual(statuses[2].masks[D["ST_WORD_FLAGS"]], tlm.ALL)
+        self.assertEqual(statuses[2].words[D["ST_WORD_FLAGS"]], 1 << D["ERRF_REF_ERROR"])
+
+
 class OrderAndFlush(unittest.TestCase):
     def test_flush_of_queued_descriptors(self):
         model = tlm.Model()

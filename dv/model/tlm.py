@@ -142,6 +142,7 @@ class Slot:
         self.base = 0
         self.size = 0
         self.error = False
+        self.uncertain = False
 
 
 class Context:
@@ -294,6 +295,7 @@ class Model:
         if desc.conceal != D["DC_NONE"]:
             refs.append(desc.dpb[desc.conceal])
         ref_error = any(context.slots[e["slot"]].error for e in refs)
+        ref_uncertain = any(context.slots[e["slot"]].uncertain for e in refs)
         flags = (1 << D["ERRF_REF_ERROR"]) if ref_error else 0
         result = D["RESULT_DECODED"]
         outcome = outcome or {}
@@ -317,6 +319,10 @@ class Model:
             status.anyof = outcome["anyof"]
         if outcome.get("any_result"):
             status.masks[0] &= ~(0xFF << D["ST_W0_RESULT"][1])
+        if ref_uncertain:
+            # a reference whose own flags were left open may or may not carry the
+            # error flag, so this picture's ERRF_REF_ERROR is left open too
+            status.masks[D["ST_WORD_FLAGS"]] &= ~(1 << D["ERRF_REF_ERROR"])
         if outcome.get("unchecked"):
             status.masks = [0] * STATUS_WORDS
             status.total = 0
@@ -328,8 +334,10 @@ class Model:
         slot.size = picbuf.buffer_size(desc.width, desc.height)
         # the error flag is set when the status is written, from what the
         # picture actually reported; with loose flags the worst case is taken
-        slot.error = result != D["RESULT_DECODED"] or flags != 0 or \
-            outcome.get("flags_mask", ALL) != ALL
+        open_result = status.masks[0] != ALL
+        open_flags = status.masks[D["ST_WORD_FLAGS"]] != ALL
+        slot.error = result != D["RESULT_DECODED"] or (flags != 0 and not ref_uncertain)
+        slot.uncertain = not slot.error and (open_result or open_flags)
         status.clean = result == D["RESULT_DECODED"] and flags == 0 and \
             status.masks[D["ST_WORD_FLAGS"]] == ALL and status.masks[0] == ALL
 
