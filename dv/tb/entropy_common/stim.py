@@ -322,3 +322,43 @@ def coverage(cases):
              ("inter t8x8", m.KIND_B_DIRECT), ("I_NxN t8x8", 1)]
     missing = [w for w in want if w not in seen]
     return len(seen), missing
+
+
+# Values far out of range, which a counter or field of the parser's own width
+# would wrap back into range (5-bit reference, 16-bit level and difference)
+def far_qp_delta(rng, mbs, sp):
+    j = _pick(rng, mbs, lambda mb: mb.has_qpd())
+    if j is not None:
+        mbs[j].qpd = rng.choice([200, -300])
+    return j
+
+
+def far_ref_idx(rng, mbs, sp):
+    j = bad_ref_idx(rng, mbs, sp)
+    if j is not None:
+        mb = mbs[j]
+        mb.refs[0][0] = sp["nref0"] + 33
+        x, y, w, h = (0, 0, 8, 8) if mb.part == m.PART_8X8 else m.PARTS[mb.part][0]
+        m.fill_area(mb.ref4[0], x, y, w, h, mb.refs[0][0])
+    return j
+
+
+def far_mvd(rng, mbs, sp):
+    j = bad_mvd(rng, mbs, sp)
+    if j is not None:
+        mb = mbs[j]
+        lst, x, y, w, h, mx, my = mb.mvds[0]
+        mx = rng.choice([65536 + 5, -65536 - 7, 1 << 20])
+        mb.mvds[0] = (lst, x, y, w, h, mx, my)
+        m.fill_area(mb.mvd4[lst], x, y, w, h, (mx, my))
+    return j
+
+
+def far_level(rng, mbs, sp):
+    j = bad_level(rng, mbs, sp)
+    if j is not None:
+        for lv in mbs[j].blocks.values():
+            for i, v in enumerate(lv):
+                if abs(v) > 32767:
+                    lv[i] = rng.choice([65537, -65537, (1 << 20) + 3])
+    return j
