@@ -24,7 +24,10 @@ module lv_cavlc_chk (
     input wire        bank_claim,
     input wire [ 1:0] bank_sel,
     input wire [ 3:0] bank_free,
-    input wire        bank_write
+    input wire        bank_write,
+    input wire [ 9:0] buf_wr_ptr,
+    input wire [ 9:0] buf_commit_ptr,
+    input wire [ 9:0] buf_rd_ptr
 );
 
     // Bit window consumer
@@ -70,6 +73,31 @@ module lv_cavlc_chk (
     a_records_closed: assert property (@(posedge clk) disable iff (!rst_n)
         sd_done |-> record_first_reg);
 
+    // MB records of a slice in increasing address order, one apart
+    reg        mb_seen_reg;
+    reg [16:0] mb_last_reg;
+    wire       mb_word = m_rw_valid && m_rw_ready && record_first_reg &&
+        (m_rw_data[`LV_REC_TYPE] == `LV_REC_MB);
+
+    always @(posedge clk) begin
+        if (!rst_n || sd_start) begin
+            mb_seen_reg <= 1'b0;
+            mb_last_reg <= 17'd0;
+        end else if (mb_word) begin
+            mb_seen_reg <= 1'b1;
+            mb_last_reg <= m_rw_data[`LV_MB_ADDR];
+        end
+    end
+
+    a_mb_order: assert property (@(posedge clk) disable iff (!rst_n)
+        (mb_word && mb_seen_reg) |-> (m_rw_data[`LV_MB_ADDR] == mb_last_reg + 17'd1));
+
+    // Record buffer: reads stay below the committed end, writes within the depth
+    a_buf_commit: assert property (@(posedge clk) disable iff (!rst_n)
+        (buf_commit_ptr - buf_rd_ptr) <= (buf_wr_ptr - buf_rd_ptr));
+    a_buf_depth: assert property (@(posedge clk) disable iff (!rst_n)
+        (buf_wr_ptr - buf_rd_ptr) <= 10'd512);
+
     // Block commands and coefficient banks
     a_cmd_stable: assert property (@(posedge clk) disable iff (!rst_n)
         (resid_cmd_valid && !resid_cmd_ready) |=> (resid_cmd_valid && $stable(resid_cmd_data)));
@@ -108,5 +136,8 @@ bind lv_cavlc lv_cavlc_chk u_cavlc_chk (
     .bank_claim     (bank_claim),
     .bank_sel       (bank_sel),
     .bank_free      (bank_free),
-    .bank_write     (level_wr_en || t1_wr_en || run_wr_en || start_wr_en)
+    .bank_write     (level_wr_en || t1_wr_en || run_wr_en || start_wr_en),
+    .buf_wr_ptr     (u_emit.wr_ptr_reg),
+    .buf_commit_ptr (u_emit.commit_ptr_reg),
+    .buf_rd_ptr     (u_emit.rd_ptr_reg)
 );
