@@ -271,24 +271,37 @@ module lv_cavlc_emit (
 
     reg            buf_wr_en;
     reg  [   64:0] buf_wr_data;
-    wire [   64:0] buf_rd_data;
+    wire [   63:0] buf_rd_word;
+    reg            buf_last_reg                               [0:BUF_DEPTH-1];
+    reg            buf_rd_last_reg;
     wire           buf_rd_en;
     reg            rd_pending_reg;
     wire           out_ready;
     wire [    1:0] out_count;
 
+    // Words go to the RAM, their last flags to flops beside it, so the RAM
+    // is exactly one macro wide.
     lv_ram_tp #(
-        .WIDTH(65),
+        .WIDTH(64),
         .DEPTH(BUF_DEPTH)
     ) u_record_buf (
         .clk    (clk),
         .wr_en  (buf_wr_en),
         .wr_addr(wr_ptr_reg[BUF_W-1:0]),
-        .wr_data(buf_wr_data),
+        .wr_data(buf_wr_data[63:0]),
         .rd_en  (buf_rd_en),
         .rd_addr(rd_ptr_reg[BUF_W-1:0]),
-        .rd_data(buf_rd_data)
+        .rd_data(buf_rd_word)
     );
+
+    always @(posedge clk) begin
+        if (buf_wr_en) begin
+            buf_last_reg[wr_ptr_reg[BUF_W-1:0]] <= buf_wr_data[64];
+        end
+        if (buf_rd_en) begin
+            buf_rd_last_reg <= buf_last_reg[rd_ptr_reg[BUF_W-1:0]];
+        end
+    end
 
     // A read is issued only with room for its word in the output queue
     assign buf_rd_en = (rd_ptr_reg != commit_ptr_reg) &&
@@ -302,7 +315,7 @@ module lv_cavlc_emit (
         .rst_n  (rst_n),
         .s_valid(rd_pending_reg),
         .s_ready(out_ready),
-        .s_data (buf_rd_data),
+        .s_data ({buf_rd_last_reg, buf_rd_word}),
         .m_valid(m_rw_valid),
         .m_ready(m_rw_ready),
         .m_data ({m_rw_last, m_rw_data}),
