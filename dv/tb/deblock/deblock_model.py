@@ -1,6 +1,8 @@
 # ============================================================================
 # deblock_model.py : H.264 deblocking filter model
 # ============================================================================
+import collections
+
 import numpy as np
 
 # ----------------------------------------------------------------------------
@@ -22,6 +24,9 @@ TC0 = [(0, 0, 0)] * 17 + [
     (13, 17, 25)]
 QPC = list(range(30)) + [29, 30, 31, 32, 32, 33, 34, 34, 35, 35, 36, 36, 37, 37, 37,
                          38, 38, 38, 39, 39, 39, 39]
+
+# Counts of boundary strengths and filter outcomes, for the stimulus report
+STATS = collections.Counter()
 
 assert len(ALPHA) == 52 and len(BETA) == 52 and len(TC0) == 52 and len(QPC) == 52
 
@@ -100,6 +105,12 @@ def far(mv_p, mv_q):
 def motion_strength(mb_p, xp, yp, mb_q, xq, yq):
     pics_p, mvs_p = mb_p.motion(xp, yp)
     pics_q, mvs_q = mb_q.motion(xq, yq)
+    result = motion_rule(pics_p, mvs_p, pics_q, mvs_q)
+    STATS["bS %d, vectors %d and %d" % (result, len(pics_p), len(pics_q))] += 1
+    return result
+
+
+def motion_rule(pics_p, mvs_p, pics_q, mvs_q):
     if len(pics_p) != len(pics_q) or sorted(pics_p) != sorted(pics_q):
         return 1
     if len(pics_p) == 0:
@@ -120,10 +131,15 @@ def motion_strength(mb_p, xp, yp, mb_q, xq, yq):
 
 def strength(mb_p, xp, yp, mb_q, xq, yq, mb_edge):
     if mb_p.intra() or mb_q.intra():
-        return 4 if mb_edge else 3
-    if mb_p.nonzero(xp, yp) or mb_q.nonzero(xq, yq):
-        return 2
-    return motion_strength(mb_p, xp, yp, mb_q, xq, yq)
+        result = 4 if mb_edge else 3
+    elif mb_p.nonzero(xp, yp) or mb_q.nonzero(xq, yq):
+        result = 2
+    else:
+        result = motion_strength(mb_p, xp, yp, mb_q, xq, yq)
+    STATS["bS %d on %s edges" % (result, "MB" if mb_edge else "internal")] += 1
+    if mb_edge and mb_p.slice != mb_q.slice:
+        STATS["bS %d across slices" % result] += 1
+    return result
 
 
 # ----------------------------------------------------------------------------
@@ -191,7 +207,10 @@ def filter_edge(plane, x, y, vertical, length, strengths, chroma, index_a, index
             q = [int(plane[y + i, col]) for i in range(depth)]
         p.append(0)
         q.append(0)
+        before = p[:3] + q[:3]
         filter_line(p, q, bs, chroma, index_a, index_b)
+        outcome = "changed" if p[:3] + q[:3] != before else "unchanged"
+        STATS["%s lines of bS %d %s" % ("chroma" if chroma else "luma", bs, outcome)] += 1
         for i in range(depth):
             if vertical:
                 plane[row, x - 1 - i] = p[i]

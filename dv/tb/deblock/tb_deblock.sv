@@ -9,9 +9,6 @@ module tb_deblock;
     localparam MAX_MBS    = 4096;
     localparam MAX_BEATS  = 65536;
     localparam WATCHDOG   = 20000;
-    localparam REC_RATE   = 80;
-    localparam MVI_RATE   = 70;
-    localparam TILE_RATE  = 60;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -129,6 +126,37 @@ module tb_deblock;
 
     always @(*) timed = (picture < n_pics) && (pic_timed[picture] != 0);
 
+    // Each picture draws its own rates, so that either input stream can run
+    // far ahead of the other and the output can stall for long stretches
+    integer rec_rate = 100;
+    integer mvi_rate = 100;
+    integer tile_rate = 100;
+    integer rate_pic = -1;
+
+    always @(posedge clk) begin
+        if (picture != rate_pic) begin
+            rate_pic <= picture;
+            case ($urandom % 4)
+                0: rec_rate <= 15;
+                1: rec_rate <= 50;
+                2: rec_rate <= 80;
+                default: rec_rate <= 100;
+            endcase
+            case ($urandom % 4)
+                0: mvi_rate <= 10;
+                1: mvi_rate <= 50;
+                2: mvi_rate <= 90;
+                default: mvi_rate <= 100;
+            endcase
+            case ($urandom % 4)
+                0: tile_rate <= 10;
+                1: tile_rate <= 40;
+                2: tile_rate <= 70;
+                default: tile_rate <= 95;
+            endcase
+        end
+    end
+
     // The size inputs change only between pictures
     always @(posedge clk) begin
         if (picture < n_pics) begin
@@ -151,7 +179,7 @@ module tb_deblock;
             rec_index <= next;
             if (!(rec_valid && !rec_ready)) begin
                 rec_valid <= (pic_done == picture) && (next < 24 * pic_mb0[picture+1]) &&
-                    (timed || ($urandom % 100 < REC_RATE));
+                    (timed || ($urandom % 100 < rec_rate));
             end
         end
     end
@@ -167,14 +195,14 @@ module tb_deblock;
             mvi_index <= next;
             if (!(mvi_valid && !mvi_ready)) begin
                 mvi_valid <= (pic_done == picture) && (next < 4 * pic_mb0[picture+1]) &&
-                    (timed || ($urandom % 100 < MVI_RATE));
+                    (timed || ($urandom % 100 < mvi_rate));
             end
         end
     end
 
     always @(posedge clk) begin
         if (!rst_n) tile_ready <= 1'b0;
-        else tile_ready <= timed || ($urandom % 100 < TILE_RATE);
+        else tile_ready <= timed || ($urandom % 100 < tile_rate);
     end
 
     // ------------------------------------------------------------------------
