@@ -140,84 +140,107 @@ module lv_intra #(
     // ------------------------------------------------------------------------
     // Neighbor samples and information
     // ------------------------------------------------------------------------
-    reg         [       7:0] top_luma_reg                                          [ 0:15];
-    reg         [       7:0] tr_luma_reg                                           [  0:7];
-    reg         [       7:0] top_chroma_reg                                        [ 0:15];
-    reg         [       7:0] tl_luma_reg;
-    reg         [       7:0] tl_cb_reg;
-    reg         [       7:0] tl_cr_reg;
-    reg         [INFO_W-1:0] top_info_reg;
-    reg         [      15:0] tr_slice_reg;
-    reg                      tr_inter_reg;
-    reg         [      15:0] tl_slice_reg;
-    reg                      tl_inter_reg;
-    reg         [       7:0] left_luma_reg                                         [ 0:15];
-    reg         [       7:0] left_chroma_reg                                       [ 0:15];
-    reg         [INFO_W-1:0] left_info_reg;
-    reg         [INFO_W-1:0] info_lb_wr_right;
+    reg        [       7:0] top_luma_reg                                          [ 0:15];
+    reg        [       7:0] tr_luma_reg                                           [  0:7];
+    reg        [       7:0] top_chroma_reg                                        [ 0:15];
+    reg        [       7:0] tl_luma_reg;
+    reg        [       7:0] tl_cb_reg;
+    reg        [       7:0] tl_cr_reg;
+    reg        [INFO_W-1:0] top_info_reg;
+    reg        [      15:0] tr_slice_reg;
+    reg                     tr_inter_reg;
+    reg        [      15:0] tl_slice_reg;
+    reg                     tl_inter_reg;
+    reg        [       7:0] left_luma_reg                                         [ 0:15];
+    reg        [       7:0] left_chroma_reg                                       [ 0:15];
+    reg        [INFO_W-1:0] left_info_reg;
+    reg        [INFO_W-1:0] info_lb_wr_right;
 
     // Info word: {modes of the bottom or right blocks, inter, NxN, slice}
-    wire        [      15:0] top_slice = top_info_reg[15:0];
-    wire                     top_nxn = top_info_reg[16];
-    wire                     top_inter = top_info_reg[17];
-    wire        [      15:0] top_modes = top_info_reg[33:18];
-    wire        [      15:0] left_slice = left_info_reg[15:0];
-    wire                     left_nxn = left_info_reg[16];
-    wire                     left_inter = left_info_reg[17];
-    wire        [      15:0] left_modes = left_info_reg[33:18];
+    wire       [      15:0] top_slice = top_info_reg[15:0];
+    wire                    top_nxn = top_info_reg[16];
+    wire                    top_inter = top_info_reg[17];
+    wire       [      15:0] top_modes = top_info_reg[33:18];
+    wire       [      15:0] left_slice = left_info_reg[15:0];
+    wire                    left_nxn = left_info_reg[16];
+    wire                    left_inter = left_info_reg[17];
+    wire       [      15:0] left_modes = left_info_reg[33:18];
 
     // Availability by slice, then for sample use under constrained intra
-    reg                      avail_left_reg;
-    reg                      avail_top_reg;
-    reg                      avail_tr_reg;
-    reg                      avail_tl_reg;
-    wire                     use_left = avail_left_reg && !(cip_reg && left_inter);
-    wire                     use_top = avail_top_reg && !(cip_reg && top_inter);
-    wire                     use_tr = avail_tr_reg && !(cip_reg && tr_inter_reg);
-    wire                     use_tl = avail_tl_reg && !(cip_reg && tl_inter_reg);
+    reg                     avail_left_reg;
+    reg                     avail_top_reg;
+    reg                     avail_tr_reg;
+    reg                     avail_tl_reg;
+    wire                    use_left = avail_left_reg && !(cip_reg && left_inter);
+    wire                    use_top = avail_top_reg && !(cip_reg && top_inter);
+    wire                    use_tr = avail_tr_reg && !(cip_reg && tr_inter_reg);
+    wire                    use_tl = avail_tl_reg && !(cip_reg && tl_inter_reg);
 
     // ------------------------------------------------------------------------
     // Reconstructed MB
     // ------------------------------------------------------------------------
-    reg         [       7:0] rec_luma_reg                                          [0:255];
-    reg         [       7:0] rec_chroma_reg                                        [0:127];
-    reg         [       3:0] cur_modes_reg                                         [ 0:15];
+    reg        [       7:0] rec_luma_reg                                          [0:255];
+    reg        [       7:0] rec_chroma_reg                                        [0:127];
+    reg        [       3:0] cur_modes_reg                                         [ 0:15];
 
     // ------------------------------------------------------------------------
     // Plane and DC parameters per MB
     // ------------------------------------------------------------------------
-    reg signed  [      15:0] plane_h_reg                                           [  0:2];
-    reg signed  [      15:0] plane_v_reg                                           [  0:2];
-    reg signed  [      12:0] plane_b_reg                                           [  0:2];
-    reg signed  [      12:0] plane_c_reg                                           [  0:2];
-    reg signed  [      19:0] plane_a_reg                                           [  0:2];
-    reg         [       7:0] dc16_reg;
+    reg signed [      15:0] plane_h_reg                                           [  0:2];
+    reg signed [      15:0] plane_v_reg                                           [  0:2];
+    reg signed [      12:0] plane_b_reg                                           [  0:2];
+    reg signed [      12:0] plane_c_reg                                           [  0:2];
+    reg signed [      19:0] plane_a_reg                                           [  0:2];
+    reg        [       7:0] dc16_reg;
+
+    // Unavailable neighbors read as 128, so that a mode a broken stream names
+    // against missing neighbors still predicts defined samples
+    wire       [       7:0] top_luma                                              [ 0:15];
+    wire       [       7:0] tr_luma                                               [  0:7];
+    wire       [       7:0] left_luma                                             [ 0:15];
+    wire       [       7:0] top_chroma                                            [ 0:15];
+    wire       [       7:0] left_chroma                                           [ 0:15];
+    wire       [       7:0] tl_luma = use_tl ? tl_luma_reg : 8'd128;
+    wire       [       7:0] tl_cb = use_tl ? tl_cb_reg : 8'd128;
+    wire       [       7:0] tl_cr = use_tl ? tl_cr_reg : 8'd128;
+
+    generate
+        for (g = 0; g < 16; g = g + 1) begin : g_masked
+            assign top_luma[g]    = use_top ? top_luma_reg[g] : 8'd128;
+            assign left_luma[g]   = use_left ? left_luma_reg[g] : 8'd128;
+            assign top_chroma[g]  = use_top ? top_chroma_reg[g] : 8'd128;
+            assign left_chroma[g] = use_left ? left_chroma_reg[g] : 8'd128;
+        end
+        for (g = 0; g < 8; g = g + 1) begin : g_masked_tr
+            assign tr_luma[g] = use_tr ? tr_luma_reg[g] : 8'd128;
+        end
+    endgenerate
 
     // Luma edges as signed samples for the gradient sums
-    wire signed [       9:0] luma_top_s                                            [-1:15];
-    wire signed [       9:0] luma_left_s                                           [-1:15];
-    wire signed [       9:0] cb_top_s                                              [ -1:7];
-    wire signed [       9:0] cb_left_s                                             [ -1:7];
-    wire signed [       9:0] cr_top_s                                              [ -1:7];
-    wire signed [       9:0] cr_left_s                                             [ -1:7];
+    wire signed [9:0] luma_top_s [-1:15];
+    wire signed [9:0] luma_left_s[-1:15];
+    wire signed [9:0] cb_top_s   [ -1:7];
+    wire signed [9:0] cb_left_s  [ -1:7];
+    wire signed [9:0] cr_top_s   [ -1:7];
+    wire signed [9:0] cr_left_s  [ -1:7];
 
-    assign luma_top_s[-1]  = {2'b00, tl_luma_reg};
-    assign luma_left_s[-1] = {2'b00, tl_luma_reg};
-    assign cb_top_s[-1]    = {2'b00, tl_cb_reg};
-    assign cb_left_s[-1]   = {2'b00, tl_cb_reg};
-    assign cr_top_s[-1]    = {2'b00, tl_cr_reg};
-    assign cr_left_s[-1]   = {2'b00, tl_cr_reg};
+    assign luma_top_s[-1]  = {2'b00, tl_luma};
+    assign luma_left_s[-1] = {2'b00, tl_luma};
+    assign cb_top_s[-1]    = {2'b00, tl_cb};
+    assign cb_left_s[-1]   = {2'b00, tl_cb};
+    assign cr_top_s[-1]    = {2'b00, tl_cr};
+    assign cr_left_s[-1]   = {2'b00, tl_cr};
 
     generate
         for (g = 0; g < 16; g = g + 1) begin : g_luma_edge
-            assign luma_top_s[g]  = {2'b00, top_luma_reg[g]};
-            assign luma_left_s[g] = {2'b00, left_luma_reg[g]};
+            assign luma_top_s[g]  = {2'b00, top_luma[g]};
+            assign luma_left_s[g] = {2'b00, left_luma[g]};
         end
         for (g = 0; g < 8; g = g + 1) begin : g_chroma_edge
-            assign cb_top_s[g]  = {2'b00, top_chroma_reg[g]};
-            assign cr_top_s[g]  = {2'b00, top_chroma_reg[8+g]};
-            assign cb_left_s[g] = {2'b00, left_chroma_reg[g]};
-            assign cr_left_s[g] = {2'b00, left_chroma_reg[8+g]};
+            assign cb_top_s[g]  = {2'b00, top_chroma[g]};
+            assign cr_top_s[g]  = {2'b00, top_chroma[8+g]};
+            assign cb_left_s[g] = {2'b00, left_chroma[g]};
+            assign cr_left_s[g] = {2'b00, left_chroma[8+g]};
         end
     endgenerate
 
@@ -261,8 +284,8 @@ module lv_intra #(
         sum_top16  = 13'd0;
         sum_left16 = 13'd0;
         for (k = 0; k < 16; k = k + 1) begin
-            sum_top16  = sum_top16 + {5'd0, top_luma_reg[k]};
-            sum_left16 = sum_left16 + {5'd0, left_luma_reg[k]};
+            sum_top16  = sum_top16 + {5'd0, top_luma[k]};
+            sum_left16 = sum_left16 + {5'd0, left_luma[k]};
         end
     end
 
@@ -316,13 +339,13 @@ module lv_intra #(
         end
         if (state_reg == M_PREP2) begin
             // A = 16 (p[-1,N-1] + p[N-1,-1]) - (N/2-1)(b + c) + 16
-            plane_a_reg[0] <= ({12'd0, top_luma_reg[15]} + {12'd0, left_luma_reg[15]}) * 16 -
+            plane_a_reg[0] <= ({12'd0, top_luma[15]} + {12'd0, left_luma[15]}) * 16 -
                 7 * ({{7{plane_b_reg[0][12]}}, plane_b_reg[0]} +
                 {{7{plane_c_reg[0][12]}}, plane_c_reg[0]}) + 20'sd16;
-            plane_a_reg[1] <= ({12'd0, top_chroma_reg[7]} + {12'd0, left_chroma_reg[7]}) * 16 -
+            plane_a_reg[1] <= ({12'd0, top_chroma[7]} + {12'd0, left_chroma[7]}) * 16 -
                 3 * ({{7{plane_b_reg[1][12]}}, plane_b_reg[1]} +
                 {{7{plane_c_reg[1][12]}}, plane_c_reg[1]}) + 20'sd16;
-            plane_a_reg[2] <= ({12'd0, top_chroma_reg[15]} + {12'd0, left_chroma_reg[15]}) * 16 -
+            plane_a_reg[2] <= ({12'd0, top_chroma[15]} + {12'd0, left_chroma[15]}) * 16 -
                 3 * ({{7{plane_b_reg[2][12]}}, plane_b_reg[2]} +
                 {{7{plane_c_reg[2][12]}}, plane_c_reg[2]}) + 20'sd16;
         end
@@ -362,22 +385,22 @@ module lv_intra #(
     always @(*) begin
         for (k = 0; k < 4; k = k + 1) begin
             if (by == 2'd0) begin
-                top4[k] = top_luma_reg[{bx, k[1:0]}];
-                tr4[k]  = (bx == 2'd3) ? tr_luma_reg[k] : top_luma_reg[{bx+2'd1, k[1:0]}];
+                top4[k] = top_luma[{bx, k[1:0]}];
+                tr4[k]  = (bx == 2'd3) ? tr_luma[k] : top_luma[{bx+2'd1, k[1:0]}];
             end else begin
                 top4[k] = rec_luma_reg[{by-2'd1, 2'd3, bx, k[1:0]}];
                 tr4[k]  = rec_luma_reg[{by-2'd1, 2'd3, bx+2'd1, k[1:0]}];
             end
             if (bx == 2'd0) begin
-                left4[k] = left_luma_reg[{by, k[1:0]}];
+                left4[k] = left_luma[{by, k[1:0]}];
             end else begin
                 left4[k] = rec_luma_reg[{by, k[1:0], bx-2'd1, 2'd3}];
             end
         end
         if (by == 2'd0) begin
-            corner4 = (bx == 2'd0) ? tl_luma_reg : top_luma_reg[{bx-2'd1, 2'd3}];
+            corner4 = (bx == 2'd0) ? tl_luma : top_luma[{bx-2'd1, 2'd3}];
         end else begin
-            corner4 = (bx == 2'd0) ? left_luma_reg[{by - 2'd1, 2'd3}] :
+            corner4 = (bx == 2'd0) ? left_luma[{by - 2'd1, 2'd3}] :
                 rec_luma_reg[{by - 2'd1, 2'd3, bx - 2'd1, 2'd3}];
         end
         top4_ok = (by != 2'd0) || use_top;
@@ -473,20 +496,20 @@ module lv_intra #(
     always @(*) begin
         for (k = 0; k < 8; k = k + 1) begin
             if (!by8) begin
-                top8[k] = top_luma_reg[{bx8, k[2:0]}];
-                tr8[k]  = bx8 ? tr_luma_reg[k] : top_luma_reg[{1'b1, k[2:0]}];
+                top8[k] = top_luma[{bx8, k[2:0]}];
+                tr8[k]  = bx8 ? tr_luma[k] : top_luma[{1'b1, k[2:0]}];
             end else begin
                 top8[k] = rec_luma_reg[{4'd7, bx8, k[2:0]}];
                 tr8[k]  = rec_luma_reg[{4'd7, 1'b1, k[2:0]}];
             end
-            left8[k] = bx8 ? rec_luma_reg[{by8, k[2:0], 4'd7}] : left_luma_reg[{by8, k[2:0]}];
+            left8[k] = bx8 ? rec_luma_reg[{by8, k[2:0], 4'd7}] : left_luma[{by8, k[2:0]}];
         end
         case ({
             by8, bx8
         })
-            2'b00:   corner8 = tl_luma_reg;
-            2'b01:   corner8 = top_luma_reg[7];
-            2'b10:   corner8 = left_luma_reg[7];
+            2'b00:   corner8 = tl_luma;
+            2'b01:   corner8 = top_luma[7];
+            2'b10:   corner8 = left_luma[7];
             default: corner8 = rec_luma_reg[{4'd7, 4'd7}];
         endcase
         top8_ok  = by8 || use_top;
@@ -591,8 +614,8 @@ module lv_intra #(
         chroma_sum_top  = 10'd0;
         chroma_sum_left = 10'd0;
         for (k = 0; k < 4; k = k + 1) begin
-            chroma_top4[k]  = top_chroma_reg[{comp, bx[0], k[1:0]}];
-            chroma_left4[k] = left_chroma_reg[{comp, by[0], k[1:0]}];
+            chroma_top4[k]  = top_chroma[{comp, bx[0], k[1:0]}];
+            chroma_left4[k] = left_chroma[{comp, by[0], k[1:0]}];
             chroma_sum_top  = chroma_sum_top + {2'b00, chroma_top4[k]};
             chroma_sum_left = chroma_sum_left + {2'b00, chroma_left4[k]};
         end
@@ -628,8 +651,8 @@ module lv_intra #(
                 endcase
             end else begin
                 case (i16_mode_reg)
-                    2'd0: pred_mb[8*k+:8] = top_luma_reg[{bx, k[1:0]}];
-                    2'd1: pred_mb[8*k+:8] = left_luma_reg[{by, k[3:2]}];
+                    2'd0: pred_mb[8*k+:8] = top_luma[{bx, k[1:0]}];
+                    2'd1: pred_mb[8*k+:8] = left_luma[{by, k[3:2]}];
                     2'd2: pred_mb[8*k+:8] = dc16_reg;
                     default:
                     pred_mb[8*k+:8] = plane_value[19] ? 8'd0 :
