@@ -393,7 +393,7 @@ held on ``rec_mbi`` throughout the MB.
    rec_data       128  Sixteen reconstructed samples
    rec_blk        5    Block number as in pred_blk
    rec_mb_last    1    Last beat of the MB
-   rec_mbi        179  MB information of the MB
+   rec_mbi        178  MB information of the MB
    ============== ==== =========================================================
 
 3.8 Motion unit streams
