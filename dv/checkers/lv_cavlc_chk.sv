@@ -136,7 +136,7 @@ bind lv_cavlc lv_cavlc_chk u_cavlc_chk (
     .bank_claim     (bank_claim),
     .bank_sel       (bank_sel),
     .bank_free      (bank_free),
-    .bank_write     (level_wr_en || t1_wr_en || run_wr_en || start_wr_en),
+    .bank_write     (run_wr_en || start_wr_en),
     .buf_wr_ptr     (u_emit.wr_ptr_reg),
     .buf_commit_ptr (u_emit.commit_ptr_reg),
     .buf_rd_ptr     (u_emit.rd_ptr_reg)

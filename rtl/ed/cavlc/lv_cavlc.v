@@ -106,6 +106,9 @@ module lv_cavlc #(
     reg  [            31:0] run_left_reg;
     reg  [             6:0] count_reg;
     reg  [             1:0] err_reg;
+    reg                     err_pending_reg;
+    reg  [             6:0] err_span_reg;
+    reg  [             6:0] err_left_reg;
     reg                     eg_long_reg;
     reg  [             4:0] eg_zeros_reg;
 
@@ -222,6 +225,8 @@ module lv_cavlc #(
     wire        level_wr_en;
     wire [ 3:0] level_wr_index;
     wire [15:0] level_wr_value;
+    wire [ 1:0] level_bank;
+    wire [ 1:0] level_group;
     wire        run_clear;
     wire        run_wr_en;
     wire [ 3:0] run_wr_index;
@@ -247,7 +252,7 @@ module lv_cavlc #(
         .done          (resid_done),
         .error         (resid_error),
         .error_span    (resid_error_span),
-        .bits_valid    (bw_valid && (state_reg == S_RESID)),
+        .bits_valid    (bw_valid && (state_reg == S_RESID) && !err_pending_reg),
         .bits          (bw_bits),
         .consume       (resid_consume),
         .slot          (resid_slot),
@@ -262,6 +267,8 @@ module lv_cavlc #(
         .level_wr_en   (level_wr_en),
         .level_wr_index(level_wr_index),
         .level_wr_value(level_wr_value),
+        .level_bank    (level_bank),
+        .level_group   (level_group),
         .run_clear     (run_clear),
         .run_wr_en     (run_wr_en),
         .run_wr_index  (run_wr_index),
@@ -298,6 +305,8 @@ module lv_cavlc #(
         .level_wr_en   (level_wr_en),
         .level_wr_index(level_wr_index),
         .level_wr_value(level_wr_value),
+        .level_bank    (level_bank),
+        .level_group   (level_group),
         .run_clear     (run_clear),
         .run_wr_en     (run_wr_en),
         .run_wr_index  (run_wr_index),
@@ -351,7 +360,7 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     // MB prediction syntax
     // ------------------------------------------------------------------------
-    wire element_ok = bw_valid && (err_next == ERR_NONE);
+    wire element_ok = bw_valid && !err_pending_reg;
     wire ref_ready = ref_single || eg_done;
 
     lv_cavlc_mb u_mb (
@@ -373,9 +382,9 @@ module lv_cavlc #(
         .mode_load((state_reg == S_PRED_MODE) && element_ok),
         .chroma_load((state_reg == S_CHROMA) && element_ok && eg_done),
         .sub_load((state_reg == S_SUB_TYPE) && element_ok && eg_done),
-        .ref_step    ((state_reg == S_REF) && (err_next == ERR_NONE) &&
+        .ref_step    ((state_reg == S_REF) && !err_pending_reg &&
                       (!ref_present || (bw_valid && ref_ready))),
-        .mvd_step    ((state_reg == S_MVD) && (err_next == ERR_NONE) &&
+        .mvd_step    ((state_reg == S_MVD) && !err_pending_reg &&
                       (!loop_uses || (bw_valid && eg_done))),
         .cbp_load((state_reg == S_CBP) && element_ok && eg_done),
         .type_bad(type_bad),
@@ -437,7 +446,9 @@ module lv_cavlc #(
         (state_reg != S_DRAIN) && (state_reg != S_RESID_GO);
 
     always @(*) begin
-        if (state_reg == S_RESID) begin
+        if (err_pending_reg) begin
+            bw_consume = 6'd0;
+        end else if (state_reg == S_RESID) begin
             bw_consume = resid_consume;
         end else begin
             bw_consume = fsm_consume;
@@ -462,14 +473,11 @@ module lv_cavlc #(
                     use_eg = 1'b1;
                     if (eg_invalid) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done) begin
-                        if (skip_end > {16'd0, pic_size_reg}) begin
-                            err_next = ERR_ORDER;
-                        end else if (eg_code == 32'd0) begin
-                            state_next = S_MB_TYPE;
-                        end else begin
-                            state_next = S_SKIP_MB;
-                        end
+                    end else if (eg_done && (skip_end > {16'd0, pic_size_reg})) begin
+                        err_next = ERR_ORDER;
+                    end
+                    if (eg_done) begin
+                        state_next = (eg_code == 32'd0) ? S_MB_TYPE : S_SKIP_MB;
                     end
                 end
             end
@@ -494,7 +502,8 @@ module lv_cavlc #(
                     use_eg = 1'b1;
                     if (eg_invalid || (eg_done && type_bad)) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done) begin
+                    end
+                    if (eg_done) begin
                         if (type_nxn) begin
                             state_next = t8x8_mode_reg ? S_T8_INTRA : S_PRED_MODE;
                         end else if (type_pcm) begin
@@ -515,10 +524,9 @@ module lv_cavlc #(
                 if (bw_valid) begin
                     if (pcm_pad_bits != 8'd0) begin
                         err_next = ERR_ENTROPY;
-                    end else begin
-                        fsm_consume = {3'd0, pcm_pad};
-                        state_next  = S_PCM_HDR;
                     end
+                    fsm_consume = {3'd0, pcm_pad};
+                    state_next  = S_PCM_HDR;
                 end
             end
             S_PCM_HDR: begin
@@ -563,7 +571,8 @@ module lv_cavlc #(
                     use_eg = 1'b1;
                     if (eg_invalid || (eg_done && (eg_code > 32'd3))) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done) begin
+                    end
+                    if (eg_done) begin
                         state_next = mb_intra16 ? S_QPD : S_CBP;
                     end
                 end
@@ -573,7 +582,8 @@ module lv_cavlc #(
                     use_eg = 1'b1;
                     if (eg_invalid || (eg_done && sub_bad)) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done && (count_reg[1:0] == 2'd3)) begin
+                    end
+                    if (eg_done && (count_reg[1:0] == 2'd3)) begin
                         state_next = S_REF;
                     end
                 end
@@ -589,11 +599,10 @@ module lv_cavlc #(
                     end else begin
                         use_eg = 1'b1;
                     end
-                    if (!ref_single && eg_invalid) begin
+                    if ((!ref_single && eg_invalid) || (ref_ready && ref_bad)) begin
                         err_next = ERR_ENTROPY;
-                    end else if (ref_ready && ref_bad) begin
-                        err_next = ERR_ENTROPY;
-                    end else if (ref_ready && loop_last) begin
+                    end
+                    if (ref_ready && loop_last) begin
                         state_next = S_MVD;
                     end
                 end
@@ -607,7 +616,8 @@ module lv_cavlc #(
                     use_eg = 1'b1;
                     if (eg_invalid || (eg_done && mvd_bad)) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done && mvd_last) begin
+                    end
+                    if (eg_done && mvd_last) begin
                         state_next = S_CBP;
                     end
                 end
@@ -617,7 +627,8 @@ module lv_cavlc #(
                     use_eg = 1'b1;
                     if (eg_invalid || (eg_done && (eg_code > 32'd47))) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done) begin
+                    end
+                    if (eg_done) begin
                         state_next = S_HDR;
                         if ((cbp_value[3:0] != 4'd0) && t8x8_allowed) begin
                             state_next = S_T8_INTER;
@@ -638,7 +649,8 @@ module lv_cavlc #(
                     use_eg = 1'b1;
                     if (eg_invalid || (eg_done && qpd_bad)) begin
                         err_next = ERR_ENTROPY;
-                    end else if (eg_done) begin
+                    end
+                    if (eg_done) begin
                         state_next = S_HDR;
                     end
                 end
@@ -662,7 +674,8 @@ module lv_cavlc #(
             S_RESID: begin
                 if (resid_error) begin
                     err_next = ERR_ENTROPY;
-                end else if (resid_done) begin
+                end
+                if (resid_done) begin
                     state_next = S_MB_END;
                 end
             end
@@ -677,10 +690,11 @@ module lv_cavlc #(
             end
             S_NEXT, S_SKIP_NEXT: begin
                 if (bw_valid) begin
+                    if ((bw_rbsp_left != 7'd0) && (addr_reg >= pic_size_reg)) begin
+                        err_next = ERR_ORDER;
+                    end
                     if (bw_rbsp_left == 7'd0) begin
                         state_next = S_DRAIN;
-                    end else if (addr_reg >= pic_size_reg) begin
-                        err_next = ERR_ORDER;
                     end else if (slice_i || (state_reg == S_SKIP_NEXT)) begin
                         state_next = S_MB_TYPE;
                     end else begin
@@ -710,17 +724,23 @@ module lv_cavlc #(
         end else if (use_eg) begin
             fsm_consume = eg_length;
         end
-        // An element that fails on bits at or past the rbsp_stop_one_bit was
-        // cut by the end of the NAL unit, so it counts as an overrun.
-        if ((err_next == ERR_ENTROPY) && (bw_rbsp_left < error_span)) begin
-            err_next = ERR_OVERRUN;
-        end
         if (parsing && bw_overrun) begin
             err_next = ERR_OVERRUN;
         end
-        if (err_next != ERR_NONE) begin
-            fsm_consume = 6'd0;
-            state_next  = S_ERR;
+
+        // A failure found in this cycle is acted on in the next one, so the
+        // range checks stay off the consume and state paths. That cycle
+        // does nothing but enter S_ERR.
+        if (err_pending_reg) begin
+            state_next    = S_ERR;
+            err_next      = ERR_NONE;
+            fsm_consume   = 6'd0;
+            use_eg        = 1'b0;
+            fsm_cmd_valid = 1'b0;
+            nbr_read      = 1'b0;
+            mb_end        = 1'b0;
+            advance_mb    = 1'b0;
+            resid_start   = 1'b0;
         end
     end
 
@@ -738,7 +758,7 @@ module lv_cavlc #(
     end
 
     always @(*) begin
-        resid_abort = (state_reg == S_RESID) && (err_next != ERR_NONE);
+        resid_abort = err_pending_reg;
         nbr_clear   = (state_reg == S_IDLE);
     end
 
@@ -765,6 +785,9 @@ module lv_cavlc #(
             run_left_reg       <= 32'd0;
             count_reg          <= 7'd0;
             err_reg            <= ERR_NONE;
+            err_pending_reg    <= 1'b0;
+            err_span_reg       <= 7'd0;
+            err_left_reg       <= 7'd0;
             eg_long_reg        <= 1'b0;
             eg_zeros_reg       <= 5'd0;
             sd_done            <= 1'b0;
@@ -784,7 +807,7 @@ module lv_cavlc #(
             end
 
             // Long Exp-Golomb codes
-            if (use_eg && eg_need_long && (err_next == ERR_NONE)) begin
+            if (use_eg && eg_need_long) begin
                 eg_long_reg  <= 1'b1;
                 eg_zeros_reg <= eg_zeros[4:0];
             end else if (use_eg && eg_done) begin
@@ -794,8 +817,18 @@ module lv_cavlc #(
                 eg_long_reg <= 1'b0;
             end
 
+            // An element that failed on bits at or past the rbsp_stop_one_bit
+            // was cut by the end of the NAL unit, so it counts as an overrun.
             if (err_next != ERR_NONE) begin
-                err_reg <= err_next;
+                err_pending_reg <= 1'b1;
+                err_reg         <= err_next;
+                err_span_reg    <= error_span;
+                err_left_reg    <= bw_rbsp_left;
+            end else if (err_pending_reg) begin
+                err_pending_reg <= 1'b0;
+                if ((err_reg == ERR_ENTROPY) && (err_left_reg < err_span_reg)) begin
+                    err_reg <= ERR_OVERRUN;
+                end
             end
 
             case (state_reg)
@@ -856,7 +889,7 @@ module lv_cavlc #(
                 pcm_word_valid_reg <= 1'b0;
             end
 
-            if (state_reg == S_SKIP_RUN && eg_done && bw_valid && (err_next == ERR_NONE)) begin
+            if (state_reg == S_SKIP_RUN && eg_done && bw_valid) begin
                 run_left_reg <= eg_code;
             end
             if (state_reg == S_SKIP_MB && mb_end) begin
@@ -869,7 +902,7 @@ module lv_cavlc #(
                 addr_reg <= addr_next;
                 mb_x_reg <= last_col ? {`LV_MBX_W{1'b0}} : (mb_x_reg + 9'd1);
             end
-            if (state_reg == S_QPD && eg_done && bw_valid && (err_next == ERR_NONE)) begin
+            if (state_reg == S_QPD && eg_done && bw_valid && !err_pending_reg) begin
                 qp_reg <= qp_wrapped[`LV_QP_W-1:0];
             end
         end

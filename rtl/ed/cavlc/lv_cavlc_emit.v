@@ -19,6 +19,8 @@ module lv_cavlc_emit (
     input  wire        level_wr_en,
     input  wire [ 3:0] level_wr_index,
     input  wire [15:0] level_wr_value,
+    input  wire [ 1:0] level_bank,
+    input  wire [ 1:0] level_group,
     input  wire        run_clear,
     input  wire        run_wr_en,
     input  wire [ 3:0] run_wr_index,
@@ -59,18 +61,19 @@ module lv_cavlc_emit (
 
     wire [3:0] wr_group_index = {bank_sel, bank_group};
     wire [7:0] wr_base = {bank_sel, bank_group, 4'd0};
+    wire [7:0] level_base = {level_bank, level_group, 4'd0};
     integer k;
 
     always @(posedge clk) begin
         if (t1_wr_en) begin
             for (k = 0; k < 3; k = k + 1) begin
                 if (k < t1_count) begin
-                    level_reg[wr_base+k[7:0]] <= t1_signs[k] ? 16'hFFFF : 16'h0001;
+                    level_reg[level_base+k[7:0]] <= t1_signs[k] ? 16'hFFFF : 16'h0001;
                 end
             end
         end
         if (level_wr_en) begin
-            level_reg[wr_base+{4'd0, level_wr_index}] <= level_wr_value;
+            level_reg[level_base+{4'd0, level_wr_index}] <= level_wr_value;
         end
     end
 

@@ -30,11 +30,13 @@ module lv_cavlc_resid (
     output wire [ 1:0] bank_sel,
     output wire [ 1:0] bank_group,
     output reg         t1_wr_en,
-    output wire [ 1:0] t1_count,
-    output wire [ 2:0] t1_signs,
+    output reg  [ 1:0] t1_count,
+    output reg  [ 2:0] t1_signs,
     output reg         level_wr_en,
-    output wire [ 3:0] level_wr_index,
+    output reg  [ 3:0] level_wr_index,
     output reg  [15:0] level_wr_value,
+    output reg  [ 1:0] level_bank,
+    output reg  [ 1:0] level_group,
     output reg         run_clear,
     output reg         run_wr_en,
     output wire [ 3:0] run_wr_index,
@@ -173,8 +175,6 @@ module lv_cavlc_resid (
     wire [4:0] token_count = token[4:0];
     wire [2:0] sign_bits = bits[6'd63-{1'b0, token_len}-:3];
 
-    assign t1_count       = token_ones;
-    assign t1_signs       = {sign_bits[0], sign_bits[1], sign_bits[2]};
     assign count_wr_value = token_count;
 
     // ------------------------------------------------------------------------
@@ -220,32 +220,48 @@ module lv_cavlc_resid (
 
     wire [15:0] level_abs = level_code[16:1] + 16'd1;
 
-    // Levels stay within 16 bits: -32,768 to 32,767
-    wire level_bad = (level_code > 17'd65535) || (!level_code[0] && (level_code > 17'd65532));
+    // Levels stay within 16 bits: -32,768 to 32,767. Only an escape with a
+    // prefix of 16 or more can leave that range.
+    wire level_bad = (state_reg == R_SUFFIX) &&
+        ((level_code > 17'd65535) || (!level_code[0] && (level_code > 17'd65532)));
+    // suffixLength update from the prefix rather than the level: with a
+    // suffixLength above 0, |level| > 3 << (suffixLength - 1) holds exactly
+    // when the prefix is 3 or more, or for a first level (+2) with prefix 2
+    // and one of the two highest suffixes. From 0 it holds when the level
+    // code reaches 6.
     wire [2:0] suffix_len_base = (suffix_len_reg == 3'd0) ? 3'd1 : suffix_len_reg;
-    wire [15:0] suffix_threshold = 16'd3 << (suffix_len_base - 3'd1);
-    wire [ 2:0] suffix_len_next = ((level_abs > suffix_threshold) && (suffix_len_base < 3'd6)) ?
-        suffix_len_base + 3'd1 : suffix_len_base;
+    wire [11:0] suffix_top = 12'hFFF >> (4'd12 - {1'b0, suffix_len_reg});
+    reg suffix_grow;
 
     always @(*) begin
-        level_wr_value = level_code[0] ? (~level_abs + 16'd1) : level_abs;
+        if (state_reg == R_SUFFIX) begin
+            suffix_grow = 1'b1;
+        end else if (suffix_len_reg == 3'd0) begin
+            suffix_grow = (prefix >= 6'd6) || (first_level && (prefix >= 6'd4));
+        end else begin
+            suffix_grow = (prefix >= 6'd3) ||
+                (first_level && (prefix == 6'd2) && (short_suffix >= suffix_top - 12'd1));
+        end
     end
 
-    assign level_wr_index = index_reg;
+    wire [2:0] suffix_len_next = (suffix_grow && (suffix_len_base < 3'd6)) ?
+        suffix_len_base + 3'd1 : suffix_len_base;
+
+    wire [15:0] level_value = level_code[0] ? (~level_abs + 16'd1) : level_abs;
 
     // ------------------------------------------------------------------------
     // total_zeros and run_before
     // ------------------------------------------------------------------------
     wire [4:0] zeros_table = (blk_max == 5'd4) ? (5'd16 + count_reg) : count_reg;
     wire [8:0] zeros_code = total_zeros_lookup(zeros_table, bits[63:55]);
-    wire       zeros_ok = zeros_code[8];
+    wire zeros_ok = zeros_code[8];
     wire [3:0] zeros_len = zeros_code[7:4];
     wire [3:0] total_zeros = zeros_code[3:0];
     wire [5:0] zeros_sum = {1'b0, count_reg} + {2'd0, total_zeros};
 
     wire [2:0] run_table = (zeros_left_reg > 4'd6) ? 3'd7 : zeros_left_reg[2:0];
     wire [8:0] run_code = run_before_lookup(run_table, bits[63:53]);
-    wire       run_ok = run_code[8] && (run_code[3:0] <= zeros_left_reg);
+    wire run_ok = run_code[8] && (run_code[3:0] <= zeros_left_reg);
     wire [3:0] run_len = run_code[7:4];
     wire [3:0] zeros_after_run = zeros_left_reg - run_code[3:0];
 
@@ -259,6 +275,8 @@ module lv_cavlc_resid (
     wire       go = bits_valid && !cmd_stall;
 
     reg        finish;
+    reg        t1_wr_now;
+    reg        level_wr_now;
     reg  [2:0] state_next;
     reg  [4:0] count_next;
     reg  [1:0] ones_next;
@@ -280,8 +298,8 @@ module lv_cavlc_resid (
         zeros_left_next   = zeros_left_reg;
         prefix_next       = prefix_reg;
         count_wr_en       = 1'b0;
-        t1_wr_en          = 1'b0;
-        level_wr_en       = 1'b0;
+        t1_wr_now         = 1'b0;
+        level_wr_now      = 1'b0;
         run_clear         = 1'b0;
         run_wr_en         = 1'b0;
         start_wr_en       = 1'b0;
@@ -295,7 +313,7 @@ module lv_cavlc_resid (
                     end else begin
                         consume = {1'b0, token_len} + {4'd0, token_ones};
                         count_wr_en = 1'b1;
-                        t1_wr_en = 1'b1;
+                        t1_wr_now = 1'b1;
                         run_clear = 1'b1;
                         count_next = token_count;
                         ones_next = token_ones;
@@ -333,12 +351,12 @@ module lv_cavlc_resid (
                         end else begin
                             consume = prefix + 6'd1 + {2'd0, suffix_size};
                         end
-                        level_wr_en = 1'b1;
+                        level_wr_now = 1'b1;
                         if (level_bad) begin
-                            error_span  = consume;
-                            error       = 1'b1;
-                            consume     = 6'd0;
-                            level_wr_en = 1'b0;
+                            error_span   = consume;
+                            error        = 1'b1;
+                            consume      = 6'd0;
+                            level_wr_now = 1'b0;
                         end
                         index_next        = index_reg + 4'd1;
                         suffix_len_next_r = suffix_len_next;
@@ -395,6 +413,33 @@ module lv_cavlc_resid (
             end
             default: ;
         endcase
+    end
+
+    // ------------------------------------------------------------------------
+    // Level writes, one cycle late to keep the level arithmetic off the banks
+    // ------------------------------------------------------------------------
+    // The emitter reads a bank's levels two cycles after its block command at
+    // the earliest, so the late write always lands first.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            t1_wr_en       <= 1'b0;
+            t1_count       <= 2'd0;
+            t1_signs       <= 3'd0;
+            level_wr_en    <= 1'b0;
+            level_wr_index <= 4'd0;
+            level_wr_value <= 16'd0;
+            level_bank     <= 2'd0;
+            level_group    <= 2'd0;
+        end else begin
+            t1_wr_en       <= t1_wr_now;
+            t1_count       <= token_ones;
+            t1_signs       <= {sign_bits[0], sign_bits[1], sign_bits[2]};
+            level_wr_en    <= level_wr_now;
+            level_wr_index <= index_reg;
+            level_wr_value <= level_value;
+            level_bank     <= bank_reg;
+            level_group    <= group;
+        end
     end
 
     // ------------------------------------------------------------------------
