@@ -1,66 +1,90 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_tests.sh : run testbenches and count results
+# run_tests.sh : run testbenches in parallel and count results
 # ============================================================================
 # Usage: run_tests.sh [test ...]   (default: every dv/tb/*/files.f)
+# JOBS sets the number of tests run at once (default: the number of CPUs).
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 : "${SIM:?SIM must name the simulator command}"
 build=${BUILD:-build}
+jobs=${JOBS:-$(nproc)}
 tests=("$@")
 if [ ${#tests[@]} -eq 0 ]; then
     for f in dv/tb/*/files.f; do tests+=("$(basename "$(dirname "$f")")"); done
 fi
 
-passed=0; failed=0; known=0; known_list=()
-for t in "${tests[@]}"; do
-    dir=dv/tb/$t
-    out=$build/test-$t
+# ----------------------------------------------------------------------------
+# One test, all of its seeds; the verdict goes to its result file
+# ----------------------------------------------------------------------------
+run_one() {
+    local t=$1 dir=dv/tb/$1 out=$build/test-$1
+    local seeds=1 args=() extra=() ok=1 s log rc checks
     mkdir -p "$out"
-    seeds=1
     [ -f "$dir/seeds" ] && seeds=$(grep -v '^#' "$dir/seeds" | tr '\n' ' ')
-    args=()
     [ -f "$dir/plusargs" ] && read -r -a args < <(grep -v '^#' "$dir/plusargs" | tr '\n' ' ')
-    ok=1
-    if [ -x "$dir/prep" ]; then
-        if ! "$dir/prep" "$out" > "$out/prep.log" 2>&1; then
+    {
+        if [ ! -f "$dir/files.f" ]; then
+            echo "FAIL $t: no such test"; ok=0
+        elif [ -x "$dir/prep" ] && ! "$dir/prep" "$out" > "$out/prep.log" 2>&1; then
             echo "FAIL $t: input preparation failed (see $out/prep.log)"; ok=0
         fi
-    fi
-    for s in $seeds; do
-        [ $ok -eq 1 ] || break
-        log=$out/seed$s.log
-        extra=()
-        # A random start state: the file names the module whose state is drawn.
-        if [ -f "$dir/random_state" ]; then
-            : "${SIM_RANDOM:?SIM_RANDOM must give the random-state options}"
-            read -r -a extra < <(printf -- "$SIM_RANDOM\n" "$s" "$(head -1 "$dir/random_state")")
-        fi
-        timeout "${TEST_TIMEOUT:-1200}" $SIM -F "$dir/files.f" --top "tb_$t" --seed "$s" \
-            "${extra[@]+"${extra[@]}"}" "+out_dir=$out" "${args[@]+"${args[@]}"}" > "$log" 2>&1
-        rc=$?
-        checks=$(sed -n 's/^TEST PASSED checks=\([0-9]*\).*/\1/p' "$log" | tail -1)
-        if [ $rc -eq 124 ]; then
-            echo "FAIL $t seed $s: timed out (see $log)"; ok=0
-        elif [ -n "${SIM_BUILD_ERROR:-}" ] && grep -Eq "$SIM_BUILD_ERROR" "$log"; then
-            echo "FAIL $t seed $s: did not build (see $log)"; ok=0
-        elif [ $rc -ne 0 ] || [ -z "$checks" ] || [ "$checks" -eq 0 ]; then
-            echo "FAIL $t seed $s (exit $rc, checks ${checks:-none}; see $log)"; ok=0
+        for s in $seeds; do
+            [ $ok -eq 1 ] || break
+            log=$out/seed$s.log
+            extra=()
+            # A random start state: the file names the module whose state is drawn.
+            if [ -f "$dir/random_state" ]; then
+                : "${SIM_RANDOM:?SIM_RANDOM must give the random-state options}"
+                read -r -a extra < <(printf -- "$SIM_RANDOM\n" "$s" "$(head -1 "$dir/random_state")")
+            fi
+            timeout "${TEST_TIMEOUT:-1200}" $SIM -F "$dir/files.f" --top "tb_$t" --seed "$s" \
+                "${extra[@]+"${extra[@]}"}" "+out_dir=$out" "${args[@]+"${args[@]}"}" > "$log" 2>&1
+            rc=$?
+            checks=$(sed -n 's/^TEST PASSED checks=\([0-9]*\).*/\1/p' "$log" | tail -1)
+            if [ $rc -eq 124 ]; then
+                echo "FAIL $t seed $s: timed out (see $log)"; ok=0
+            elif [ -n "${SIM_BUILD_ERROR:-}" ] && grep -Eq "$SIM_BUILD_ERROR" "$log"; then
+                echo "FAIL $t seed $s: did not build (see $log)"; ok=0
+            elif [ $rc -ne 0 ] || [ -z "$checks" ] || [ "$checks" -eq 0 ]; then
+                echo "FAIL $t seed $s (exit $rc, checks ${checks:-none}; see $log)"; ok=0
+            else
+                echo "PASS $t seed $s ($checks checks)"
+            fi
+        done
+        if [ $ok -eq 1 ]; then
+            echo "RESULT pass"
+        elif [ -f "$dir/KNOWN_ISSUE" ]; then
+            echo "RESULT known $(head -1 "$dir/KNOWN_ISSUE")"
         else
-            echo "PASS $t seed $s ($checks checks)"
+            echo "RESULT fail"
         fi
-    done
-    if [ $ok -eq 1 ]; then
-        passed=$((passed + 1))
-    elif [ -f "$dir/KNOWN_ISSUE" ]; then
-        known=$((known + 1)); known_list+=("$t: $(head -1 "$dir/KNOWN_ISSUE")")
-    else
-        failed=$((failed + 1))
-    fi
-done
+    } > "$out/result" 2>&1
+}
 
-for k in "${known_list[@]+"${known_list[@]}"}"; do echo "KNOWN ISSUE $k"; done
+# ----------------------------------------------------------------------------
+# Run at most JOBS tests at once
+# ----------------------------------------------------------------------------
+for t in "${tests[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    run_one "$t" &
+done
+wait
+
+passed=0; failed=0; known=0
+for t in "${tests[@]}"; do
+    result=$build/test-$t/result
+    grep -v '^RESULT' "$result"
+    case "$(sed -n 's/^RESULT //p' "$result")" in
+        pass) passed=$((passed + 1)) ;;
+        known*) known=$((known + 1)) ;;
+        *) failed=$((failed + 1)) ;;
+    esac
+done
+for t in "${tests[@]}"; do
+    sed -n "s/^RESULT known \(.*\)/KNOWN ISSUE $t: \1/p" "$build/test-$t/result"
+done
 echo "known issues: $known"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
