@@ -107,6 +107,7 @@ module lv_cavlc #(
     reg  [             6:0] count_reg;
     reg  [             1:0] err_reg;
     reg                     err_pending_reg;
+    reg  [             1:0] err_found_reg;
     reg  [             6:0] err_span_reg;
     reg  [             6:0] err_left_reg;
     reg                     eg_long_reg;
@@ -786,6 +787,7 @@ module lv_cavlc #(
             count_reg          <= 7'd0;
             err_reg            <= ERR_NONE;
             err_pending_reg    <= 1'b0;
+            err_found_reg      <= ERR_NONE;
             err_span_reg       <= 7'd0;
             err_left_reg       <= 7'd0;
             eg_long_reg        <= 1'b0;
@@ -819,15 +821,19 @@ module lv_cavlc #(
 
             // An element that failed on bits at or past the rbsp_stop_one_bit
             // was cut by the end of the NAL unit, so it counts as an overrun.
-            if (err_next != ERR_NONE) begin
-                err_pending_reg <= 1'b1;
-                err_reg         <= err_next;
+            // The failure inputs are taken every cycle, and only the pending
+            // flag depends on whether a check failed.
+            if (!err_pending_reg) begin
+                err_pending_reg <= (err_next != ERR_NONE);
+                err_found_reg   <= err_next;
                 err_span_reg    <= error_span;
                 err_left_reg    <= bw_rbsp_left;
-            end else if (err_pending_reg) begin
+            end else begin
                 err_pending_reg <= 1'b0;
-                if ((err_reg == ERR_ENTROPY) && (err_left_reg < err_span_reg)) begin
+                if ((err_found_reg == ERR_ENTROPY) && (err_left_reg < err_span_reg)) begin
                     err_reg <= ERR_OVERRUN;
+                end else begin
+                    err_reg <= err_found_reg;
                 end
             end
 

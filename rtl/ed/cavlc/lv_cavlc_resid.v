@@ -209,16 +209,23 @@ module lv_cavlc_resid (
         if (state_reg == R_SUFFIX) begin
             level_code = ({13'd0, 4'd15} << suffix_len_reg) + {1'b0, long_suffix} +
                 {12'd0, escape} + (17'd1 << long_size) - 17'd4096;
+        end else if (prefix == 6'd15) begin
+            level_code = ({13'd0, 4'd15} << suffix_len_reg) + {5'd0, short_suffix} +
+                {12'd0, escape};
+        end else if ((prefix == 6'd14) && (suffix_len_reg == 3'd0)) begin
+            level_code = 17'd14 + {5'd0, short_suffix};
         end else begin
-            level_code = ({13'd0, prefix[3:0]} << suffix_len_reg) + {5'd0, short_suffix} +
-                ((prefix == 6'd15) ? {12'd0, escape} : 17'd0);
+            // The suffix fills exactly the bits below the shifted prefix
+            level_code = ({13'd0, prefix[3:0]} << suffix_len_reg) | {5'd0, short_suffix};
         end
         if (first_level) begin
             level_code = level_code + 17'd2;
         end
     end
 
-    wire [15:0] level_abs = level_code[16:1] + 16'd1;
+    // Even codes are positive levels code/2 + 1, odd ones -(code + 1)/2,
+    // which is the complement of code/2
+    wire [15:0] level_half = level_code[16:1];
 
     // Levels stay within 16 bits: -32,768 to 32,767. Only an escape with a
     // prefix of 16 or more can leave that range.
@@ -247,7 +254,7 @@ module lv_cavlc_resid (
     wire [2:0] suffix_len_next = (suffix_grow && (suffix_len_base < 3'd6)) ?
         suffix_len_base + 3'd1 : suffix_len_base;
 
-    wire [15:0] level_value = level_code[0] ? (~level_abs + 16'd1) : level_abs;
+    wire [15:0] level_value = level_code[0] ? ~level_half : (level_half + 16'd1);
 
     // ------------------------------------------------------------------------
     // total_zeros and run_before
