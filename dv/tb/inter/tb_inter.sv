@@ -7,8 +7,7 @@ module tb_inter;
 
     localparam MAX_ROWS   = 65536;
     localparam MAX_PREDS  = 32768;
-    localparam GROUPS     = 4;
-    localparam MEASURED   = 3;
+    localparam MAX_GROUPS = 16;
     localparam WATCHDOG   = 20000;
     localparam RW_RATE    = 75;
     localparam PRED_RATE  = 60;
@@ -22,8 +21,11 @@ module tb_inter;
     // ------------------------------------------------------------------------
     reg     [287:0] rw_mem        [0:MAX_ROWS-1];
     reg     [135:0] pred_mem      [0:MAX_PREDS-1];
-    integer         group_mbs     [0:GROUPS-1];
-    integer         preds_before  [0:GROUPS];
+    integer         group_mbs     [0:MAX_GROUPS-1];
+    string          group_name    [0:MAX_GROUPS-1];
+    reg             group_timed   [0:MAX_GROUPS-1];
+    integer         preds_before  [0:MAX_GROUPS];
+    integer         n_groups;
     integer         n_rows;
     integer         n_preds;
     string          out_dir;
@@ -38,15 +40,23 @@ module tb_inter;
             $finish;
         end
         code = $fscanf(fd, "%d %d", n_rows, n_preds);
-        for (int g = 0; g < GROUPS; g++) code = $fscanf(fd, "%d", group_mbs[g]);
+        code = $fscanf(fd, "%d", n_groups);
+        if (n_groups > MAX_GROUPS || n_groups <= 0) begin
+            $error("group count %0d out of range", n_groups);
+            $finish;
+        end
+        for (int g = 0; g < n_groups; g++) begin
+            code = $fscanf(fd, "%s %d", group_name[g], group_mbs[g]);
+            group_timed[g] = (group_name[g] != "random");
+        end
         $fclose(fd);
         if (n_rows > MAX_ROWS || n_preds > MAX_PREDS || n_rows <= 0) begin
             $error("stimulus size out of range: %0d rows, %0d beats", n_rows, n_preds);
             $finish;
         end
         preds_before[0] = 0;
-        for (int g = 0; g < GROUPS; g++) preds_before[g+1] = preds_before[g] + 24 * group_mbs[g];
-        if (preds_before[GROUPS] != n_preds) begin
+        for (int g = 0; g < n_groups; g++) preds_before[g+1] = preds_before[g] + 24 * group_mbs[g];
+        if (preds_before[n_groups] != n_preds) begin
             $error("group sizes do not add up to %0d beats", n_preds);
             $finish;
         end
@@ -95,8 +105,8 @@ module tb_inter;
     integer cycle = 0;
     integer pred_count = 0;
     integer active_group = 0;
-    integer group_start [0:GROUPS-1];
-    integer group_end   [0:GROUPS-1];
+    integer group_start [0:MAX_GROUPS-1];
+    integer group_end   [0:MAX_GROUPS-1];
     integer idle = 0;
 
     always @(posedge clk) cycle <= cycle + 1;
@@ -122,7 +132,7 @@ module tb_inter;
                     next_group = rw_mem[next_index][279:272];
                     if (next_group == active_group || pred_count == preds_before[next_group]) begin
                         active_group <= next_group;
-                        rw_valid <= (next_group < MEASURED) || ($urandom % 100 < RW_RATE);
+                        rw_valid <= group_timed[next_group] || ($urandom % 100 < RW_RATE);
                     end
                 end
             end
@@ -138,7 +148,7 @@ module tb_inter;
     function automatic integer group_of(input integer beat);
         integer g;
         g = 0;
-        while (g < GROUPS - 1 && beat >= preds_before[g+1]) g = g + 1;
+        while (g < n_groups - 1 && beat >= preds_before[g+1]) g = g + 1;
         return g;
     endfunction
 
@@ -146,7 +156,7 @@ module tb_inter;
         if (!rst_n) begin
             pred_ready <= 1'b0;
         end else begin
-            pred_ready <= (group_of(pred_count) < MEASURED) || ($urandom % 100 < PRED_RATE);
+            pred_ready <= group_timed[group_of(pred_count)] || ($urandom % 100 < PRED_RATE);
         end
     end
 
@@ -204,14 +214,11 @@ module tb_inter;
             $error("prediction beat offered after the last MB");
             errors = errors + 1;
         end
-        $display("cycles per MB, 16x16 partitions:         %0.2f",
-                 real'(group_end[0] - group_start[0] + 1) / group_mbs[0]);
-        $display("cycles per MB, 8x8 partitions:           %0.2f",
-                 real'(group_end[1] - group_start[1] + 1) / group_mbs[1]);
-        $display("cycles per MB, 8x8 with 4x4 sub-MBs:     %0.2f",
-                 real'(group_end[2] - group_start[2] + 1) / group_mbs[2]);
-        $display("cycles per MB, random under backpressure: %0.2f",
-                 real'(group_end[3] - group_start[3] + 1) / group_mbs[3]);
+        for (int g = 0; g < n_groups; g++) begin
+            $display("cycles per MB, %s partitions%s: %0.2f", group_name[g],
+                     group_timed[g] ? " without flow control" : " under flow control",
+                     real'(group_end[g] - group_start[g] + 1) / group_mbs[g]);
+        end
         if (errors == 0 && checks > 0) begin
             $display("TEST PASSED checks=%0d", checks);
         end else begin
