@@ -43,23 +43,26 @@ module lv_cavlc_expg (
     wire [31:0] short_word = head >> short_shift;
     wire [31:0] long_info = (32'd1 << long_zeros) | (head >> (6'd32 - {1'b0, long_zeros}));
 
+    // Code word, the code number plus one
+    reg  [31:0] code_word;
+
     always @(*) begin
         if (long_pending) begin
-            length   = {1'b0, long_zeros};
-            code_num = long_info - 32'd1;
+            length    = {1'b0, long_zeros};
+            code_word = long_info;
         end else if (short_code) begin
-            length   = {zeros[4:0], 1'b1};
-            code_num = short_word - 32'd1;
+            length    = {zeros[4:0], 1'b1};
+            code_word = short_word;
         end else begin
-            length   = zeros + 6'd1;
-            code_num = 32'd0;
+            length    = zeros + 6'd1;
+            code_word = 32'd1;
         end
+        code_num = code_word - 32'd1;
     end
 
-    // se(v): odd code numbers are positive
-    wire [31:0] half_up = (code_num >> 1) + 32'd1;
-    wire [31:0] half_down = code_num >> 1;
+    // se(v) from the code word: an even word w gives w/2, an odd one -(w/2)
+    wire [31:0] half_word = code_word >> 1;
 
-    assign signed_value = code_num[0] ? half_up : (~half_down + 32'd1);
+    assign signed_value = code_word[0] ? (~half_word + 32'd1) : half_word;
 
 endmodule
