@@ -24,9 +24,12 @@ module lv_cabac_mb_nbr #(
     input  wire [       383:0] absmvd,
     input  wire [         7:0] refgt0,
     input  wire                wr_en,
+    // Column bits above the line buffer's depth are unused in narrow builds.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [         8:0] wr_col,
     input  wire                rd_en,
     input  wire [         8:0] rd_col,
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg  [`LV_NB_W-1:0] entry_bottom,
     output reg  [`LV_NB_W-1:0] entry_right,
     output wire [`LV_NB_W-1:0] rd_data
