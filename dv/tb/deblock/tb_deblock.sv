@@ -314,8 +314,21 @@ module tb_deblock;
                 $display("cycles per MB, %0dx%0d MBs without flow control: %0.2f", pic_w[p],
                          pic_h[p], real'(end_cycle[p] - start_cycle[p] + 1) / (pic_w[p] * pic_h[p]));
         end
-        $display("cycles per MB, all pictures under flow control: %0.2f",
-                 real'(end_cycle[n_pics-1] - end_cycle[0]) / (n_mbs - pic_mb0[1]));
+        begin
+            integer busy;
+            integer mbs;
+            busy = 0;
+            mbs = 0;
+            for (int p = 0; p < n_pics; p++) begin
+                if (pic_timed[p] == 0) begin
+                    busy = busy + end_cycle[p] - start_cycle[p] + 1;
+                    mbs = mbs + pic_w[p] * pic_h[p];
+                end
+            end
+            if (mbs > 0)
+                $display("cycles per MB, other pictures under flow control: %0.2f",
+                         real'(busy) / mbs);
+        end
         if (errors == 0 && checks > 0) begin
             $display("TEST PASSED checks=%0d", checks);
         end else begin
