@@ -162,6 +162,7 @@ module lv_cavlc #(
     wire                    eg_invalid;
     wire [             5:0] eg_length;
     wire [            31:0] eg_code;
+    wire [            31:0] eg_word;
     wire [            31:0] eg_signed;
 
     lv_cavlc_expg u_expg (
@@ -174,6 +175,7 @@ module lv_cavlc #(
         .invalid     (eg_invalid),
         .length      (eg_length),
         .code_num    (eg_code),
+        .code_word   (eg_word),
         .signed_value(eg_signed)
     );
 
@@ -376,6 +378,7 @@ module lv_cavlc #(
         .qp(qp_reg),
         .head(bw_bits[63:60]),
         .code_num(eg_code),
+        .code_word(eg_word),
         .signed_value(eg_signed[15:0]),
         .count(count_reg[4:0]),
         .type_load((state_reg == S_MB_TYPE) && element_ok && eg_done),
@@ -478,7 +481,7 @@ module lv_cavlc #(
                         err_next = ERR_ORDER;
                     end
                     if (eg_done) begin
-                        state_next = (eg_code == 32'd0) ? S_MB_TYPE : S_SKIP_MB;
+                        state_next = (eg_word == 32'd1) ? S_MB_TYPE : S_SKIP_MB;
                     end
                 end
             end

@@ -11,6 +11,7 @@ module lv_cavlc_expg (
     output wire        invalid,
     output reg  [ 5:0] length,
     output reg  [31:0] code_num,
+    output reg  [31:0] code_word,
     output wire [31:0] signed_value
 );
 
@@ -44,7 +45,6 @@ module lv_cavlc_expg (
     wire [31:0] long_info = (32'd1 << long_zeros) | (head >> (6'd32 - {1'b0, long_zeros}));
 
     // Code word, the code number plus one
-    reg  [31:0] code_word;
 
     always @(*) begin
         if (long_pending) begin

@@ -17,6 +17,7 @@ module lv_cavlc_mb (
     // Decoded element
     input  wire [             3:0] head,
     input  wire [            31:0] code_num,
+    input  wire [            31:0] code_word,
     input  wire [            15:0] signed_value,
     input  wire [             4:0] count,
     // Element strobes
@@ -203,11 +204,18 @@ module lv_cavlc_mb (
     wire sub_small = (sub_type[`LV_SUB_PRED] == `LV_PRED_DIRECT) ? !direct_8x8 :
         (sub_type[`LV_SUB_SHAPE] != `LV_SHAPE_8X8);
 
-    assign type_intra  = intra_class;
-    assign type_nxn    = intra_class && (intra_type == 6'd0);
-    assign type_pcm    = intra_class && (intra_type == 6'd25);
-    assign type_direct = !intra_class && slice_b && (code_num == 32'd0);
-    assign type_eight  = !intra_class && (nparts_from_code(code_num[4:0], slice_b) == 3'd4);
+    // Classes for the next state, compared on the code word (code number
+    // plus one) so that no subtraction lies on the way
+    wire slice_i = (slice_type == `LV_SLICE_I);
+    wire word_small = (code_word[31:6] == 26'd0);
+    wire [5:0] word_low = code_word[5:0];
+
+    assign type_intra = slice_i || (word_small ? (word_low >= (slice_b ? 6'd24 : 6'd6)) : 1'b1);
+    assign type_nxn = word_small && (word_low == (slice_i ? 6'd1 : slice_b ? 6'd24 : 6'd6));
+    assign type_pcm = word_small && (word_low == (slice_i ? 6'd26 : slice_b ? 6'd49 : 6'd31));
+    assign type_direct = slice_b && (code_word == 32'd1);
+    assign type_eight = !slice_i && word_small &&
+        (slice_b ? (word_low == 6'd23) : ((word_low == 6'd4) || (word_low == 6'd5)));
 
     function [2:0] nparts_from_code;
         input [4:0] code;
