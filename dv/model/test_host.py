@@ -284,12 +284,14 @@ class LayoutAndDescriptor(unittest.TestCase):
 # Against ffmpeg's own view of every case
 # ----------------------------------------------------------------------------
 SLICE_LINE = re.compile(r"slice:(\d+) F mb:\d+ (\w+) .*?frame:(\d+) poc:(-?\d+)/(-?\d+)")
-LIST_LINE = re.compile(r"\] (\d+) fn:(\d+) poc:(-?\d+)")
+# The log prefix and message of one line can be split by another thread's
+# output, so the entry is matched without its prefix.
+LIST_LINE = re.compile(r"(\d+) fn:(\d+) poc:(-?\d+)")
 
 
 def ffmpeg_view(stream):
     """Per picture: (type, frame_num, poc, short list, long list) after marking."""
-    log = subprocess.run(["ffmpeg", "-hide_banner", "-nostdin", "-threads", "1",
+    log = subprocess.run(["ffmpeg", "-hide_banner", "-nostdin", "-nostats", "-threads", "1",
                           "-debug", "mmco+pict", "-i", stream, "-f", "null", "-"],
                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT).stdout.decode()
     log = log.split("After avformat_find_stream_info", 1)[1]
