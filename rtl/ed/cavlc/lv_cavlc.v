@@ -102,6 +102,9 @@ module lv_cavlc #(
     reg  [`LV_MBADDR_W-1:0] rem_reg;
     reg  [             3:0] step_reg;
     reg  [    `LV_QP_W-1:0] qp_reg;
+    reg                     qp_pending_reg;
+    reg  [             7:0] qp_delta_reg;
+    reg  [   `LV_MBY_W-1:0] height_reg;
     reg  [`LV_MBADDR_W-1:0] last_mb_reg;
     reg  [            31:0] run_left_reg;
     reg  [             6:0] count_reg;
@@ -361,6 +364,17 @@ module lv_cavlc #(
     endfunction
 
     // ------------------------------------------------------------------------
+    // QP update, modulo 52 without a divider
+    // ------------------------------------------------------------------------
+    // The delta is added one cycle after it is read, and the header word
+    // takes the sum while it is pending.
+    wire [7:0] qp_sum = {2'd0, qp_reg} + qp_delta_reg;
+    wire [7:0] qp_wrapped = qp_sum[7] ? (qp_sum + 8'd52) :
+        (qp_sum >= 8'd52) ? (qp_sum - 8'd52) : qp_sum;
+    wire qpd_bad = (eg_code > 32'd52) || (eg_code == 32'd51);
+    wire mvd_bad = eg_code > 32'd65536;
+
+    // ------------------------------------------------------------------------
     // MB prediction syntax
     // ------------------------------------------------------------------------
     wire element_ok = bw_valid && !err_pending_reg;
@@ -375,7 +389,7 @@ module lv_cavlc #(
         .t8x8_mode(t8x8_mode_reg),
         .direct_8x8(direct_8x8_reg),
         .addr(addr_reg),
-        .qp(qp_reg),
+        .qp(qp_pending_reg ? qp_wrapped[`LV_QP_W-1:0] : qp_reg),
         .head(bw_bits[63:60]),
         .code_num(eg_code),
         .code_word(eg_word),
@@ -417,15 +431,6 @@ module lv_cavlc #(
         .mvd_word(mvd_word),
         .header_words(header_words)
     );
-
-    // ------------------------------------------------------------------------
-    // QP update, modulo 52 without a divider
-    // ------------------------------------------------------------------------
-    wire [7:0] qp_sum = {2'd0, qp_reg} + eg_signed[7:0];
-    wire [7:0] qp_wrapped = qp_sum[7] ? (qp_sum + 8'd52) :
-        (qp_sum >= 8'd52) ? (qp_sum - 8'd52) : qp_sum;
-    wire qpd_bad = (eg_code > 32'd52) || (eg_code == 32'd51);
-    wire mvd_bad = eg_code > 32'd65536;
 
     // ------------------------------------------------------------------------
     // MB address stepping
@@ -785,6 +790,9 @@ module lv_cavlc #(
             rem_reg            <= {`LV_MBADDR_W{1'b0}};
             step_reg           <= 4'd0;
             qp_reg             <= {`LV_QP_W{1'b0}};
+            qp_pending_reg     <= 1'b0;
+            qp_delta_reg       <= 8'd0;
+            height_reg         <= {`LV_MBY_W{1'b0}};
             last_mb_reg        <= NO_MB;
             run_left_reg       <= 32'd0;
             count_reg          <= 7'd0;
@@ -848,7 +856,7 @@ module lv_cavlc #(
                         nref0_reg      <= sd_nref0;
                         nref1_reg      <= sd_nref1;
                         width_reg      <= sd_width_mbs;
-                        pic_size_reg   <= sd_width_mbs * sd_height_mbs;
+                        height_reg     <= sd_height_mbs;
                         t8x8_mode_reg  <= sd_t8x8_mode;
                         direct_8x8_reg <= sd_direct_8x8;
                         addr_reg       <= sd_first_mb;
@@ -867,6 +875,9 @@ module lv_cavlc #(
                         rem_reg <= rem_reg - div_term[`LV_MBADDR_W-1:0];
                     end
                     step_reg <= step_reg - 4'd1;
+                    if (step_reg == 4'd8) begin
+                        pic_size_reg <= width_reg * height_reg;
+                    end
                     if (step_reg == 4'd0) begin
                         mb_x_reg <= rem_reg[`LV_MBX_W-1:0];
                         if ({9'd0, rem_reg} >= div_term) begin
@@ -911,7 +922,11 @@ module lv_cavlc #(
                 addr_reg <= addr_next;
                 mb_x_reg <= last_col ? {`LV_MBX_W{1'b0}} : (mb_x_reg + 9'd1);
             end
-            if (state_reg == S_QPD && eg_done && bw_valid && !err_pending_reg) begin
+            qp_pending_reg <= (state_reg == S_QPD) && eg_done && bw_valid && !err_pending_reg;
+            if ((state_reg == S_QPD) && eg_done && bw_valid) begin
+                qp_delta_reg <= eg_signed[7:0];
+            end
+            if (qp_pending_reg) begin
                 qp_reg <= qp_wrapped[`LV_QP_W-1:0];
             end
         end
