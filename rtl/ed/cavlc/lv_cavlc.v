@@ -230,7 +230,7 @@ module lv_cavlc #(
     wire [ 2:0] t1_signs;
     wire        level_wr_en;
     wire [ 3:0] level_wr_index;
-    wire [15:0] level_wr_value;
+    wire [16:0] level_wr_code;
     wire [ 1:0] level_bank;
     wire [ 1:0] level_group;
     wire        run_clear;
@@ -272,7 +272,7 @@ module lv_cavlc #(
         .t1_signs      (t1_signs),
         .level_wr_en   (level_wr_en),
         .level_wr_index(level_wr_index),
-        .level_wr_value(level_wr_value),
+        .level_wr_code (level_wr_code),
         .level_bank    (level_bank),
         .level_group   (level_group),
         .run_clear     (run_clear),
@@ -310,7 +310,7 @@ module lv_cavlc #(
         .t1_signs      (t1_signs),
         .level_wr_en   (level_wr_en),
         .level_wr_index(level_wr_index),
-        .level_wr_value(level_wr_value),
+        .level_wr_code (level_wr_code),
         .level_bank    (level_bank),
         .level_group   (level_group),
         .run_clear     (run_clear),

@@ -18,7 +18,7 @@ module lv_cavlc_emit (
     input  wire [ 2:0] t1_signs,
     input  wire        level_wr_en,
     input  wire [ 3:0] level_wr_index,
-    input  wire [15:0] level_wr_value,
+    input  wire [16:0] level_wr_code,
     input  wire [ 1:0] level_bank,
     input  wire [ 1:0] level_group,
     input  wire        run_clear,
@@ -62,6 +62,11 @@ module lv_cavlc_emit (
     wire [3:0] wr_group_index = {bank_sel, bank_group};
     wire [7:0] wr_base = {bank_sel, bank_group, 4'd0};
     wire [7:0] level_base = {level_bank, level_group, 4'd0};
+
+    // Even level codes are positive levels code/2 + 1, odd ones -(code + 1)/2,
+    // which is the complement of code/2
+    wire [15:0] level_half = level_wr_code[16:1];
+    wire [15:0] level_wr_value = level_wr_code[0] ? ~level_half : (level_half + 16'd1);
     integer k;
 
     always @(posedge clk) begin

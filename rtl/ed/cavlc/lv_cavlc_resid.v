@@ -34,7 +34,7 @@ module lv_cavlc_resid (
     output reg  [ 2:0] t1_signs,
     output reg         level_wr_en,
     output reg  [ 3:0] level_wr_index,
-    output reg  [15:0] level_wr_value,
+    output reg  [16:0] level_wr_code,
     output reg  [ 1:0] level_bank,
     output reg  [ 1:0] level_group,
     output reg         run_clear,
@@ -223,9 +223,6 @@ module lv_cavlc_resid (
         end
     end
 
-    // Even codes are positive levels code/2 + 1, odd ones -(code + 1)/2,
-    // which is the complement of code/2
-    wire [15:0] level_half = level_code[16:1];
 
     // Levels stay within 16 bits: -32,768 to 32,767. Only an escape with a
     // prefix of 16 or more can leave that range.
@@ -254,7 +251,6 @@ module lv_cavlc_resid (
     wire [2:0] suffix_len_next = (suffix_grow && (suffix_len_base < 3'd6)) ?
         suffix_len_base + 3'd1 : suffix_len_base;
 
-    wire [15:0] level_value = level_code[0] ? ~level_half : (level_half + 16'd1);
 
     // ------------------------------------------------------------------------
     // total_zeros and run_before
@@ -434,7 +430,7 @@ module lv_cavlc_resid (
             t1_signs       <= 3'd0;
             level_wr_en    <= 1'b0;
             level_wr_index <= 4'd0;
-            level_wr_value <= 16'd0;
+            level_wr_code  <= 17'd0;
             level_bank     <= 2'd0;
             level_group    <= 2'd0;
         end else begin
@@ -443,7 +439,7 @@ module lv_cavlc_resid (
             t1_signs       <= {sign_bits[0], sign_bits[1], sign_bits[2]};
             level_wr_en    <= level_wr_now;
             level_wr_index <= index_reg;
-            level_wr_value <= level_value;
+            level_wr_code  <= level_code;
             level_bank     <= bank_reg;
             level_group    <= group;
         end
