@@ -243,11 +243,22 @@ def err_watchdog(bench):
     prepare(job)
     bench.place()
     bench.global_setup(wd_limit=0)
+    watchdog = errf("WD_ED", "WD_RE")
     # a zero limit times the picture out at once, so every MB is filled with 128
     job.outcomes[0] = {"result": D["RESULT_TIMEOUT"], "flags": 0,
-                       "flags_mask": ALL & ~errf("WD_ED", "WD_RE", "MISSING_MB"),
-                       "anyof": errf("WD_ED", "WD_RE"), "all_concealed": True}
+                       "flags_mask": ALL & ~(watchdog | errf("MISSING_MB")),
+                       "anyof": watchdog, "all_concealed": True}
     job.pictures[0].check = "gray"
+    bench.produce(job, 1)
+    bench.wait(job)
+    # 100 cycles per MB stops the picture part way, since its entropy decoding
+    # alone takes several hundred cycles per MB; the abort fill must still
+    # write every byte of the buffer's raw planes
+    bench.write(D["R_WD_LIMIT"], 100)
+    job.outcomes[1] = {"result": D["RESULT_TIMEOUT"], "flags": 0,
+                       "flags_mask": ALL & ~(watchdog | errf("MISSING_MB")),
+                       "anyof": watchdog}
+    job.pictures[1].check = "written"
     bench.produce(job, 1)
     bench.wait(job)
     bench.write(D["R_WD_LIMIT"], D["WD_LIMIT_RESET"])

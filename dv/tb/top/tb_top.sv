@@ -618,10 +618,10 @@ module tb_top;
         if (words == 0) fail($sformatf("picture %0d: no expected data", number));
         else if (bad != 0)
             fail($sformatf("picture %0d: %0d of %0d words differ%s", number, bad, words,
-                           values ? " from ffmpeg" : " (never written)"));
+                           values ? " from the expected picture" : " (never written)"));
         else begin
             $display("[%0d] picture %0d: %0d words %s", cycles, number, words,
-                     values ? "match ffmpeg" : "written");
+                     values ? "match the expected picture" : "written");
             pass();
         end
     endtask
