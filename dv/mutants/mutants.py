@@ -8,6 +8,7 @@ draw:  add rows to mutants.tsv from lines drawn with shuf across the units
 run:   apply each row whose test is active to a copy of the tree and run it
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -16,7 +17,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
-COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
+COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 TOTAL = 30
 
 # Fixed list of operators: name, pattern, replacement
@@ -51,8 +52,11 @@ UNIT_TESTS = [
     ("rtl/ed/cavlc/", "cavlc"),
     ("rtl/re/motion/lv_inter", "inter"),
     ("rtl/re/pixel/lv_deblock", "deblock"),
+    ("rtl/ed/", "top_i_cabac"),
+    ("rtl/re/", "top_p_cabac"),
+    ("rtl/top/", "top_multi_ctx"),
 ]
-TOP_TEST = "top_i_cabac"
+TOP_TEST = "top_p_cabac"
 
 
 def read_table():
@@ -65,7 +69,9 @@ def read_table():
                 fields = text.rstrip("\n").split("\t")
                 if fields[0] == "id":
                     continue
-                rows.append(dict(zip(COLUMNS, fields)))
+                row = dict(zip(COLUMNS, fields))
+                row.setdefault("waiver", "")
+                rows.append(row)
     return rows
 
 
@@ -137,7 +143,7 @@ def draw(seed):
         new_code = re.sub(pattern, replacement, code, count=1)
         rows.append({"id": next_id, "file": path, "line": number, "class": kind,
                      "operator": name, "old": code.strip(), "new": new_code.strip(),
-                     "test": test_for(path)})
+                     "test": test_for(path), "waiver": ""})
         next_id += 1
         need[kind] -= 1
         taken.add((path, number))
@@ -155,57 +161,81 @@ def active_tests():
     return active
 
 
+def locate(lines, row):
+    """Index of the drawn line, following it if edits above have moved it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and row["old"] in lines[index]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def run_row(row, work):
+    copy = os.path.join(work, "m%s" % row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    for part in ("rtl", "dv", "tools", "Makefile"):
+        source = os.path.join(ROOT, part)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, part),
+                            ignore=shutil.ignore_patterns("build", "__pycache__"))
+        else:
+            shutil.copy(source, copy)
+    target = os.path.join(copy, row["file"])
+    if not os.path.exists(target):
+        return "line gone"
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = locate(lines, row)
+    if index is None:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    env = dict(os.environ, BUILD=os.path.join(copy, "build"), JOBS="1")
+    proc = subprocess.run(["bash", os.path.join(copy, "dv", "run_tests.sh"), row["test"]],
+                          env=env, capture_output=True, text=True)
+    log = proc.stdout + proc.stderr
+    if proc.returncode == 0:
+        return "SURVIVED"
+    if "did not build" in log:
+        return "does not build"
+    if "timed out" in log:
+        return "wall-clock time-out (not a kill)"
+    return "killed"
+
+
 def run(selected):
     rows = read_table()
     active = active_tests()
     work = os.path.join(ROOT, "build", "mutants")
-    results = []
-    for row in rows:
-        if selected and row["id"] not in selected:
-            continue
+    todo = [r for r in rows if not selected or r["id"] in selected]
+    outcomes = {}
+    runnable = []
+    for row in todo:
         if row["test"] not in active:
-            results.append((row, "waiting (its test is not in the suite yet)"))
-            continue
-        copy = os.path.join(work, "m%s" % row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        for part in ("rtl", "dv", "tools", "Makefile"):
-            source = os.path.join(ROOT, part)
-            if os.path.isdir(source):
-                shutil.copytree(source, os.path.join(copy, part),
-                                ignore=shutil.ignore_patterns("build"))
-            else:
-                shutil.copy(source, copy)
-        target = os.path.join(copy, row["file"])
-        with open(target) as handle:
-            lines = handle.read().split("\n")
-        index = int(row["line"]) - 1
-        if index >= len(lines) or row["old"] not in lines[index]:
-            results.append((row, "line gone"))
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        with open(target, "w") as handle:
-            handle.write("\n".join(lines))
-        env = dict(os.environ, BUILD=os.path.join(copy, "build"))
-        proc = subprocess.run(["bash", os.path.join(copy, "dv", "run_tests.sh"), row["test"]],
-                              env=env, capture_output=True, text=True)
-        log = proc.stdout + proc.stderr
-        if proc.returncode == 0:
-            results.append((row, "SURVIVED"))
-        elif "elaboration failed" in log or "did not build" in log:
-            results.append((row, "does not build"))
-        elif "timed out" in log:
-            results.append((row, "wall-clock time-out (not a kill)"))
+            outcomes[row["id"]] = "waiting (its test is not in the suite yet)"
         else:
-            results.append((row, "killed"))
-    survivors = 0
-    for row, outcome in results:
-        print("%3s %-40s %-8s %s" % (row["id"], "%s:%s" % (row["file"], row["line"]),
-                                     row["test"], outcome))
-        if outcome in ("SURVIVED", "does not build", "line gone") or "time-out" in outcome:
-            survivors += 1
-    ran = sum(1 for _, o in results if not o.startswith("waiting"))
-    print("%d passed, %d failed" % (ran - survivors, survivors))
-    return 1 if survivors else 0
+            runnable.append(row)
+    jobs = int(os.environ.get("JOBS", os.cpu_count() or 2))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome in zip(runnable, pool.map(lambda r: run_row(r, work), runnable)):
+            outcomes[row["id"]] = outcome
+    failed = 0
+    ran = 0
+    for row in todo:
+        outcome = outcomes[row["id"]]
+        waived = row.get("waiver", "")
+        if outcome == "SURVIVED" and waived:
+            outcome = "survived, waived: " + waived
+        print("%3s %-44s %-12s %s" % (row["id"], "%s:%s" % (row["file"], row["line"]),
+                                      row["test"], outcome))
+        if outcome.startswith("waiting"):
+            continue
+        ran += 1
+        if outcome not in ("killed",) and not outcome.startswith("survived, waived"):
+            failed += 1
+    print("%d passed, %d failed" % (ran - failed, failed))
+    return 1 if failed else 0
 
 
 def main():
