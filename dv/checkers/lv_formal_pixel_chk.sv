@@ -1,0 +1,164 @@
+// ============================================================================
+// lv_formal_pixel_chk.sv : write-back bounds and progress, proof twins
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_formal_writeback_chk (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     s_start_valid,
+    input wire                     s_start_ready,
+    input wire [   `LV_ADDR_W-1:0] s_start_base,
+    input wire [    `LV_MBX_W-1:0] s_start_width_mbs,
+    input wire [    `LV_MBY_W-1:0] s_start_height_mbs,
+    input wire                     m_wb_awvalid,
+    input wire                     m_wb_awready,
+    input wire [   `LV_ADDR_W-1:0] m_wb_awaddr,
+    input wire [`LV_MEM_LEN_W-1:0] m_wb_awlen,
+    input wire                     m_wb_bvalid,
+    input wire                     m_wb_bready,
+    input wire [   `LV_TROW_W-1:0] progress
+);
+    // ------------------------------------------------------------------------
+    // Picture buffer layout
+    // ------------------------------------------------------------------------
+    function automatic longint roundup(input longint value, input longint step);
+        return ((value + step - 1) / step) * step;
+    endfunction
+
+    longint base;
+    longint width;
+    longint height;
+    longint pitch;
+    longint raw_chroma;
+    longint motion;
+    longint size;
+    bit     seen;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            seen <= 1'b0;
+        end else if (s_start_valid && s_start_ready) begin
+            longint p;
+            longint q;
+            longint w;
+            longint h;
+            w = s_start_width_mbs;
+            h = s_start_height_mbs;
+            p = roundup(w, 4) * 64;
+            q = roundup(4 * w, 128);
+            seen       <= 1'b1;
+            base       <= s_start_base;
+            width      <= w;
+            height     <= h;
+            pitch      <= p;
+            raw_chroma <= roundup(4 * h * p, 4096);
+            motion     <= 2 * roundup(4 * h * p, 4096) + 2 * roundup(2 * h * p, 4096) +
+                roundup(4 * h * q, 4096) + roundup(2 * h * q, 4096);
+            size       <= 2 * roundup(4 * h * p, 4096) + 2 * roundup(2 * h * p, 4096) +
+                roundup(4 * h * q, 4096) + roundup(2 * h * q, 4096) +
+                roundup(128 * w * h, 4096);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // F3: every burst inside the picture buffer
+    // ------------------------------------------------------------------------
+    longint burst_low;
+    longint burst_high;
+    assign burst_low  = m_wb_awaddr;
+    assign burst_high = burst_low + 32 * (longint'(m_wb_awlen) + 1);
+
+    a_f3_seen: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_awvalid |-> seen);
+    a_f3_inside: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_awvalid |-> (burst_low >= base) && (burst_high <= base + size));
+
+    // ------------------------------------------------------------------------
+    // Acknowledged beats, from the bursts in issue order
+    // ------------------------------------------------------------------------
+    longint bursts[$];
+    bit     luma_beat[longint];
+    bit     chroma_beat[longint];
+    bit     motion_beat[longint];
+    longint luma_count[longint];
+    longint chroma_count[longint];
+    longint motion_count[longint];
+    longint luma_lead;
+    longint chroma_lead;
+    longint motion_lead;
+
+    always @(posedge clk) begin
+        if (!rst_n || (s_start_valid && s_start_ready)) begin
+            bursts.delete();
+            luma_beat.delete();
+            chroma_beat.delete();
+            motion_beat.delete();
+            luma_count.delete();
+            chroma_count.delete();
+            motion_count.delete();
+            luma_lead   = 0;
+            chroma_lead = 0;
+            motion_lead = 0;
+        end else begin
+            if (m_wb_awvalid && m_wb_awready) begin
+                bursts.push_back(longint'(m_wb_awaddr) | (longint'(m_wb_awlen) << 48));
+            end
+            if (m_wb_bvalid && m_wb_bready && bursts.size() != 0) begin
+                longint entry;
+                longint offset;
+                entry  = bursts.pop_front();
+                offset = (entry & 64'hffff_ffff_ffff) - base;
+                for (longint beat = 0; beat <= (entry >> 48); beat++) begin
+                    longint at;
+                    at = offset + 32 * beat;
+                    if (at >= 0 && at < 4 * height * pitch && (at % pitch) < 64 * width) begin
+                        if (!luma_beat.exists(at)) begin
+                            luma_beat[at] = 1'b1;
+                            luma_count[at/pitch] = luma_count.exists(at / pitch) ?
+                                luma_count[at/pitch] + 1 : 1;
+                        end
+                    end else if (at >= raw_chroma && at < raw_chroma + 2 * height * pitch &&
+                                 ((at - raw_chroma) % pitch) < 64 * width) begin
+                        if (!chroma_beat.exists(at)) begin
+                            chroma_beat[at] = 1'b1;
+                            chroma_count[(at-raw_chroma)/pitch] =
+                                chroma_count.exists((at - raw_chroma) / pitch) ?
+                                chroma_count[(at-raw_chroma)/pitch] + 1 : 1;
+                        end
+                    end else if (at >= motion && at < motion + 128 * width * height) begin
+                        if (!motion_beat.exists(at)) begin
+                            motion_beat[at] = 1'b1;
+                            motion_count[(at-motion)/(128*width)] =
+                                motion_count.exists((at - motion) / (128 * width)) ?
+                                motion_count[(at-motion)/(128*width)] + 1 : 1;
+                        end
+                    end
+                end
+            end
+
+            // Leading complete rows: two beats a tile, four beats a record
+            while (luma_count.exists(luma_lead) && luma_count[luma_lead] == 2 * width) begin
+                luma_lead = luma_lead + 1;
+            end
+            while (chroma_count.exists(chroma_lead) && chroma_count[chroma_lead] == 2 * width) begin
+                chroma_lead = chroma_lead + 1;
+            end
+            while (motion_count.exists(motion_lead) && motion_count[motion_lead] == 4 * width) begin
+                motion_lead = motion_lead + 1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // F1: progress only over acknowledged rows
+    // ------------------------------------------------------------------------
+    a_f1_luma: assert property (@(posedge clk) disable iff (!rst_n)
+        seen |-> (progress <= luma_lead));
+    a_f1_chroma: assert property (@(posedge clk) disable iff (!rst_n)
+        seen |-> (progress <= 2 * chroma_lead + 1));
+    a_f1_motion: assert property (@(posedge clk) disable iff (!rst_n)
+        seen |-> (progress <= 4 * motion_lead + 3));
+endmodule
+
+bind lv_writeback lv_formal_writeback_chk u_lv_formal_writeback_chk (.*);

@@ -1,0 +1,119 @@
+// ============================================================================
+// lv_formal_top_chk.sv : scheduler wait order and dispatch, proof twins
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_formal_sched_chk #(
+    parameter NUM_RE = 2
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        pic_valid,
+    input wire [       `LV_TAG_W-1:0] pic_tag,
+    input wire [       `LV_TAG_W-1:0] rd_tag_reg,
+    input wire                        rd_re_reg,
+    input wire [                 2:0] rd_state_reg,
+    input wire                        hold_hit,
+    input wire [          NUM_RE-1:0] re_ref_wr_valid,
+    input wire                        re_ref_wr_fenced,
+    input wire [          NUM_RE-1:0] re_start_valid,
+    input wire [          NUM_RE-1:0] re_start_ready,
+    input wire [       `LV_TAG_W-1:0] re_start_tag,
+    input wire [          NUM_RE-1:0] re_done_valid,
+    input wire [          NUM_RE-1:0] re_done_ready,
+    input wire                        head_valid,
+    input wire [       `LV_TAG_W-1:0] head_tag,
+    input wire [(1<<`LV_TAG_W)-1:0] t_started_reg,
+    input wire [(1<<`LV_TAG_W)-1:0] t_pair_wait_reg,
+    input wire [(1<<`LV_TAG_W)-1:0] t_sync_reg,
+    input wire [(1<<`LV_TAG_W)-1:0] t_paired_reg,
+    input wire                        pair_ready,
+    input wire [          NUM_RE-1:0] re_busy,
+    input wire                        l2_inval_valid,
+    input wire                        l2_inval_ready
+);
+    localparam R_HOLD = 3'd1;
+
+    // Fixed dispatch steps with both engines idle: idle, hold, check,
+    // invalidation, 17 scan steps and start, with two cycles of margin.
+    localparam DISPATCH_STEPS = 24;
+
+    // ------------------------------------------------------------------------
+    // Admission order and engine pictures
+    // ------------------------------------------------------------------------
+    longint admitted[int];
+    longint order;
+    int     engine_tag[int];
+    bit     engine_busy[int];
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            admitted.delete();
+            engine_busy.delete();
+            order = 0;
+        end else begin
+            if (pic_valid) begin
+                admitted[pic_tag] = order;
+                order = order + 1;
+            end
+            for (int engine = 0; engine < NUM_RE; engine++) begin
+                if (re_start_valid[engine] && re_start_ready[engine]) begin
+                    engine_busy[engine] = 1'b1;
+                    engine_tag[engine]  = re_start_tag;
+                end
+                if (re_done_valid[engine] && re_done_ready[engine]) begin
+                    engine_busy[engine] = 1'b0;
+                end
+            end
+        end
+    end
+
+    // Other engine busy with a picture admitted before the one in dispatch
+    function automatic bit other_earlier();
+        int other;
+        other = !rd_re_reg;
+        if (other >= NUM_RE || !engine_busy.exists(other) || !engine_busy[other]) begin
+            return 1'b0;
+        end
+        if (re_done_valid[other] && re_done_ready[other]) begin
+            return 1'b0;
+        end
+        if (!admitted.exists(engine_tag[other]) || !admitted.exists(rd_tag_reg)) begin
+            return 1'b0;
+        end
+        return admitted[engine_tag[other]] < admitted[rd_tag_reg];
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // F2: a fence or a hold names only the other engine's earlier picture
+    // ------------------------------------------------------------------------
+    a_f2_fence: assert property (@(posedge clk) disable iff (!rst_n)
+        ((|re_ref_wr_valid) && re_ref_wr_fenced) |-> other_earlier());
+    a_f2_hold: assert property (@(posedge clk) disable iff (!rst_n)
+        ((rd_state_reg == R_HOLD) && hold_hit) |-> other_earlier());
+
+    // ------------------------------------------------------------------------
+    // F2: dispatch steps of a ready head picture
+    // ------------------------------------------------------------------------
+    // Only cycles without a busy engine, a pending invalidation or a refused
+    // start are counted, because the bounds of those waits belong to the
+    // engines and the L2.
+    wire head_ready = head_valid && t_started_reg[head_tag] && !t_pair_wait_reg[head_tag] &&
+        (!(t_sync_reg[head_tag] && t_paired_reg[head_tag]) || pair_ready);
+    wire counted = head_ready && (re_busy == {NUM_RE{1'b0}}) &&
+        !(l2_inval_valid && !l2_inval_ready) && !(|(re_start_valid & ~re_start_ready));
+    int steps;
+
+    always @(posedge clk) begin
+        if (!rst_n || !head_ready || (|(re_start_valid & re_start_ready))) begin
+            steps <= 0;
+        end else if (counted) begin
+            steps <= steps + 1;
+        end
+    end
+
+    a_f2_dispatch: assert property (@(posedge clk) disable iff (!rst_n)
+        steps <= DISPATCH_STEPS);
+endmodule
+
+bind lv_sched lv_formal_sched_chk #(.NUM_RE(NUM_RE)) u_lv_formal_sched_chk (.*);

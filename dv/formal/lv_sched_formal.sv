@@ -1,0 +1,398 @@
+// ============================================================================
+// lv_sched_formal.sv : scheduler proof harness, wait order and dispatch bound
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_sched_formal #(
+    parameter NUM_ED         = 2,
+    parameter NUM_RE         = 2,
+    parameter NUM_CTX        = 2,
+    parameter HAS_L2         = 1,
+    parameter MAX_WIDTH_MBS  = 4,
+    parameter MAX_HEIGHT_MBS = 3,
+    // Environment bounds: engine done, invalidation ready
+    parameter DONE_LIMIT     = 4,
+    parameter INVAL_LIMIT    = 2
+) (
+    input wire  clk,
+    input wire  rst_n,
+    input wire  ctrl_enable,
+    input wire  ctrl_rc_en,
+    input wire  ctrl_l2_en,
+    input wire  ctrl_rws_en,
+    input wire [                        31:0] wd_limit,
+    input wire [                 NUM_CTX-1:0] ctx_enable,
+    input wire [                 NUM_CTX-1:0] ctx_flush,
+    input wire [                 NUM_CTX-1:0] ctx_sync,
+    input wire [                 NUM_CTX-1:0] ctx_rws_en,
+    input wire [      NUM_CTX*`LV_ADDR_W-1:0] ctx_desc_base,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_size,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_prod,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_cons,
+    input wire [      NUM_CTX*`LV_ADDR_W-1:0] ctx_stat_base,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_size,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_wr,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_rd,
+    input wire  m_desc_arready,
+    input wire  m_desc_rvalid,
+    input wire  m_desc_rlast,
+    input wire [   `LV_MEM_DW-1:0] m_desc_rdata,
+    input wire [   `LV_RESP_W-1:0] m_desc_rresp,
+    input wire [`LV_MEM_LID_W-1:0] m_desc_rid,
+    input wire  m_stat_awready,
+    input wire  m_stat_wready,
+    input wire  m_stat_bvalid,
+    input wire [   `LV_RESP_W-1:0] m_stat_bresp,
+    input wire [`LV_MEM_LID_W-1:0] m_stat_bid,
+    input wire [             NUM_ED-1:0] ed_start_ready,
+    input wire [             NUM_ED-1:0] ed_started_valid,
+    input wire [   NUM_ED*`LV_TAG_W-1:0] ed_started_tag,
+    input wire [   NUM_ED*`LV_POS_W-1:0] ed_started_pos,
+    input wire [             NUM_ED-1:0] ed_done_valid,
+    input wire [   NUM_ED*`LV_TAG_W-1:0] ed_done_tag,
+    input wire [ NUM_ED*`LV_FLAGS_W-1:0] ed_done_flags,
+    input wire [NUM_ED*`LV_MBADDR_W-1:0] ed_done_mbs,
+    input wire [   NUM_ED*`LV_CYC_W-1:0] ed_done_cycles,
+    input wire [             NUM_ED-1:0] ed_done_timeout,
+    input wire [             NUM_ED-1:0] ring_room,
+    input wire [NUM_RE*`LV_RESULT_W-1:0] re_done_result,
+    input wire [ NUM_RE*`LV_FLAGS_W-1:0] re_done_flags,
+    input wire [NUM_RE*`LV_MBADDR_W-1:0] re_done_decoded,
+    input wire [NUM_RE*`LV_MBADDR_W-1:0] re_done_concealed,
+    input wire [   NUM_RE*`LV_CYC_W-1:0] re_done_cycles,
+    input wire [NUM_RE*`LV_ERRMAP_W-1:0] re_done_errmap,
+    input wire [             NUM_RE-1:0] done_choice,
+    input wire                           inval_choice
+);
+    localparam TAGS = 1 << `LV_TAG_W;
+    localparam TAG_W = `LV_TAG_W;
+
+    // ------------------------------------------------------------------------
+    // Unit under proof
+    // ------------------------------------------------------------------------
+    wire [NUM_RE-1:0] re_start_ready;
+    wire [NUM_RE-1:0] re_done_valid;
+    wire [NUM_RE*TAG_W-1:0] re_done_tag;
+    wire l2_inval_ready;
+    wire  cons_adv_valid;
+    wire [`LV_CTX_W-1:0] cons_adv_ctx;
+    wire  stat_adv_valid;
+    wire [`LV_CTX_W-1:0] stat_adv_ctx;
+    wire [  NUM_CTX-1:0] flush_done;
+    wire [  NUM_CTX-1:0] ctx_active;
+    wire  err_desc_axi;
+    wire  err_status_axi;
+    wire  sched_idle;
+    wire  perf_pic;
+    wire  m_desc_arvalid;
+    wire [   `LV_ADDR_W-1:0] m_desc_araddr;
+    wire [`LV_MEM_LEN_W-1:0] m_desc_arlen;
+    wire [`LV_MEM_LID_W-1:0] m_desc_arid;
+    wire  m_desc_rready;
+    wire  m_stat_awvalid;
+    wire [   `LV_ADDR_W-1:0] m_stat_awaddr;
+    wire [`LV_MEM_LEN_W-1:0] m_stat_awlen;
+    wire [`LV_MEM_LID_W-1:0] m_stat_awid;
+    wire  m_stat_wvalid;
+    wire  m_stat_wlast;
+    wire [   `LV_MEM_DW-1:0] m_stat_wdata;
+    wire [   `LV_MEM_SW-1:0] m_stat_wstrb;
+    wire  m_stat_bready;
+    wire [             NUM_ED-1:0] ed_start_valid;
+    wire [          `LV_TAG_W-1:0] ed_start_tag;
+    wire [         `LV_ADDR_W-1:0] ed_start_desc_addr;
+    wire [           `LV_WD_W-1:0] ed_start_wd_limit;
+    wire [             NUM_ED-1:0] ed_done_ready;
+    wire [             NUM_RE-1:0] re_ref_wr_valid;
+    wire [          `LV_DPB_W-1:0] re_ref_wr_index;
+    wire [         `LV_ADDR_W-1:0] re_ref_wr_base;
+    wire  re_ref_wr_present;
+    wire  re_ref_wr_compressed;
+    wire  re_ref_wr_fenced;
+    wire  re_ref_wr_error;
+    wire [             NUM_RE-1:0] re_start_valid;
+    wire [          `LV_TAG_W-1:0] re_start_tag;
+    wire [           `LV_ED_W-1:0] re_start_ring;
+    wire [          `LV_POS_W-1:0] re_start_pos;
+    wire [         `LV_ADDR_W-1:0] re_start_out_base;
+    wire [          `LV_MBX_W-1:0] re_start_width_mbs;
+    wire [          `LV_MBY_W-1:0] re_start_height_mbs;
+    wire [           `LV_WD_W-1:0] re_start_wd_limit;
+    wire  re_start_fence_active;
+    wire [         `LV_SLOT_W-1:0] re_start_conceal_ref;
+    wire [             NUM_RE-1:0] re_fence_clear;
+    wire [             NUM_RE-1:0] re_done_ready;
+    wire [             NUM_RE-1:0] re_busy;
+    wire  l2_inval_valid;
+    wire [`LV_ADDR_W-1:0] l2_inval_base;
+    wire [          15:0] l2_inval_pages;
+    wire  rws_active;
+
+    lv_sched #(
+        .NUM_ED        (NUM_ED),
+        .NUM_RE        (NUM_RE),
+        .NUM_CTX       (NUM_CTX),
+        .HAS_L2        (HAS_L2),
+        .MAX_WIDTH_MBS (MAX_WIDTH_MBS),
+        .MAX_HEIGHT_MBS(MAX_HEIGHT_MBS)
+    ) u_dut (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ctrl_enable(ctrl_enable),
+        .ctrl_rc_en(ctrl_rc_en),
+        .ctrl_l2_en(ctrl_l2_en),
+        .ctrl_rws_en(ctrl_rws_en),
+        .wd_limit(wd_limit),
+        .ctx_enable(ctx_enable),
+        .ctx_flush(ctx_flush),
+        .ctx_sync(ctx_sync),
+        .ctx_rws_en(ctx_rws_en),
+        .ctx_desc_base(ctx_desc_base),
+        .ctx_desc_size(ctx_desc_size),
+        .ctx_desc_prod(ctx_desc_prod),
+        .ctx_desc_cons(ctx_desc_cons),
+        .ctx_stat_base(ctx_stat_base),
+        .ctx_stat_size(ctx_stat_size),
+        .ctx_stat_wr(ctx_stat_wr),
+        .ctx_stat_rd(ctx_stat_rd),
+        .m_desc_arready(m_desc_arready),
+        .m_desc_rvalid(m_desc_rvalid),
+        .m_desc_rlast(m_desc_rlast),
+        .m_desc_rdata(m_desc_rdata),
+        .m_desc_rresp(m_desc_rresp),
+        .m_desc_rid(m_desc_rid),
+        .m_stat_awready(m_stat_awready),
+        .m_stat_wready(m_stat_wready),
+        .m_stat_bvalid(m_stat_bvalid),
+        .m_stat_bresp(m_stat_bresp),
+        .m_stat_bid(m_stat_bid),
+        .ed_start_ready(ed_start_ready),
+        .ed_started_valid(ed_started_valid),
+        .ed_started_tag(ed_started_tag),
+        .ed_started_pos(ed_started_pos),
+        .ed_done_valid(ed_done_valid),
+        .ed_done_tag(ed_done_tag),
+        .ed_done_flags(ed_done_flags),
+        .ed_done_mbs(ed_done_mbs),
+        .ed_done_cycles(ed_done_cycles),
+        .ed_done_timeout(ed_done_timeout),
+        .ring_room(ring_room),
+        .re_start_ready(re_start_ready),
+        .re_done_valid(re_done_valid),
+        .re_done_tag(re_done_tag),
+        .re_done_result(re_done_result),
+        .re_done_flags(re_done_flags),
+        .re_done_decoded(re_done_decoded),
+        .re_done_concealed(re_done_concealed),
+        .re_done_cycles(re_done_cycles),
+        .re_done_errmap(re_done_errmap),
+        .l2_inval_ready(l2_inval_ready),
+        .cons_adv_valid(cons_adv_valid),
+        .cons_adv_ctx(cons_adv_ctx),
+        .stat_adv_valid(stat_adv_valid),
+        .stat_adv_ctx(stat_adv_ctx),
+        .flush_done(flush_done),
+        .ctx_active(ctx_active),
+        .err_desc_axi(err_desc_axi),
+        .err_status_axi(err_status_axi),
+        .sched_idle(sched_idle),
+        .perf_pic(perf_pic),
+        .m_desc_arvalid(m_desc_arvalid),
+        .m_desc_araddr(m_desc_araddr),
+        .m_desc_arlen(m_desc_arlen),
+        .m_desc_arid(m_desc_arid),
+        .m_desc_rready(m_desc_rready),
+        .m_stat_awvalid(m_stat_awvalid),
+        .m_stat_awaddr(m_stat_awaddr),
+        .m_stat_awlen(m_stat_awlen),
+        .m_stat_awid(m_stat_awid),
+        .m_stat_wvalid(m_stat_wvalid),
+        .m_stat_wlast(m_stat_wlast),
+        .m_stat_wdata(m_stat_wdata),
+        .m_stat_wstrb(m_stat_wstrb),
+        .m_stat_bready(m_stat_bready),
+        .ed_start_valid(ed_start_valid),
+        .ed_start_tag(ed_start_tag),
+        .ed_start_desc_addr(ed_start_desc_addr),
+        .ed_start_wd_limit(ed_start_wd_limit),
+        .ed_done_ready(ed_done_ready),
+        .re_ref_wr_valid(re_ref_wr_valid),
+        .re_ref_wr_index(re_ref_wr_index),
+        .re_ref_wr_base(re_ref_wr_base),
+        .re_ref_wr_present(re_ref_wr_present),
+        .re_ref_wr_compressed(re_ref_wr_compressed),
+        .re_ref_wr_fenced(re_ref_wr_fenced),
+        .re_ref_wr_error(re_ref_wr_error),
+        .re_start_valid(re_start_valid),
+        .re_start_tag(re_start_tag),
+        .re_start_ring(re_start_ring),
+        .re_start_pos(re_start_pos),
+        .re_start_out_base(re_start_out_base),
+        .re_start_width_mbs(re_start_width_mbs),
+        .re_start_height_mbs(re_start_height_mbs),
+        .re_start_wd_limit(re_start_wd_limit),
+        .re_start_fence_active(re_start_fence_active),
+        .re_start_conceal_ref(re_start_conceal_ref),
+        .re_fence_clear(re_fence_clear),
+        .re_done_ready(re_done_ready),
+        .re_busy(re_busy),
+        .l2_inval_valid(l2_inval_valid),
+        .l2_inval_base(l2_inval_base),
+        .l2_inval_pages(l2_inval_pages),
+        .rws_active(rws_active)
+    );
+
+    // Engine done and invalidation ready are driven here from free choices
+    // within their bounds.
+
+    // ------------------------------------------------------------------------
+    // Reset in the first cycle only
+    // ------------------------------------------------------------------------
+    reg init_reg = 1'b0;
+    always @(posedge clk) init_reg <= 1'b1;
+    always @(*) assume (rst_n == init_reg);
+
+    // ------------------------------------------------------------------------
+    // Admission order of live pictures
+    // ------------------------------------------------------------------------
+    // older_reg[a*TAGS+b] is set when picture a was admitted before b.
+    reg [TAGS*TAGS-1:0] older_reg;
+    reg [TAGS-1:0] live_reg;
+    wire admit = u_dut.pic_valid;
+    wire [TAG_W-1:0] admit_tag = u_dut.pic_tag;
+    integer a;
+    integer b;
+
+    // ------------------------------------------------------------------------
+    // Engines as the scheduler sees them
+    // ------------------------------------------------------------------------
+    reg [NUM_RE-1:0] busy_reg;
+    reg [NUM_RE*TAG_W-1:0] tag_reg;
+    reg [NUM_RE*8-1:0] done_wait_reg;
+    reg [7:0] inval_wait_reg;
+    wire [NUM_RE-1:0] start_take = re_start_valid & re_start_ready;
+    wire [NUM_RE-1:0] done_take = re_done_valid & re_done_ready;
+    integer g;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            older_reg <= {(TAGS * TAGS) {1'b0}};
+            live_reg  <= {TAGS{1'b0}};
+            busy_reg  <= {NUM_RE{1'b0}};
+        end else begin
+            if (admit) begin
+                live_reg[admit_tag] <= 1'b1;
+                for (a = 0; a < TAGS; a = a + 1) begin
+                    older_reg[a*TAGS+admit_tag] <= (a != admit_tag);
+                    older_reg[admit_tag*TAGS+a] <= 1'b0;
+                end
+            end
+            for (g = 0; g < NUM_RE; g = g + 1) begin
+                if (start_take[g]) begin
+                    busy_reg[g] <= 1'b1;
+                    tag_reg[g*TAG_W+:TAG_W] <= re_start_tag;
+                end
+                if (done_take[g]) begin
+                    busy_reg[g] <= 1'b0;
+                    live_reg[tag_reg[g*TAG_W+:TAG_W]] <= 1'b0;
+                end
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        for (g = 0; g < NUM_RE; g = g + 1) begin
+            if (!rst_n || start_take[g] || done_take[g]) begin
+                done_wait_reg[g*8+:8] <= 8'd0;
+            end else if (busy_reg[g] && done_wait_reg[g*8+:8] != 8'hff) begin
+                done_wait_reg[g*8+:8] <= done_wait_reg[g*8+:8] + 8'd1;
+            end
+        end
+        if (!rst_n || !l2_inval_valid || l2_inval_ready) begin
+            inval_wait_reg <= 8'd0;
+        end else if (inval_wait_reg != 8'hff) begin
+            inval_wait_reg <= inval_wait_reg + 8'd1;
+        end
+    end
+
+    // An engine takes a start when idle, reports done within DONE_LIMIT
+    // cycles with its own tag and holds it until taken.
+    reg [NUM_RE-1:0] done_held_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            done_held_reg <= {NUM_RE{1'b0}};
+        end else begin
+            done_held_reg <= re_done_valid & ~re_done_ready;
+        end
+    end
+
+    generate
+        genvar e;
+        for (e = 0; e < NUM_RE; e = e + 1) begin : g_engine
+            assign re_start_ready[e] = !busy_reg[e];
+            assign re_done_valid[e] = busy_reg[e] && (done_held_reg[e] || done_choice[e] ||
+                (done_wait_reg[e*8+:8] >= DONE_LIMIT));
+            assign re_done_tag[e*TAG_W+:TAG_W] = tag_reg[e*TAG_W+:TAG_W];
+        end
+    endgenerate
+
+    assign l2_inval_ready = inval_choice || (inval_wait_reg >= INVAL_LIMIT);
+
+    // Admission presents a tag that is not in flight
+    always @(*) begin
+        if (rst_n && admit) begin
+            assume (!live_reg[admit_tag]);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // F2: a fence or a hold names only the other engine's earlier picture
+    // ------------------------------------------------------------------------
+    wire [TAG_W-1:0] rd_tag = u_dut.rd_tag_reg;
+    wire rd_engine = u_dut.rd_re_reg;
+    wire other_busy = busy_reg[!rd_engine] && !done_take[!rd_engine];
+    wire [TAG_W-1:0] other_tag = tag_reg[(!rd_engine)*TAG_W+:TAG_W];
+    wire fence_write = |(re_ref_wr_valid & {NUM_RE{re_ref_wr_fenced}});
+    wire hold = (u_dut.rd_state_reg == 3'd1) && u_dut.hold_hit;
+
+    always @(*) begin
+        if (rst_n && fence_write) begin
+            f2_fence_busy: assert (other_busy);
+            f2_fence_earlier: assert (older_reg[other_tag*TAGS+rd_tag]);
+        end
+        if (rst_n && hold) begin
+            f2_hold_busy: assert (other_busy);
+            f2_hold_earlier: assert (older_reg[other_tag*TAGS+rd_tag]);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // F2: the picture at the head of the order is started within a bound
+    // ------------------------------------------------------------------------
+    // Ready means its decoder has started and, for a pair, its partner too.
+    // Waiting for the engines then costs at most two done bounds, the hold
+    // retry loop three cycles, the invalidation INVAL_LIMIT + 1 cycles, the
+    // reference scan 17 cycles and the state steps a few more.
+    localparam DISPATCH_BOUND = 2 * (DONE_LIMIT + 2) + INVAL_LIMIT + 30;
+
+    wire [TAG_W-1:0] head_tag = u_dut.head_tag;
+    wire head_ready = u_dut.head_valid && u_dut.t_started_reg[head_tag] &&
+        !u_dut.t_pair_wait_reg[head_tag] &&
+        (!(u_dut.t_sync_reg[head_tag] && u_dut.t_paired_reg[head_tag]) || u_dut.pair_ready);
+    reg [7:0] dispatch_wait_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || !head_ready || (|start_take)) begin
+            dispatch_wait_reg <= 8'd0;
+        end else if (dispatch_wait_reg != 8'hff) begin
+            dispatch_wait_reg <= dispatch_wait_reg + 8'd1;
+        end
+    end
+
+    always @(*) begin
+        if (rst_n) begin
+            f2_dispatch_bound: assert (dispatch_wait_reg <= DISPATCH_BOUND);
+        end
+    end
+
+endmodule

@@ -1,0 +1,35 @@
+[tasks]
+prove
+bmc
+
+[options]
+vcd_sim on
+prove: mode prove
+bmc: mode bmc
+bmc: depth 20
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang -I . --top lv_ref_fetch_formal lv_ref_fetch_formal.sv lv_ref_fetch.v lv_buf_layout.v lv_fifo.v lv_ram_tp_free.v lv_ref_asm_free.v
+prep -top lv_ref_fetch_formal
+flatten
+# The L1 slot state only decides hit or miss and when a request moves on,
+# so its decisions are left free.
+cutpoint lv_ref_fetch_formal/w:u_dut.miss_room lv_ref_fetch_formal/w:u_dut.queue_in_ready lv_ref_fetch_formal/w:u_dut.win_in_ready lv_ref_fetch_formal/w:u_dut.check_hit
+setundef -undriven -anyseq
+opt_clean
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+lv_ref_fetch_formal.sv
+lv_ram_tp_free.v
+lv_ref_asm_free.v
+../../rtl/include/lv_defs.vh
+../../rtl/re/motion/lv_ref_fetch.v
+../../rtl/re/pixel/lv_buf_layout.v
+../../rtl/common/lv_fifo.v

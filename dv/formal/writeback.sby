@@ -1,0 +1,33 @@
+[tasks]
+bounds
+bounds_low
+progress
+
+[options]
+vcd_sim on
+bounds: mode bmc
+bounds: depth 20
+bounds_low: mode bmc
+bounds_low: depth 20
+progress: mode bmc
+progress: depth 30
+
+[engines]
+bounds: abc bmc3
+bounds_low: abc bmc3
+progress: abc bmc3
+
+[script]
+bounds: read_slang -I . --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v
+bounds_low: read_slang -I . -D LV_FORMAL_LOW_BASE --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v
+progress: read_slang -I . -D LV_FORMAL_PROGRESS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v
+prep -top lv_writeback_formal
+flatten
+opt_clean
+
+[files]
+lv_writeback_formal.sv
+../../rtl/include/lv_defs.vh
+../../rtl/re/pixel/lv_writeback.v
+../../rtl/re/pixel/lv_buf_layout.v
+../../rtl/common/lv_fifo.v
