@@ -10,7 +10,7 @@ TESTS      ?=
 
 export BUILD
 
-.PHONY: all lint test elab model mutants clean format synth synth-units synth-ram pnr
+.PHONY: all lint test elab model mutants formal clean format synth synth-units synth-ram pnr
 
 FORMAT     := verible-verilog-format --indentation_spaces=4 --column_limit=100 --inplace
 
@@ -56,6 +56,14 @@ test:
 
 test-%:
 	bash dv/run_tests.sh $*
+
+# ----------------------------------------------------------------------------
+# Formal proofs listed in dv/formal/proofs, one or more by id with PROOFS
+# ----------------------------------------------------------------------------
+PROOFS     ?=
+
+formal:
+	bash dv/formal/run_proofs.sh $(PROOFS)
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy against its test
