@@ -1,0 +1,4 @@
+-F ../../rtl/lv_vdec_full.f
+-F ../tb/top/top.f
+tb_perf_probe.sv
+tb_perf.sv

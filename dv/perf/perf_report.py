@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+# ============================================================================
+# perf_report.py : performance table from the simulation logs
+# ============================================================================
+"""Reads BUILD/perf/CASE/sim.log and pictures.txt of every case named and
+prints the performance table. Exits 1 when a log is missing, a run did not
+finish or a figure cannot be parsed."""
+
+import os
+import re
+import sys
+
+# Targets of the specification (Performance targets) and the stage budgets of
+# the architecture (Reconstruction engine)
+RE_TARGET = 96.0
+BINS_TARGET = 0.9
+STAGES = ["rec_rd", "mvd", "ref_fetch", "inter", "iqit", "intra", "deblock", "writeback"]
+BUDGET = {
+    "mvd": "32",
+    "inter": "48 (bi 16x16)",
+    "iqit": "48 (fully coded)",
+    "intra": "96 (I4x4 MB)",
+    "deblock": "64",
+}
+
+STATUS = re.compile(r"ctx (\d+) status (\d+): result (\d+) .* mbs (\d+)\+(\d+) cycles (\d+),(\d+)")
+COUNTERS = re.compile(r"^PERF counters: re_busy=(\d+) mbs=(\d+) pics=(\d+) bins=(\d+)")
+ELAPSED = re.compile(r"^PERF cycles=(\d+) mbs=(\d+)")
+ENGINE = re.compile(r"^PERF_ENGINE engine=(\d+) run=(\d+) wait=(\d+) mbs=(\d+)")
+STAGE = re.compile(r"^PERF_STAGE engine=(\d+) stage=(\w+) busy=(\d+) held=(\d+) stall=(\d+) "
+                   r"idle=(\d+)")
+CLASS = re.compile(r"^PERF_CLASS engine=(\d+) class=(\w+) mbs=(\d+) cycles=(\d+) wait=(\d+)")
+STALLS = re.compile(r"^PERF_STALLS rec=(\d+) fence=(\d+) rws=(\d+) write=(\d+) read=(\d+) "
+                    r"busy=(\d+)")
+TYPES = re.compile(r"^ctx 0 \S+ (\d+) types=(\S+) .* mbs=(\d+)")
+
+
+class Missing(Exception):
+    pass
+
+
+def parse(folder):
+    log_path = os.path.join(folder, "sim.log")
+    if not os.path.exists(log_path):
+        raise Missing("no simulation log")
+    run = {"status": {}, "stage": {}, "class": {}, "engines": {}, "verdict": None,
+           "exit": None}
+    with open(log_path) as handle:
+        for line in handle:
+            line = line.strip()
+            m = STATUS.search(line)
+            if m and line.startswith("["):
+                ctx, seq, result, dec, conc, ed, re_ = map(int, m.groups())
+                run["status"][seq] = (result, dec, conc, ed, re_)
+                continue
+            for pattern, key in ((COUNTERS, "counters"), (ELAPSED, "elapsed"),
+                                 (STALLS, "stalls")):
+                m = pattern.match(line)
+                if m:
+                    run[key] = tuple(map(int, m.groups()))
+            m = ENGINE.match(line)
+            if m:
+                run["engines"][int(m.group(1))] = tuple(map(int, m.groups()[1:]))
+            m = STAGE.match(line)
+            if m:
+                total = run["stage"].setdefault(m.group(2), [0, 0, 0, 0])
+                for i, value in enumerate(m.groups()[2:]):
+                    total[i] += int(value)
+            m = CLASS.match(line)
+            if m:
+                total = run["class"].setdefault(m.group(2), [0, 0, 0])
+                for i, value in enumerate(m.groups()[2:]):
+                    total[i] += int(value)
+            if line.startswith("TEST PASSED"):
+                run["verdict"] = "pass"
+            elif line.startswith("TEST FAILED"):
+                run["verdict"] = "fail"
+            elif line.startswith("PERF_EXIT"):
+                run["exit"] = int(line.split()[1])
+            elif line.startswith("PERF_ERROR"):
+                raise Missing(line)
+    run["types"] = {}
+    with open(os.path.join(folder, "pictures.txt")) as handle:
+        for line in handle:
+            m = TYPES.match(line)
+            if m:
+                run["types"][int(m.group(1))] = m.group(2)
+    for key in ("counters", "elapsed", "stalls"):
+        if key not in run:
+            raise Missing("no %s line" % key)
+    if run["verdict"] is None:
+        raise Missing("no test verdict (exit %s)" % run["exit"])
+    if sorted(run["engines"]) != [0, 1] or sorted(run["stage"]) != sorted(STAGES):
+        raise Missing("probe lines incomplete")
+    if len(run["status"]) != len(run["types"]):
+        raise Missing("%d status entries for %d pictures" % (len(run["status"]),
+                                                            len(run["types"])))
+    return run
+
+
+def per_type(run, kind):
+    mbs = cycles = 0
+    for seq, (result, dec, conc, ed, re_) in run["status"].items():
+        if run["types"][seq] == kind:
+            mbs += dec + conc
+            cycles += re_
+    return "%.1f" % (cycles / mbs) if mbs else "-"
+
+
+def table(title, header, rows):
+    widths = [max(len(str(r[i])) for r in [header] + rows) for i in range(len(header))]
+    print()
+    print(title)
+    line = "  ".join("%-*s" % (w, h) for w, h in zip(widths, header))
+    print(line)
+    print("-" * len(line))
+    for row in rows:
+        print("  ".join("%-*s" % (w, str(c)) for w, c in zip(widths, row)))
+
+
+def main():
+    if len(sys.argv) < 3:
+        raise SystemExit("usage: perf_report.py BUILD_PERF CASE ...")
+    folder, cases = sys.argv[1], sys.argv[2:]
+    runs, errors = {}, []
+    for name in cases:
+        try:
+            runs[name] = parse(os.path.join(folder, name))
+        except (Missing, OSError) as error:
+            errors.append("%s: %s" % (name, error))
+
+    rows = []
+    for name, run in runs.items():
+        busy, mbs, pics, bins = run["counters"]
+        counted = sum(s[4] for s in run["status"].values())
+        rec, fence = run["stalls"][0], run["stalls"][1]
+        spec = busy / mbs
+        rows.append([name, pics, mbs, "%.1f" % spec, "%.1f" % (counted / mbs),
+                     per_type(run, "I"), per_type(run, "P"), "%.0f%%" % (100.0 * rec / busy),
+                     "%.0f%%" % (100.0 * fence / busy), "%.0f" % RE_TARGET,
+                     "within" if spec <= RE_TARGET else "above", run["verdict"]])
+    table("RE cycles per MB (200-cycle read latency, 80% ready, two REs, make perf)",
+          ["case", "pics", "MBs", "busy/MB", "counted/MB", "I counted/MB", "P counted/MB",
+           "record wait", "fence wait", "target", "", "test"], rows)
+    print("busy/MB is R_PERF_RE_BUSY over R_PERF_MBS. counted/MB is the RE cycles of the")
+    print("status entries over their MBs, which leave out record and fence waits. The target")
+    print("is for IBBP streams. B pictures are not supported yet, so I and P streams are run.")
+
+    for name, run in runs.items():
+        mbs = sum(e[2] for e in run["engines"].values())
+        rows = []
+        for stage in STAGES:
+            busy, held, stall, idle = run["stage"][stage]
+            rows.append([stage, "%.1f" % (busy / mbs), "%.1f" % (held / mbs),
+                         "%.1f" % (stall / mbs), "%.1f" % (idle / mbs),
+                         "%.1f" % ((busy + held) / mbs), BUDGET.get(stage, "-")])
+        table("Stage cycles per MB, %s (%d MBs over both REs)" % (name, mbs),
+              ["stage", "in busy", "in held", "out stall", "idle", "busy+held", "budget"], rows)
+
+    rows = []
+    for name, run in runs.items():
+        for cls, (mbs, cycles, wait) in sorted(run["class"].items()):
+            rows.append([name, cls, mbs, "%.1f" % (cycles / mbs),
+                         "%.1f" % ((cycles - wait) / mbs)])
+    table("Cycles per MB by MB class, charged at reconstruction",
+          ["case", "class", "MBs", "cycles/MB", "less waits"], rows)
+
+    rows = []
+    for name, run in runs.items():
+        if not all(t == "I" for t in run["types"].values()):
+            continue
+        bins = run["counters"][3]
+        ed = sum(s[3] for s in run["status"].values())
+        if bins == 0:
+            continue
+        rows.append([name, bins, ed, "%.3f" % (bins / ed), "%.1f" % BINS_TARGET,
+                     "meets" if bins / ed >= BINS_TARGET else "misses", run["verdict"]])
+    table("CABAC bins per ED cycle on I pictures (make perf)",
+          ["case", "bins", "ED cycles", "bins/cycle", "target", "", "test"], rows)
+
+    if errors:
+        print()
+        for error in errors:
+            print("ERROR " + error)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_perf.sh : run the performance streams and print the table
+# ============================================================================
+# Usage: run_perf.sh [run ...]
+# A run is a case of PERF_MANIFEST, or CASE:BYTES for record rings of BYTES
+# instead of the host model's 64 KB. The default is every case, then the
+# CABAC I stream again with 1 MB rings. At most PERF_JOBS simulations run at
+# once (default 2).
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+: "${SIM:?SIM must name the simulator command}"
+build=${BUILD:-build}/perf
+jobs=${PERF_JOBS:-2}
+cases=("$@")
+if [ ${#cases[@]} -eq 0 ]; then
+    read -r -a cases < <(grep -v '^#' dv/tests/cases/PERF_MANIFEST | awk '{print $1}' | sort -u |
+                         tr '\n' ' ')
+    cases+=(perf_i_cabac:1048576)
+fi
+
+# ----------------------------------------------------------------------------
+# One case: host model inputs, then the simulation
+# ----------------------------------------------------------------------------
+run_one() {
+    local name=${1%%:*} ring=${1#*:} out=$build/${1/:/_ring}
+    [ "$ring" = "$1" ] && ring=
+    rm -rf "$out"
+    mkdir -p "$out"
+    if ! python3 dv/perf/perf_host.py "$name" "$out" $ring > "$out/prep.log" 2>&1; then
+        echo "PERF_ERROR input preparation failed" > "$out/sim.log"
+        return
+    fi
+    timeout "${PERF_TIMEOUT:-3600}" $SIM -F dv/perf/files.f --top tb_perf --seed 1 \
+        "+out_dir=$out" +max_cycles=20000000 > "$out/sim.log" 2>&1
+    echo "PERF_EXIT $?" >> "$out/sim.log"
+}
+
+for name in "${cases[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    echo "running $name"
+    run_one "$name" &
+done
+wait
+
+python3 dv/perf/perf_report.py "$build" "${cases[@]/:/_ring}"

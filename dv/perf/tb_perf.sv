@@ -1,0 +1,67 @@
+// ============================================================================
+// tb_perf.sv : top-level testbench with RE stage probes
+// ============================================================================
+module tb_perf;
+    tb_top u_top ();
+
+    // One probe per engine on the handshakes between its stages
+`define LV_PERF_PROBE(G, P)                                                                        \
+    tb_perf_probe #(.ENGINE(G)) u_probe``G (                                                       \
+        .clk          (u_top.clk),                                                                 \
+        .rst_n        (u_top.rst_n),                                                               \
+        .run          (P.busy),                                                                    \
+        .waiting      (P.stall_rec || P.stall_fence),                                              \
+        .stage_in     ({                                                                           \
+            (P.tile_valid && P.tile_ready) || (P.mrec_valid && P.mrec_ready),                      \
+            (P.rec_valid && P.rec_ready) || (P.mvi_valid && P.mvi_ready),                          \
+            (P.res_valid && P.res_ready) || (P.pred_valid && P.pred_ready) ||                      \
+                (P.mbi_out_valid[2] && P.mbi_out_ready[2]),                                        \
+            (P.coef_valid && P.coef_ready) ||                                                      \
+                (P.mbi_out_valid[1] && P.mbi_out_ready[1]),                                        \
+            P.rw_valid && P.rw_ready,                                                              \
+            (P.job_valid && P.job_ready) || (P.m_ref_rvalid && P.m_ref_rready),                    \
+            (P.mbi_out_valid[0] && P.mbi_out_ready[0]) ||                                          \
+                (P.mvs_valid && P.mvs_ready),                                                      \
+            P.m_rec_rvalid && P.m_rec_rready}),                                                    \
+        .stage_stall  ({                                                                           \
+            (P.m_wb_wvalid && !P.m_wb_wready) || (P.m_wb_awvalid && !P.m_wb_awready),              \
+            P.tile_valid && !P.tile_ready,                                                         \
+            P.rec_valid && !P.rec_ready,                                                           \
+            P.res_valid && !P.res_ready,                                                           \
+            P.pred_valid && !P.pred_ready,                                                         \
+            P.rw_valid && !P.rw_ready,                                                             \
+            (P.job_valid && !P.job_ready) || (P.raw_mvi_valid && !P.raw_mvi_ready)                 \
+                || (P.mrec_valid && !P.mrec_ready),                                                \
+            (P.rec_mbi_valid && !P.rec_mbi_ready) ||                                               \
+                (P.raw_coef_valid && !P.raw_coef_ready) ||                                         \
+                (P.mvs_valid && !P.mvs_ready)}),                                                   \
+        .stage_held   ({                                                                           \
+            (P.tile_valid && !P.tile_ready) || (P.mrec_valid && !P.mrec_ready),                    \
+            (P.rec_valid && !P.rec_ready) || (P.mvi_valid && !P.mvi_ready),                        \
+            (P.res_valid && !P.res_ready) || (P.pred_valid && !P.pred_ready) ||                    \
+                (P.mbi_out_valid[2] && !P.mbi_out_ready[2]),                                       \
+            (P.coef_valid && !P.coef_ready) || (P.mbi_out_valid[1] && !P.mbi_out_ready[1]),        \
+            P.rw_valid && !P.rw_ready,                                                             \
+            (P.job_valid && !P.job_ready) || (P.m_ref_rvalid && !P.m_ref_rready),                  \
+            (P.mbi_out_valid[0] && !P.mbi_out_ready[0]) || (P.mvs_valid && !P.mvs_ready),          \
+            P.m_rec_rvalid && !P.m_rec_rready}),                                                   \
+        .mbi_fire     (P.rec_mbi_valid && P.rec_mbi_ready),                                        \
+        .mbi_data     (P.rec_mbi_data),                                                            \
+        .mb_fire      (P.rec_valid && P.rec_ready && P.rec_mb_last)                                \
+    );
+
+    `LV_PERF_PROBE(0, u_top.u_dut.u_core.g_re[0].u_engine)
+    `LV_PERF_PROBE(1, u_top.u_dut.u_core.g_re[1].u_engine)
+
+    // Stall counters of the register block, read at the end of the run
+    final begin
+        $display("PERF_STALLS rec=%0d fence=%0d rws=%0d write=%0d read=%0d busy=%0d",
+                 u_top.u_dut.u_core.u_regs.perf_stall_rec_reg,
+                 u_top.u_dut.u_core.u_regs.perf_stall_fence_reg,
+                 u_top.u_dut.u_core.u_regs.perf_stall_rws_reg,
+                 u_top.u_dut.u_core.u_regs.perf_stall_write_reg,
+                 u_top.u_dut.u_core.u_regs.perf_stall_read_reg,
+                 u_top.u_dut.u_core.u_regs.perf_re_busy_reg);
+    end
+
+endmodule
