@@ -72,6 +72,14 @@ mutants:
 	python3 dv/mutants/mutants.py run
 
 # ----------------------------------------------------------------------------
+# Performance streams with stage probes (outside CI, several minutes)
+# ----------------------------------------------------------------------------
+.PHONY: perf
+
+perf:
+	bash dv/perf/run_perf.sh
+
+# ----------------------------------------------------------------------------
 # Synthesis at the slow corner (outside CI)
 # ----------------------------------------------------------------------------
 SDC         := syn/lv_vdec.sdc
