@@ -109,6 +109,24 @@ synth-unit-%:
 	    > $(BUILD)/synth/$*/$*.log 2>&1 || { tail -20 $(BUILD)/synth/$*/$*.log; exit 1; }
 	grep -A1 '^SUMMARY' $(BUILD)/synth/$*/$*.log
 
+# ----------------------------------------------------------------------------
+# Layout of one block under the stock flow (outside CI)
+# ----------------------------------------------------------------------------
+PNR_TOP     ?= lv_cavlc
+PNR_PARAMS  ?= MAX_WIDTH_MBS=120
+PNR_CORES   ?= 4
+PNR_DIR     := $(abspath $(BUILD))/pnr/$(PNR_TOP)
+
+pnr:
+	mkdir -p $(PNR_DIR)/synth
+	$(SYNTH) $(PNR_TOP) $(RTL_FULL) $(SDC) $(PNR_DIR)/synth $(SYNTH_THREADS) $(PNR_PARAMS) \
+	    > $(PNR_DIR)/synth/$(PNR_TOP).log 2>&1 || { tail -20 $(PNR_DIR)/synth/$(PNR_TOP).log; exit 1; }
+	grep -A1 '^SUMMARY' $(PNR_DIR)/synth/$(PNR_TOP).log
+	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile $(LAYOUT_FLOW) \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) \
+	    PNR_TOP=$(PNR_TOP) PNR_NETLIST=$(PNR_DIR)/synth/$(PNR_TOP).v PNR_SDC=$(CURDIR)/$(SDC)
+	bash syn/pnr_check.sh $(PNR_DIR)
+
 clean:
 	rm -rf $(BUILD)
 

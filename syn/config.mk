@@ -1,0 +1,48 @@
+# ============================================================================
+# config.mk : layout settings of one block on ASAP7
+# ============================================================================
+# The block and its netlist are given on the command line: PNR_TOP names the
+# module, PNR_NETLIST the synthesized netlist and PNR_SDC the constraints.
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_TOP)
+
+# ----------------------------------------------------------------------------
+# Netlist and constraints from synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SDC)
+export VERILOG_FILES       = $(PNR_NETLIST)
+
+# ----------------------------------------------------------------------------
+# RAM macros
+# ----------------------------------------------------------------------------
+RAM_MACROS                 = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+                             fakeram7_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# The macros have one Liberty view, which serves at both corners.
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION    = 45
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_report.tcl
