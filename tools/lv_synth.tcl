@@ -94,7 +94,8 @@ synthesize -effort 2 -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # Reports go to standard output, which make keeps as the log.
-report_checks -path_count 20 -format end -as_given
+report_tns -max -as_given
+report_checks -path_count 300 -format end -as_given
 report_checks -as_given
 report_memories
 report_cell_usage

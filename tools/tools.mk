@@ -12,3 +12,6 @@ export SIM SIM_RANDOM SIM_BUILD_ERROR
 # Synthesis at the slow corner: script TOP FILE_LIST SDC OUT_DIR THREADS
 SYNTH        ?= gatesyn tools/lv_synth.tcl
 SYNTH_THREADS ?= 4
+
+# Layout under the stock flow, with the router in place of openroad
+LAYOUT_FLOW  ?= OPENROAD_EXE=$(shell command -v laypnr)
