@@ -126,6 +126,8 @@ def motion_rule(pics_p, mvs_p, pics_q, mvs_q):
         return 1 if any(far(a, b) for a, b in pairs) else 0
     straight = far(mvs_p[0], mvs_q[0]) or far(mvs_p[1], mvs_q[1])
     crossed = far(mvs_p[0], mvs_q[1]) or far(mvs_p[1], mvs_q[0])
+    STATS["one picture twice, straight %s, crossed %s" % ("far" if straight else "near",
+                                                          "far" if crossed else "near")] += 1
     return 1 if straight and crossed else 0
 
 
