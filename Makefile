@@ -58,6 +58,14 @@ test-%:
 	bash dv/run_tests.sh $*
 
 # ----------------------------------------------------------------------------
+# Line and branch coverage of the RTL under Verilator (outside CI)
+# ----------------------------------------------------------------------------
+.PHONY: coverage
+
+coverage:
+	VERILATOR=$(VERILATOR) bash dv/coverage/run_coverage.sh $(COV_TESTS)
+
+# ----------------------------------------------------------------------------
 # Formal proofs listed in dv/formal/proofs, one or more by id with PROOFS
 # ----------------------------------------------------------------------------
 PROOFS     ?=

@@ -1,0 +1,165 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_coverage.sh : line and branch coverage of the RTL
+# ============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+VERILATOR=${VERILATOR:-verilator}
+cov=${BUILD:-build}/cov
+jobs=${COV_JOBS:-3}
+[ "$jobs" -gt 3 ] && jobs=3
+start=$(date +%s)
+mkdir -p "$cov"
+
+# ----------------------------------------------------------------------------
+# Test set
+# ----------------------------------------------------------------------------
+# Tests with a KNOWN_ISSUE file fail in the simulator too and are left out,
+# and the list of them is printed with the figures.
+tests=() known=()
+for t in common cabac cavlc inter deblock; do tests+=("$t"); done
+for f in dv/tb/top_*/files.f dv/tb/err_*/files.f dv/tb/reset_*/files.f \
+         dv/tb/random_state/files.f; do
+    [ -f "$f" ] || continue
+    t=$(basename "$(dirname "$f")")
+    if [ -f "dv/tb/$t/KNOWN_ISSUE" ]; then known+=("$t"); else tests+=("$t"); fi
+done
+[ $# -gt 0 ] && tests=("$@")
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+# Testbenches whose file list and top module differ only by the test name
+# share one model, because the prep inputs alone steer them.
+declare -A model_of=() first_of=()
+models=()
+for t in "${tests[@]}"; do
+    key=$(cat "dv/tb/$t/files.f" "dv/tb/$t/tb_$t.sv" 2>/dev/null | sed "s/\\b$t\\b/NAME/g" \
+          | md5sum | cut -c1-12)
+    if [ -z "${first_of[$key]:-}" ]; then
+        first_of[$key]=$t
+        models+=("$t")
+    fi
+    model_of[$t]=${first_of[$key]}
+done
+
+VFLAGS=(--binary --timing --coverage-line --coverage-user -Wno-fatal
+        --x-assign fast --x-initial unique -CFLAGS "${COV_CFLAGS:--O1}")
+
+build_one() {
+    local t=$1 threads=$2 obj=$cov/obj-$1
+    mkdir -p "$obj"
+    if [ ! -f "dv/tb/$t/files.f" ]; then
+        echo "FAIL $t: no such test" > "$obj/build.result"; return
+    fi
+    if "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$threads" -F "dv/tb/$t/files.f" \
+           --top-module "tb_$t" -Mdir "$obj" > "$obj/build.log" 2>&1 && [ -x "$obj/Vtb_$t" ]; then
+        echo ok > "$obj/build.result"
+    else
+        echo "FAIL $t: did not build under Verilator (see $obj/build.log)" > "$obj/build.result"
+    fi
+}
+
+# Models of the whole design compile two files at a time in one lane, and
+# the unit models one at a time in the other, to stay within three jobs.
+large=() small=()
+for m in "${models[@]}"; do
+    if grep -q 'lv_vdec_\(full\|edge\)\.f' "dv/tb/$m/files.f" 2>/dev/null; then
+        large+=("$m")
+    else
+        small+=("$m")
+    fi
+done
+{ for m in "${large[@]+"${large[@]}"}"; do build_one "$m" $((jobs > 1 ? jobs - 1 : 1)); done; } &
+{ for m in "${small[@]+"${small[@]}"}"; do build_one "$m" 1; done; } &
+wait
+echo "built ${#models[@]} models for ${#tests[@]} tests in $(( $(date +%s) - start )) s"
+
+# ----------------------------------------------------------------------------
+# Runs, with the prep inputs, seeds and plusargs of run_tests.sh
+# ----------------------------------------------------------------------------
+run_one() {
+    local t=$1 dir=dv/tb/$1 out=$cov/test-$1 model=${model_of[$1]}
+    local bin=$cov/obj-$model/Vtb_$model seeds=1 args=() extra=() ok=1 s log rc checks
+    rm -rf "$out"
+    mkdir -p "$out"
+    [ -f "$dir/seeds" ] && seeds=$(grep -v '^#' "$dir/seeds" | tr '\n' ' ')
+    [ -f "$dir/plusargs" ] && read -r -a args < <(grep -v '^#' "$dir/plusargs" | tr '\n' ' ')
+    {
+        if [ "$(cat "$cov/obj-$model/build.result" 2>/dev/null)" != ok ]; then
+            echo "FAIL $t: model $model did not build (see $cov/obj-$model/build.log)"; ok=0
+        elif [ -x "$dir/prep" ] && ! "$dir/prep" "$out" > "$out/prep.log" 2>&1; then
+            echo "FAIL $t: input preparation failed (see $out/prep.log)"; ok=0
+        fi
+        for s in $seeds; do
+            [ $ok -eq 1 ] || break
+            log=$out/seed$s.log
+            # Verilator draws the random start state of the whole model, not
+            # only of the module that random_state names.
+            extra=(+verilator+seed+$s)
+            [ -f "$dir/random_state" ] && extra+=(+verilator+rand+reset+2)
+            timeout "${TEST_TIMEOUT:-1200}" "$bin" "${extra[@]}" "+out_dir=$out" \
+                "${args[@]+"${args[@]}"}" "+verilator+coverage+file+$out/seed$s.dat" \
+                > "$log" 2>&1
+            rc=$?
+            checks=$(sed -n 's/^TEST PASSED checks=\([0-9]*\).*/\1/p' "$log" | tail -1)
+            if [ $rc -eq 124 ]; then
+                echo "FAIL $t seed $s: timed out (see $log)"; ok=0
+            elif [ $rc -ne 0 ] || [ -z "$checks" ] || [ "$checks" -eq 0 ]; then
+                echo "FAIL $t seed $s (exit $rc, checks ${checks:-none}; see $log)"; ok=0
+            elif [ ! -s "$out/seed$s.dat" ]; then
+                echo "FAIL $t seed $s: no coverage data"; ok=0
+            else
+                echo "PASS $t seed $s ($checks checks)"
+            fi
+        done
+        [ $ok -eq 1 ] && echo "RESULT pass" || echo "RESULT fail"
+    } > "$out/result" 2>&1
+}
+
+pool() {
+    local fn=$1 t; shift
+    for t in "$@"; do
+        while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+        "$fn" "$t" &
+    done
+    wait
+}
+
+pool run_one "${tests[@]}"
+
+# ----------------------------------------------------------------------------
+# Verdicts and merge
+# ----------------------------------------------------------------------------
+passed=0 failed=0 dats=()
+for t in "${tests[@]}"; do
+    grep -v '^RESULT' "$cov/test-$t/result"
+    if grep -q '^RESULT pass' "$cov/test-$t/result"; then
+        passed=$((passed + 1))
+        for d in "$cov/test-$t"/seed*.dat; do dats+=("$d"); done
+    else
+        failed=$((failed + 1))
+    fi
+done
+for t in "${known[@]+"${known[@]}"}"; do
+    echo "NOT RUN $t: known issue, $(head -1 "dv/tb/$t/KNOWN_ISSUE")"
+done
+
+rc=0
+rm -f "$cov/merged.dat"
+if [ ${#dats[@]} -eq 0 ]; then
+    echo "FAIL coverage: no test passed, so there is no coverage data"
+    rc=1
+else
+    verilator_coverage --write "$cov/merged.dat" "${dats[@]}" > "$cov/merge.log" 2>&1 ||
+        { echo "FAIL coverage: merge failed (see $cov/merge.log)"; rc=1; }
+fi
+if [ $rc -eq 0 ]; then
+    python3 dv/coverage/report.py --data "$cov/merged.dat" --exclusions dv/coverage/exclusions \
+        --out "$cov/report.txt" || rc=1
+fi
+echo "coverage run took $(( $(date +%s) - start )) s"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ] || rc=1
+exit $rc
