@@ -31,12 +31,13 @@ done
 # Builds
 # ----------------------------------------------------------------------------
 # Testbenches whose file list and top module differ only by the test name
-# share one model, because the prep inputs alone steer them.
+# share one model, because the prep inputs alone steer them. Comments are
+# ignored in the comparison.
 declare -A model_of=() first_of=()
 models=()
 for t in "${tests[@]}"; do
-    key=$(cat "dv/tb/$t/files.f" "dv/tb/$t/tb_$t.sv" 2>/dev/null | sed "s/\\b$t\\b/NAME/g" \
-          | md5sum | cut -c1-12)
+    key=$(cat "dv/tb/$t/files.f" "dv/tb/$t/tb_$t.sv" 2>/dev/null \
+          | sed -e 's#//.*##' -e "s/$t/NAME/g" -e '/^[[:space:]]*$/d' | md5sum | cut -c1-12)
     if [ -z "${first_of[$key]:-}" ]; then
         first_of[$key]=$t
         models+=("$t")
