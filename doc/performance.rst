@@ -45,15 +45,15 @@ are not changed by these results.
 .. table:: Measured figures against the targets
 
    ================================ ======== ====== ========== =========
-   Figure                           Measured Target Met        Make
-                                                               target
+   Figure                           Measured Target Met        Measured
+                                                               by
    ================================ ======== ====== ========== =========
-   RE cycles per MB, CAVLC I        99.5     96     No (I, P) perf
-   RE cycles per MB, CAVLC I and P  100.6    96     No (I, P) perf
-   RE cycles per MB, CABAC I        146.7    96     No (I, P) perf
-   RE cycles per MB, CABAC I and P  138.8    96     No (I, P) perf
-   CABAC bins per ED cycle, QP 18   1.022    0.9    Yes        perf
-   CABAC bins per ED cycle, QP 26   0.975    0.9    Yes        perf
+   RE cycles per MB, CAVLC I        99.5     96     No (I, P)  make perf
+   RE cycles per MB, CAVLC I and P  100.6    96     No (I, P)  make perf
+   RE cycles per MB, CABAC I        146.7    96     No (I, P)  make perf
+   RE cycles per MB, CABAC I and P  138.8    96     No (I, P)  make perf
+   CABAC bins per ED cycle, QP 18   1.022    0.9    Yes        make perf
+   CABAC bins per ED cycle, QP 26   0.975    0.9    Yes        make perf
    ================================ ======== ====== ========== =========
 
 Note that the 96-cycle target applies to IBBP High Profile streams. B pictures
