@@ -26,6 +26,8 @@ CASES_DIR = os.path.join(HERE, "cases")
 # Release-1 cases use I and P pictures only, with no 8x8 transform, no
 # weighted prediction and flat scaling, so they need no later feature.
 BASE_IP = ["-bf", "0", "-8x8dct", "0", "-weightp", "0", "-refs", "2"]
+REF1_IP = ["-bf", "0", "-8x8dct", "0", "-weightp", "0", "-refs", "1"]
+REF3_IP = ["-bf", "0", "-8x8dct", "0", "-weightp", "0", "-refs", "3"]
 INTRA = ["-g", "1", "-bf", "0", "-8x8dct", "0"]
 IDR3 = ["-g", "3", "-keyint_min", "3", "-sc_threshold", "0"]
 BFEAT = ["-bf", "2", "-b-pyramid", "normal", "-weightp", "2", "-8x8dct", "1", "-refs", "3"]
@@ -68,6 +70,8 @@ CASES = {
     "idr_slices":   ("testsrc",   112,   80, 6, 26, 1, BASE_IP + IDR3 +
                      ["-x264-params", "slices=3"], "yuv"),
     "max_width":    ("testsrc2", 7680,   32, 2, 30, 1, BASE_IP, "md5"),
+    "ref3_small":   ("testsrc2",   32,   32, 20, 30, 1, REF3_IP, "yuv"),
+    "ref1_small":   ("testsrc",    32,   32, 8, 30, 0, REF1_IP, "yuv"),
     "b_spatial_cabac":  ("noise",     80, 48, 7, 26, 1, BFEAT + ["-direct-pred", "spatial"],
                          "yuv"),
     "b_temporal_cabac": ("testsrc",   80, 48, 7, 26, 1, BFEAT + ["-direct-pred", "temporal"],
