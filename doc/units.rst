@@ -78,14 +78,16 @@ below.
    ======================= ===== ==== ==========================================
    Port                    Dir   Bits Meaning
    ======================= ===== ==== ==========================================
-   s_start_valid/ready     in/out 1   Start a picture
+   s_start_valid           in    1    Start a picture
+   s_start_ready           out   1    Accepted
    s_start_tag             in    4    Decode tag of the picture
    s_start_desc_addr       in    40   Descriptor address (1,024-byte aligned)
    s_start_wd_limit        in    32   Watchdog budget in counted cycles
    started_valid           out   1    Pulse: PIC record position is known
    started_tag             out   4    Tag of the started picture
    started_pos             out   32   Ring position of the PIC record
-   m_done_valid/ready      out/in 1   Picture finished
+   m_done_valid            out   1    Picture finished
+   m_done_ready            in    1    Accepted
    m_done_tag              out   4    Tag
    m_done_flags            out   16   Error flags (ERRF_*)
    m_done_mbs              out   17   MBs for which MB records were written
@@ -158,7 +160,8 @@ record. The slice-data parser answers with ``sd_done`` and its status.
    sd_done_error          out   1    The slice ended with an error record
    sd_done_code           out   16   ERRF_* bit of the error
    sd_done_last_mb        out   17   Address of the last MB record written
-   m_rw_valid/ready       out/in 1   Record words
+   m_rw_valid             out   1    Record words
+   m_rw_ready             in    1    Accepted
    m_rw_data              out   64   Record word
    m_rw_last              out   1    Last word of a record
    ====================== ===== ==== =============================================
@@ -190,7 +193,8 @@ fits in REC_MAX_MB_WORDS words.
    ref_wr_compressed       in    1    The compressed copy is present
    ref_wr_fenced           in    1    The buffer is the partner's current output
    ref_wr_error            in    1    The buffer carries the error flag
-   s_start_valid/ready     in/out 1   Start a picture
+   s_start_valid           in    1    Start a picture
+   s_start_ready           out   1    Accepted
    s_start_tag             in    4    Decode tag
    s_start_ring            in    2    Record ring of the picture's ED
    s_start_pos             in    32   Ring position of the picture's PIC record
@@ -209,7 +213,8 @@ fits in REC_MAX_MB_WORDS words.
    fence_clear             in    1    Pulse: clear the fence-active flag
    progress                out   11   Published luma tile rows
    cur_mb_addr             out   17   Current MB address for RWS
-   m_done_valid/ready      out/in 1   Picture finished
+   m_done_valid            out   1    Picture finished
+   m_done_ready            in    1    Accepted
    m_done_tag              out   4    Tag
    m_done_result           out   8    RESULT_*
    m_done_flags            out   16   ERRF_*
@@ -479,22 +484,28 @@ below, with ``DW`` equal to 256 in the full build and 128 in the edge build.
    ==================================== ===== ======= ===========================
    clk                                  in    1       Core and bus clock
    rst_n                                in    1       Synchronous reset, active low
-   s_axil_awvalid, s_axil_awready       in/out 1      Write address handshake
+   s_axil_awvalid                       in    1       Write address handshake
+   s_axil_awready                       out   1       Accepted
    s_axil_awaddr                        in    16      Write address
    s_axil_awprot                        in    3       Ignored
-   s_axil_wvalid, s_axil_wready         in/out 1      Write data handshake
+   s_axil_wvalid                        in    1       Write data handshake
+   s_axil_wready                        out   1       Accepted
    s_axil_wdata                         in    32      Write data
    s_axil_wstrb                         in    4       Byte strobes
-   s_axil_bvalid, s_axil_bready         out/in 1      Write response handshake
+   s_axil_bvalid                        out   1       Write response handshake
+   s_axil_bready                        in    1       Accepted
    s_axil_bresp                         out   2       Write response
-   s_axil_arvalid, s_axil_arready       in/out 1      Read address handshake
+   s_axil_arvalid                       in    1       Read address handshake
+   s_axil_arready                       out   1       Accepted
    s_axil_araddr                        in    16      Read address
    s_axil_arprot                        in    3       Ignored
-   s_axil_rvalid, s_axil_rready         out/in 1      Read data handshake
+   s_axil_rvalid                        out   1       Read data handshake
+   s_axil_rready                        in    1       Accepted
    s_axil_rdata                         out   32      Read data
    s_axil_rresp                         out   2       Read response
    irq                                  out   1       Level interrupt
-   m_axi_awvalid, m_axi_awready         out/in 1      Write address handshake
+   m_axi_awvalid                        out   1       Write address handshake
+   m_axi_awready                        in    1       Accepted
    m_axi_awid                           out   6       Write ID
    m_axi_awaddr                         out   40      Write address
    m_axi_awlen                          out   8       Beats minus one, at most 15
@@ -502,14 +513,17 @@ below, with ``DW`` equal to 256 in the full build and 128 in the edge build.
    m_axi_awburst                        out   2       INCR
    m_axi_awlock, m_axi_awcache,
    m_axi_awprot                         out   1, 4, 3 Zero, 4'b0011, zero
-   m_axi_wvalid, m_axi_wready           out/in 1      Write data handshake
+   m_axi_wvalid                         out   1       Write data handshake
+   m_axi_wready                         in    1       Accepted
    m_axi_wdata                          out   DW      Write data
    m_axi_wstrb                          out   DW/8    Byte strobes
    m_axi_wlast                          out   1       Last beat
-   m_axi_bvalid, m_axi_bready           in/out 1      Write response handshake
+   m_axi_bvalid                         in    1       Write response handshake
+   m_axi_bready                         out   1       Accepted
    m_axi_bid                            in    6       Response ID
    m_axi_bresp                          in    2       Response
-   m_axi_arvalid, m_axi_arready         out/in 1      Read address handshake
+   m_axi_arvalid                        out   1       Read address handshake
+   m_axi_arready                        in    1       Accepted
    m_axi_arid                           out   6       Read ID
    m_axi_araddr                         out   40      Read address
    m_axi_arlen                          out   8       Beats minus one, at most 15
@@ -517,7 +531,8 @@ below, with ``DW`` equal to 256 in the full build and 128 in the edge build.
    m_axi_arburst                        out   2       INCR
    m_axi_arlock, m_axi_arcache,
    m_axi_arprot                         out   1, 4, 3 Zero, 4'b0011, zero
-   m_axi_rvalid, m_axi_rready           in/out 1      Read data handshake
+   m_axi_rvalid                         in    1       Read data handshake
+   m_axi_rready                         out   1       Accepted
    m_axi_rid                            in    6       Read ID
    m_axi_rdata                          in    DW      Read data
    m_axi_rresp                          in    2       Response
