@@ -43,7 +43,7 @@ CONTROL_WORDS = re.compile(
 SKIP_LINE = re.compile(
     r"^\s*(//|`|module\b|endmodule|input\b|output\b|inout\b|wire\b|reg\b|"
     r"localparam\b|parameter\b|integer\b|genvar\b|function\b|endfunction|"
-    r"begin\s*$|end\b|else\s*(begin)?\s*$|default\s*:|\)|$)")
+    r"for\s*\(|begin\s*$|end\b|else\s*(begin)?\s*$|default\s*:|\)|$)")
 
 # Units with a testbench of their own; the rest wait for the top-level tests.
 UNIT_TESTS = [
@@ -92,15 +92,26 @@ def test_for(path):
 
 
 def shuffled(items, seed):
-    # The draw itself is made by shuf with a fixed random source.
+    # The draw itself is made by shuf, fed a fixed pseudo-random byte stream.
+    import random
     source = os.path.join(ROOT, "build", "mutants", "random-source")
     os.makedirs(os.path.dirname(source), exist_ok=True)
+    stream = random.Random(seed)
     with open(source, "wb") as handle:
-        handle.write((str(seed) * 65536).encode()[:1 << 20])
+        handle.write(bytes(stream.getrandbits(8) for _ in range(1 << 16)))
     result = subprocess.run(["shuf", "--random-source=" + source],
                             input="\n".join(items) + "\n", capture_output=True,
                             text=True, check=True)
     return [line for line in result.stdout.split("\n") if line]
+
+
+def outside_brackets(code, pattern):
+    """A match of the operator that is not inside an index or a replication."""
+    for match in re.finditer(pattern, code):
+        before = code[:match.start()]
+        if before.count("[") == before.count("]") and before.count("{") == before.count("}"):
+            return match
+    return None
 
 
 def candidates():
@@ -118,7 +129,7 @@ def candidates():
                 code = text.split("//")[0]
                 if SKIP_LINE.match(code) or not code.strip():
                     continue
-                if any(re.search(p, code) for _, p, _ in OPERATORS):
+                if any(outside_brackets(code, p) for _, p, _ in OPERATORS):
                     kind = "control" if CONTROL_WORDS.search(code) else "data"
                     found.append("%s:%d:%s" % (path, number, kind))
     return found
@@ -137,10 +148,11 @@ def draw(seed):
         with open(os.path.join(ROOT, path)) as handle:
             text = handle.read().split("\n")[int(number) - 1]
         code = text.split("//")[0]
-        usable = [op for op in OPERATORS if re.search(op[1], code)]
+        usable = [op for op in OPERATORS if outside_brackets(code, op[1])]
         name, pattern, replacement = usable[int(shuffled(
             [str(i) for i in range(len(usable))], seed + next_id)[0])]
-        new_code = re.sub(pattern, replacement, code, count=1)
+        match = outside_brackets(code, pattern)
+        new_code = code[:match.start()] + replacement + code[match.end():]
         rows.append({"id": next_id, "file": path, "line": number, "class": kind,
                      "operator": name, "old": code.strip(), "new": new_code.strip(),
                      "test": test_for(path), "waiver": ""})
