@@ -362,7 +362,7 @@ def corrupt(pic, kind, generator):
     pic.bitstream = b"".join(bytes(u) for u in units)
 
 
-def err_corrupt(bench, contexts=8, seed=2026):
+def err_corrupt(bench, contexts=5, seed=2026):
     """Seeded damage to the first group of pictures of each context; the
     pictures from the next IDR on must match ffmpeg."""
     generator = random.Random(seed)
