@@ -85,18 +85,11 @@ def same_slot(job, memory):
 # Scenarios
 # ----------------------------------------------------------------------------
 def ring_order(bench):
-    # The first 112x80 I picture of slices_cavlc holds more records than its
-    # 4,096-byte ring, and at a read latency of 2,000 cycles its RE reads them
-    # far more slowly than the ED writes them. The ED takes another picture
-    # after its end-of-picture record, so one of the 32x32 pictures beside it
-    # lands in the same ring and runs on the other RE while the first RE is
-    # still reading.
-    bench.commands.append("DRAM latency 2000")
-    large = bench.add_job("slices_cavlc", 0)
-    small = [bench.add_job(case, ctx) for ctx, case in ((1, "ref3_small"), (2, "ref1_small"))]
-    large.pictures = large.pictures[:1]
-    for job in bench.jobs:
-        prepare(job)
+    # 32x32 pictures take a few hundred bytes of records, so a 4,096-byte ring
+    # holds several of them behind the tail of an 80x48 P picture that streams
+    # through the ring while its RE is still reading
+    for ctx, case in enumerate(("p_cabac", "ref3_small", "ref1_small")):
+        prepare(bench.add_job(case, ctx))
     start(bench, ring_bytes=D["RING_MIN_BYTES"])
     finish_all(bench)
 
