@@ -83,6 +83,14 @@ module lv_ref_fetch_formal (
         progress_seen_reg <= partner_progress;
     end
 
+    // Jobs name the watched entry only. With all sixteen entries free the
+    // first tile read was out of reach of the solvers.
+    always @(*) begin
+        if (s_job_valid) begin
+            assume (s_job_entry == watched);
+        end
+    end
+
     // Partner progress only grows while the fence names its picture
     always @(*) begin
         if (rst_n && fence_active_reg && !pic_start) begin

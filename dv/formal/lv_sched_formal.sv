@@ -355,16 +355,27 @@ module lv_sched_formal #(
     wire fence_write = |(re_ref_wr_valid & {NUM_RE{re_ref_wr_fenced}});
     wire hold = (u_dut.rd_state_reg == 3'd1) && u_dut.hold_hit;
 
+`ifdef LV_FORMAL_BUSY
     always @(*) begin
         if (rst_n && fence_write) begin
             f2_fence_busy: assert (other_busy);
-            f2_fence_earlier: assert (older_reg[other_tag*TAGS+rd_tag]);
         end
         if (rst_n && hold) begin
             f2_hold_busy: assert (other_busy);
+        end
+    end
+`endif
+
+`ifdef LV_FORMAL_ORDER
+    always @(*) begin
+        if (rst_n && fence_write) begin
+            f2_fence_earlier: assert (older_reg[other_tag*TAGS+rd_tag]);
+        end
+        if (rst_n && hold) begin
             f2_hold_earlier: assert (older_reg[other_tag*TAGS+rd_tag]);
         end
     end
+`endif
 
     // ------------------------------------------------------------------------
     // F2: the picture at the head of the order is started within a bound
@@ -389,10 +400,12 @@ module lv_sched_formal #(
         end
     end
 
+`ifdef LV_FORMAL_DISPATCH
     always @(*) begin
         if (rst_n) begin
             f2_dispatch_bound: assert (dispatch_wait_reg <= DISPATCH_BOUND);
         end
     end
+`endif
 
 endmodule

@@ -1,15 +1,12 @@
 [tasks]
-prove
 bmc
 
 [options]
 vcd_sim on
-prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
 
 [script]

@@ -20,7 +20,7 @@ while read -r id file task expect; do
     dir=$out/$id
     log=$out/$id.log
     start=$(date +%s)
-    timeout "${FORMAL_TIMEOUT:-330}" sby -f -d "$dir" "$file" "$task" > "$log" 2>&1
+    timeout "${FORMAL_TIMEOUT:-330}" sby -f -d "$dir" "$file" "$task" > "$log" 2>&1 < /dev/null
     rc=$?
     [ $rc -eq 124 ] && echo "SBY time-out after ${FORMAL_TIMEOUT:-330} s" >> "$log"
     seconds=$(( $(date +%s) - start ))

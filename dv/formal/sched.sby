@@ -1,23 +1,23 @@
 [tasks]
+busy
 order
-order_bmc
 bound
 
 [options]
 vcd_sim on
+busy: mode prove
 order: mode prove
-order_bmc: mode bmc
-order_bmc: depth 60
-bound: mode bmc
-bound: depth 80
+bound: mode prove
 
 [engines]
+busy: abc pdr
 order: abc pdr
-order_bmc: abc bmc3
-bound: abc bmc3
+bound: abc pdr
 
 [script]
-read_slang -I . --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+busy: read_slang -I . -D LV_FORMAL_BUSY --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+order: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+bound: read_slang -I . -D LV_FORMAL_DISPATCH --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 prep -top lv_sched_formal
 flatten
 setundef -undriven -anyseq

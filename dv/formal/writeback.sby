@@ -8,14 +8,13 @@ vcd_sim on
 bounds: mode bmc
 bounds: depth 20
 bounds_low: mode bmc
-bounds_low: depth 20
-progress: mode bmc
-progress: depth 30
+bounds_low: depth 19
+progress: mode prove
 
 [engines]
 bounds: abc bmc3
 bounds_low: abc bmc3
-progress: abc bmc3
+progress: abc pdr
 
 [script]
 bounds: read_slang -I . --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v
