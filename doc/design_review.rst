@@ -35,7 +35,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - A finished picture's writer tag stayed in the buffer table and was later reused. With three references, IBBP and asynchronous dispatch, P9 on one RE fetched from I0's buffer, matched the reused tag of B7 on the other RE and waited for B7, while B7 waited for P9. Both engines hung.
      - Critical
      - Fences are resolved once, at RE start. An entry is fenced only when its buffer is the other RE's current output, and the fence-active flag is cleared when that picture completes. No stored tag is compared at fetch time.
-     - None yet. Planned: top_async_tags and the wait-order property F2, which also runs as an assertion in simulation.
+     - top_async_tags passes (make test-top_async_tags) on 32x32 I/P pictures with three references, 20 in one context, not IBBP, because B pictures are not built. Planned: the wait-order property F2, which also runs as an assertion in simulation.
    * - 2
      - RWS applied to a dependent pair (P6 and the B4 that references it) blocked P6 whenever B4 was not waiting on its fence, because progress in whole tile rows keeps the gap above one MB row. The engines took turns, for 1.5 times one engine on IBBP and 1.0 on IPPP, and asynchronous pairs were throttled for whole pictures.
      - Major
@@ -45,7 +45,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - Synchronous pairs could fail to form: a sync context interleaved with an async one in the global order, a lone last picture, a rejected partner, or an IPPP pair whose second picture writes the buffer the first reads. Each left a picture with no dispatch and no status.
      - Critical
      - A sync context's two pictures are admitted as one unit at consecutive global positions. The first goes alone when the second is not queued, is rejected or is held by the buffer rule.
-     - None yet. Planned: top_sync_modes.
+     - top_sync_pairs passes (make test-top_sync_pairs): a lone last picture, a rejected partner and IPPP on two alternating buffers in sync contexts beside an async one. Which pictures were paired is not observed. The interleaved case is left to top_sync_modes.
    * - 4
      - The watchdog counted cycles spent waiting on other pictures. A hostile context holding both REs for its full budget made an intact context's ED wait on a full ring until its own watchdog fired.
      - Critical
@@ -95,12 +95,12 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - An RE aborted by its watchdog stopped reading its records while its ED was still writing the picture. The ring filled, the ED could never write its end-of-picture record, and every later picture of that ring hung.
      - Critical
      - After an abort the record reader keeps reading and discarding the picture's records through its end-of-picture record, publishing its position, before the RE takes another picture.
-     - None yet. Planned: err_watchdog (RE expiry with its ED still writing to a minimum-size ring) and the stall-bound proof F2.
+     - top_abort_drain passes (make test-top_abort_drain, edge build): the RE expired after 8 of 15 MBs of a QP 18 P picture whose 24 KB of records stream through a 4,096-byte ring, the ED finished without its own expiry, and the next pictures on that ring matched ffmpeg. Planned: the stall-bound proof F2.
    * - 14
      - Two REs held consecutive pictures of one ring. The RE of the later picture published its read position as the ring's, which released space still holding the earlier picture's unread records, and the ED overwrote them.
      - Critical
      - Space is released in ring order. Each RE keeps one read position, and the ring's released position is taken from the RE that holds the ring's oldest picture.
-     - None yet. Planned: top_ring_order and the ring proof F5.
+     - top_ring_order (make test-top_ring_order) decodes every picture correctly on 4,096-byte rings but is a known issue, because the two REs were never seen holding pictures of one ring at once, so the case is not yet exercised. Planned: the ring proof F5.
    * - 15
      - A tile with one noisy row of 176 bits and three flat rows of 26 bits totals 254 bits and was stored coded, but the decompressor's check that no row is longer than raw (128 bits) rejected it, so a legal reference came back mid-gray.
      - Critical
@@ -115,17 +115,17 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - The host reused the buffer of a non-reference picture still being decoded on the other RE as the next picture's output. Both REs wrote the buffer at once, and the L2 kept lines of the older content.
      - Critical
      - A new picture is also held while its output buffer is the other RE's current output. The L2 range is then invalidated and the picture started.
-     - None yet. Planned: top_buffer_reuse.
+     - top_buffer_reuse passes (make test-top_buffer_reuse): each picture writes the buffer that the sliding window freed after the picture before it, and all-IDR pictures share one buffer. Only the last picture written into each buffer is compared with ffmpeg.
    * - 18
      - The RE read a reference's base and compressed-copy flag from the buffer table at its start, after a later admission had reassigned or invalidated the slot, and read the wrong buffer or format. The error flag of a slot was cleared by the slot's next writer before a reader had reported it.
      - Critical
      - At admission each reference's base, size and compressed-copy flag are copied into the picture's own state and used at RE start. Error flags are kept per decode tag until every reader has finished.
-     - None yet. Planned: top_slot_reuse.
+     - top_slot_reuse passes (make test-top_slot_reuse) for slots moved to a new base while a queued picture reads the old one. The error flag case is not yet tested.
    * - 19
      - Protocol model: two consecutive pictures with one output slot were assigned to the two REs, and the buffer rule held each of them for the other. Both engines hung.
      - Critical
      - The buffer rule holds a picture only for an earlier picture on the other RE.
-     - make model (lv_fp) finds no deadlock after the fix. Planned: top_same_output_pair.
+     - make model (lv_fp) finds no deadlock after the fix. top_same_output_pair passes (make test-top_same_output_pair) with three all-IDR contexts writing one buffer each.
    * - 20
      - Protocol model: P1 reads slot 0 and P2, assigned to the other RE and held, writes slot 0. P1 was fenced on P2 at its start and waited for P2, which waited for P1.
      - Critical
