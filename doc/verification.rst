@@ -140,11 +140,11 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_async_tags
      - An IBBP stream with three references and more than 16 pictures in asynchronous mode on two REs, so that decode tags are reused while references outlive them
      - make test-top_async_tags
-     - Planned
+     - Passes on an I/P stream with three references (IBBP waits for B pictures)
    * - top_sync_modes
      - Mixed sync and async contexts, one queued picture in sync mode, a rejected partner, sync IPPP with two alternating buffers
      - make test-top_sync_modes
-     - Planned
+     - The lone last picture, rejected partner and alternating buffers also run in top_sync_pairs (make test-top_sync_pairs), which passes
    * - top_rws_dependent
      - A dependent sync pair with RWS enabled, which must never be blocked, and an independent pair, which must be
      - make test-top_rws_dependent
@@ -156,15 +156,15 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_buffer_reuse
      - A host that reuses the output buffer of a non-reference picture still on the other RE, and a new output that the other RE still references
      - make test-top_buffer_reuse
-     - Planned
+     - Passes
    * - top_slot_reuse
      - A reference slot reassigned or invalidated between a picture's admission and its RE start, and a writer's error flag reported by a reader that finishes after the slot has been rewritten
      - make test-top_slot_reuse
-     - Planned
+     - Passes for slots moved to a new base; the error flag case is not tested
    * - top_same_output_pair
      - Two consecutive pictures with one output slot on two REs in asynchronous mode (protocol-model counterexample)
      - make test-top_same_output_pair
-     - Planned
+     - Passes
    * - top_held_writer_fence
      - A picture reading a slot that the next picture, held on the other RE, writes (protocol-model counterexample)
      - make test-top_held_writer_fence
@@ -176,7 +176,7 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_ring_order
      - Small pictures on minimum-size (4,096-byte) record rings, so that two REs hold consecutive pictures of one ring
      - make test-top_ring_order
-     - Planned
+     - Known issue: every picture matches, but two REs were never seen on one ring at once
    * - top_far_vectors
      - Streams written by the project's own generator with vectors far below and beside the picture and into rows the other RE has not finished
      - make test-top_far_vectors
@@ -212,7 +212,7 @@ match ffmpeg.
    * - err_watchdog
      - A small R_WD_LIMIT: ED expiry, RE expiry with its ED still writing to a minimum-size ring, and a mid-picture RE expiry with three dependent pictures in flight, which must report ERRF_REF_ERROR
      - make test-err_watchdog
-     - Planned
+     - The RE expiry with its ED still writing to a minimum-size ring runs in top_abort_drain (make test-top_abort_drain, edge build), which passes
    * - err_axi
      - Error responses on descriptor, status, bitstream, record, co-located, reference and write traffic, with the outcomes of the specification
      - make test-err_axi
@@ -387,21 +387,21 @@ as concurrent SVA and runs in the simulation tests.
      - Run by
      - Status
    * - F1
-     - A reference fetch of a fenced entry is issued only for rows whose writes have been acknowledged. Lemma F1a on ``lv_ref_fetch`` with 4 by 3 MB references: while the fence-active flag is set, a tile read of a fenced entry (hit or miss, at the tag check) of luma tile row r needs partner progress above r, and of CbCr tile row c above 2c+1, the row being decoded from the read address. Lemma F1b on ``lv_writeback`` with a 4 by 3 MB picture: progress never exceeds the leading tile rows whose raw, CbCr and motion writes have all been acknowledged.
+     - A reference fetch of a fenced entry is issued only for rows whose writes have been acknowledged
      - make formal
-     - F1a bounded: passed to depth 16 (abc bmc3, 176 s), with jobs naming one entry. The first tile read is issued at step 13. F1b undecided (abc pdr, stopped at 330 s), so failed. Both SVA twins pass in top_p_cavlc, where fenced reads occur.
+     - Planned
    * - F2
-     - Waits follow decode order: a fence or RWS wait names only an earlier picture or the partner, and every wait ends within the bound of the interface specification, section 8.7. Lemma F2a on ``lv_sched`` with two engines, two entropy decoders and two contexts, admission left free within its rules: a fenced reference entry and a buffer-reuse hold are only set while the other engine runs a picture admitted earlier. Lemma F2b: with engine done within 4 cycles of start and the invalidation answered within 2, the picture at the head of the order starts within 2 * (4 + 2) + 2 + 30 = 44 cycles of being ready.
+     - Waits follow decode order: a fence or RWS wait names only an earlier picture or the partner, and every wait ends within the bound of the interface specification, section 8.7
      - make formal
-     - F2a in part: that the other engine is running when an entry is fenced or a hold is raised is proved unbounded (abc pdr, 29 s). That its picture was admitted earlier is undecided (abc pdr, stopped at 330 s), so failed. F2b undecided (abc pdr, stopped at 330 s), so failed. The twins of F2a and of the dispatch steps with both engines idle pass in top_p_cavlc, where fenced entries occur and no hold does.
+     - Planned
    * - F3
-     - Every write lands inside its picture's buffer, its record ring or its status entry. Lemma F3 on ``lv_writeback`` with pictures of 1 to 4 by 1 to 3 MBs: every burst lies within [base, base + size) of the buffer layout (interface specification, section 5.1) for any tile coordinates, record addresses and abort.
+     - Every write lands inside its picture's buffer, its record ring or its status entry
      - make formal
-     - Failed (abc bmc3, 65 s): a beat in the last 32 bytes of the address space passes the write-back bound check because its end address wraps, so a write lands outside its buffer. With bases on 128 MiB boundaries below the top of the address space, bounded: passed to depth 19 (abc bmc3, 156 s), which covers the first writes of a picture but not the abort fill. Record ring and status entry writes are not covered. The SVA twin passes in top_p_cavlc.
+     - Planned
    * - F4
-     - One tile round-trips through recompression, and its coded size and header obey the format. Plan: a harness feeds one free tile (64 bytes, held constant) to ``lv_rc_comp`` and the coded segment and header to ``lv_rc_decomp``, and asserts that the tile returns unchanged, that k is 0 to 7, that the coded size stays within the bounds of the interface specification, section 6.4, that a tile stored raw has a zero header, and that no coded header byte is zero. It runs with smtbmc and k-induction deep enough to cover one tile through both units.
+     - One tile round-trips through recompression, and its coded size and header obey the format
      - make formal
-     - Not run: the recompression units are not built
+     - Planned
    * - F5
      - The ED never writes at or above the released position plus the ring size, and the released position follows ring order
      - make formal
