@@ -192,8 +192,9 @@ class Picture:
 # ----------------------------------------------------------------------------
 class Gen:
     """Draws MBs. profile: 'normal', 'dense' (QP 18 like intra content),
-    'gentle' (small vectors and levels, for the ffmpeg cross-check) or 'skips'
-    (mostly skipped MBs)."""
+    'gentle' (small vectors and levels, for the ffmpeg cross-check), 'skips'
+    (mostly skipped MBs) or 'direct_subs' (B_8x8 of whole 8x8 sub-MBs with a
+    direct one)."""
 
     def __init__(self, rng, entropy, profile="normal"):
         self.rng = rng
@@ -308,13 +309,20 @@ def choose_mb(g, pic, cur, sp, prev_qp):
             cur.mbtype = rng.choice([0, 1, 2, 3, 3] + ([] if g.cabac else [4]))
             cur.part, cur.preds[0], cur.preds[1] = P_TYPES[cur.mbtype]
         else:
-            cur.mbtype = 22 if rng.random() < 0.25 else rng.randint(1, 21)
+            cur.mbtype = 22 if rng.random() < (0.8 if g.profile == "direct_subs" else 0.25) \
+                else rng.randint(1, 21)
             cur.part, cur.preds[0], cur.preds[1] = B_TYPES[cur.mbtype]
         nref = [sp["nref0"], sp["nref1"]]
         if cur.part == PART_8X8:
             table = P_SUB if kind == KIND_P else B_SUB
             for s in range(4):
                 cur.sub[s] = rng.randrange(len(table))
+            # whole 8x8 sub-MBs, at least one of them direct
+            if g.profile == "direct_subs" and kind == KIND_B:
+                cur.sub = [rng.randrange(4) for _ in range(4)]
+                if 0 not in cur.sub:
+                    cur.sub[rng.randrange(4)] = 0
+            for s in range(4):
                 shape, pred = table[cur.sub[s]]
                 if pred == PRED_DIRECT:
                     sx, sy = (s & 1) * 8, (s >> 1) * 8

@@ -288,6 +288,9 @@ def coverage(cases):
             if mb.kind in (m.KIND_P, m.KIND_B) and mb.part == m.PART_8X8:
                 for s in mb.sub:
                     seen.add(("P sub" if mb.kind == m.KIND_P else "B sub", s))
+                if (mb.kind == m.KIND_B and 0 in mb.sub and max(mb.sub) < 4 and mb.cbp_l
+                        and c["t8x8"]):
+                    seen.add(("whole direct subs, d8x8", c["d8x8"]))
             if mb.i16:
                 seen.add(("I16 mode/cbp", mb.i16mode, mb.cbp_c, mb.cbp_l))
             if mb.intra and not mb.pcm_mb:
@@ -320,6 +323,7 @@ def coverage(cases):
     want += [("block cat", c) for c in range(8)] + [("level >= 15", c, True) for c in range(8)]
     want += [("mvd >= 9", True), ("mvd list", 1), ("inter t8x8", m.KIND_P), ("inter t8x8", m.KIND_B),
              ("inter t8x8", m.KIND_B_DIRECT), ("I_NxN t8x8", 1)]
+    want += [("whole direct subs, d8x8", d) for d in (0, 1)]
     missing = [w for w in want if w not in seen]
     return len(seen), missing
 
