@@ -45,8 +45,11 @@ for t in "${tests[@]}"; do
     model_of[$t]=${first_of[$key]}
 done
 
+# The initialisation code is compiled without optimisation, because gcc
+# takes over ten minutes on it at -O1 and it runs once.
 VFLAGS=(--binary --timing --coverage-line --coverage-user -Wno-fatal
-        --x-assign fast --x-initial unique -CFLAGS "${COV_CFLAGS:--O1}")
+        --x-assign fast --x-initial unique
+        -MAKEFLAGS "OPT_FAST=${COV_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 build_one() {
     local t=$1 threads=$2 obj=$cov/obj-$1
