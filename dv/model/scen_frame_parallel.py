@@ -85,13 +85,26 @@ def same_slot(job, memory):
 # Scenarios
 # ----------------------------------------------------------------------------
 def ring_order(bench):
-    # 32x32 pictures take a few hundred bytes of records, so a 4,096-byte ring
-    # holds several of them behind the tail of an 80x48 P picture that streams
-    # through the ring while its RE is still reading
-    for ctx, case in enumerate(("p_cabac", "ref3_small", "ref1_small")):
-        prepare(bench.add_job(case, ctx))
+    # The 7,680x32 I picture holds far more records than its 4,096-byte ring,
+    # so its ED is free only once its RE is within one ring of the end, which
+    # leaves about 50 MBs still to read. The 32x32 pictures are queued once
+    # 896 MBs have been written back, and one of them placed on that ED starts
+    # on the other RE while the first RE is still reading. A status ring of
+    # two entries keeps at most two 32x32 pictures in flight, so that picture
+    # does not queue behind many others.
+    large = bench.add_job("max_width", 0)
+    small = bench.add_job("ref3_small", 1)
+    large.pictures = large.pictures[:1]
+    small.stat_entries = 2
+    for job in bench.jobs:
+        prepare(job)
     start(bench, ring_bytes=D["RING_MIN_BYTES"])
-    finish_all(bench)
+    bench.produce(large)
+    bench.poll(D["R_PERF_MBS"], 0x380, 0x380, cycles=3000000)
+    bench.produce(small)
+    bench.wait(small)
+    bench.wait(large)
+    bench.counters()
 
 
 def abort_drain(bench):
