@@ -100,7 +100,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - Two REs held consecutive pictures of one ring. The RE of the later picture published its read position as the ring's, which released space still holding the earlier picture's unread records, and the ED overwrote them.
      - Critical
      - Space is released in ring order. Each RE keeps one read position, and the ring's released position is taken from the RE that holds the ring's oldest picture.
-     - top_ring_order (make test-top_ring_order) decodes every picture correctly on 4,096-byte rings but is a known issue, because the two REs were never seen holding pictures of one ring at once, so the case is not yet exercised. Planned: the ring proof F5.
+     - top_ring_order passes (make test-top_ring_order): a 32x32 picture on the ring of a 7,680x32 I picture ran on the other RE while the first RE was still reading, on 4,096-byte rings, and every picture matched ffmpeg. Planned: the ring proof F5.
    * - 15
      - A tile with one noisy row of 176 bits and three flat rows of 26 bits totals 254 bits and was stored coded, but the decompressor's check that no row is longer than raw (128 bits) rejected it, so a legal reference came back mid-gray.
      - Critical

@@ -176,7 +176,7 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_ring_order
      - Small pictures on minimum-size (4,096-byte) record rings, so that two REs hold consecutive pictures of one ring
      - make test-top_ring_order
-     - Known issue: every picture matches, but two REs were never seen on one ring at once
+     - Passes
    * - top_far_vectors
      - Streams written by the project's own generator with vectors far below and beside the picture and into rows the other RE has not finished
      - make test-top_far_vectors
