@@ -265,7 +265,7 @@ module lv_writeback_chk (
     input wire                       m_done_ready,
     input wire [`LV_FLAGS_W-1:0]     m_done_flags,
     input wire [     `LV_ADDR_W-1:0] base_reg,
-    input wire [     `LV_ADDR_W-1:0] end_reg,
+    input wire [       `LV_ADDR_W:0] end_reg,
     input wire [      `LV_MBY_W-1:0] height_reg,
     input wire [                2:0] state_reg,
     input wire                       acct_valid,
@@ -276,9 +276,10 @@ module lv_writeback_chk (
     localparam S_IDLE = 3'd0;
     localparam S_LAYOUT = 3'd1;
 
-    wire [`LV_ADDR_W-1:0] burst_end = m_wb_awaddr + {{(`LV_ADDR_W - 9) {1'b0}},
+    // One bit wider than an address, so a burst at the top cannot wrap
+    wire [`LV_ADDR_W:0] burst_end = {1'b0, m_wb_awaddr} + {{(`LV_ADDR_W - 8) {1'b0}},
         m_wb_awlen + 4'd1, 5'd0};
-    wire [`LV_ADDR_W-1:0] burst_last = burst_end - 1'b1;
+    wire [`LV_ADDR_W:0] burst_last = burst_end - 1'b1;
 
     // Handshakes
     a_tile_in_stable: assert property (@(posedge clk) disable iff (!rst_n)

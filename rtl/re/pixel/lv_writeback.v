@@ -96,7 +96,9 @@ module lv_writeback (
     // ------------------------------------------------------------------------
     reg  [           2:0] state_reg;
     reg  [`LV_ADDR_W-1:0] base_reg;
-    reg  [`LV_ADDR_W-1:0] end_reg;
+    // One bit wider than an address, so a buffer at the top of the address
+    // space cannot wrap past the check.
+    reg  [  `LV_ADDR_W:0] end_reg;
     reg  [ `LV_MBX_W-1:0] width_reg;
     reg  [ `LV_MBY_W-1:0] height_reg;
     reg                   aborted_reg;
@@ -350,7 +352,7 @@ module lv_writeback (
     wire [`LV_ADDR_W-1:0] open_next = open_addr_reg + {{(`LV_ADDR_W - 9) {1'b0}},
         open_len_reg + 3'd1, 5'd0};
     wire                  in_bounds = (b_addr_reg >= base_reg) &&
-        (b_addr_reg + {{(`LV_ADDR_W - 6) {1'b0}}, 6'd32} <= end_reg);
+        ({1'b0, b_addr_reg} + {{(`LV_ADDR_W - 5) {1'b0}}, 6'd32} <= end_reg);
     wire                  joins = open_reg && (b_addr_reg == open_next) &&
         (b_addr_reg[`LV_ADDR_W-1:8] == open_addr_reg[`LV_ADDR_W-1:8]) &&
         (b_kind_reg == open_kind_reg) && (b_row_reg == open_row_reg);
@@ -697,7 +699,7 @@ module lv_writeback (
             height_reg <= s_start_height_mbs;
         end
         if (state_reg == S_LAYOUT && layout_valid) begin
-            end_reg <= base_reg + {8'd0, layout_total};
+            end_reg <= {1'b0, base_reg} + {9'd0, layout_total};
         end
     end
 
