@@ -451,15 +451,15 @@ module lv_rec_rd (
     // Step decision
     // ------------------------------------------------------------------------
     wire discard = (mode_reg == MODE_DISCARD);
+    // After a read error record lengths are no longer trusted: every word is
+    // taken alone until an end-of-picture record with the picture's tag.
+    wire scan = ring_error;
     wire header_phase = (phase_reg == PHASE_HEADER) && beat_valid
         && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END);
     wire head_stores = !discard && !scan && (((head_type == `LV_REC_PIC) && (mode_reg == MODE_PIC)
         && pic_head_ok) || ((head_type == `LV_REC_SLICE) && (mode_reg != MODE_PIC)
         && slice_head_ok) || ((head_type == `LV_REC_MB) && (mode_reg == MODE_SLICE)
         && mb_head_ok));
-    // After a read error record lengths are no longer trusted: every word is
-    // taken alone until an end-of-picture record with the picture's tag.
-    wire scan = ring_error;
     wire head_eop = (head_type == `LV_REC_EOP)
         && (!scan || ((head_len == 9'd1) && (head_word[`LV_EOP_TAG] == tag_reg)));
     wire [3:0] head_kind = ((head_type == `LV_REC_EOP) && !head_eop) ? 4'hF : head_type;
