@@ -307,6 +307,8 @@ module tb_top;
     int unsigned   fetch_bursts[MAX_CTX];
     int unsigned   stat_rd[MAX_CTX];
     int unsigned   stat_got[MAX_CTX];
+    int unsigned   prod_index[MAX_CTX];
+    int unsigned   produced[MAX_CTX];
 
     function automatic void shadow_reset();
         for (int c = 0; c < MAX_CTX; c++) begin
@@ -318,7 +320,16 @@ module tb_top;
             fetch_bursts[c] = 0;
             stat_rd[c] = 0;
             stat_got[c] = 0;
+            prod_index[c] = 0;
+            produced[c] = 0;
         end
+    endfunction
+
+    function automatic bit pictures_in_flight();
+        for (int c = 0; c < MAX_CTX; c++) begin
+            if (produced[c] > stat_got[c]) return 1'b1;
+        end
+        return 1'b0;
     endfunction
 
     function automatic void shadow_write(logic [15:0] address, logic [31:0] value);
@@ -334,6 +345,11 @@ module tb_top;
             `LV_RC_STAT_SIZE:    stat_size[ctx] = value;
             `LV_RC_DESC_BASE_LO: desc_base[ctx][31:0] = value;
             `LV_RC_DESC_BASE_HI: desc_base[ctx][AW-1:32] = value[AW-33:0];
+            `LV_RC_DESC_PROD: begin
+                if (desc_size[ctx] != 0)
+                    produced[ctx] += (value + desc_size[ctx] - prod_index[ctx]) % desc_size[ctx];
+                prod_index[ctx] = value;
+            end
             `LV_RC_DESC_SIZE: begin
                 desc_size[ctx] = value;
                 fetch_next[ctx] = 0;
@@ -457,10 +473,19 @@ module tb_top;
     // ------------------------------------------------------------------------
     // Register access
     // ------------------------------------------------------------------------
+    // Watchdog limit as last written, for the counted-cycle check of status
+    // entries; a limit changed while pictures are in flight turns it off.
+    longint unsigned wd_limit_value = `LV_WD_LIMIT_RESET;
+    bit wd_limit_changed = 1'b0;
+
     task automatic reg_write(logic [15:0] address, logic [31:0] value);
         logic [1:0] resp;
         u_host.write(address, value, 4'hF, resp);
         shadow_write(address, value);
+        if (address == `LV_R_WD_LIMIT) begin
+            if (pictures_in_flight()) wd_limit_changed = 1'b1;
+            wd_limit_value = value;
+        end
         if (address >= `LV_R_CTX_BASE &&
             (address - `LV_R_CTX_BASE) % `LV_R_CTX_STRIDE == `LV_RC_DESC_PROD &&
             first_prod_cycle < 0)
@@ -525,6 +550,20 @@ module tb_top;
             fail($sformatf("ctx %0d status %0d: decoded plus concealed %0d, expected %0d", ctx,
                            st_exp[found].seq, sum, st_exp[found].total));
             return;
+        end
+        // A picture stopped by the engine's watchdog has counted its budget
+        if (seen[`LV_ST_W0_RESULT] == `LV_RESULT_TIMEOUT &&
+            seen[32*`LV_ST_WORD_FLAGS+`LV_ERRF_WD_RE] && !wd_limit_changed &&
+            wd_limit_value != 0) begin
+            longint unsigned budget = wd_limit_value * longint'(sum);
+            if (budget > 64'hFFFF_FFFF) budget = 64'hFFFF_FFFF;
+            if (longint'(seen[32*`LV_ST_WORD_RE_CYCLES+:32]) < budget) begin
+                fail($sformatf("ctx %0d status %0d: timed out after %0d counted cycles, budget %0d",
+                               ctx, st_exp[found].seq, seen[32*`LV_ST_WORD_RE_CYCLES+:32],
+                               budget));
+                return;
+            end
+            pass();
         end
         if (st_exp[found].anyof != 0 &&
             (seen[32*`LV_ST_WORD_FLAGS+:32] & st_exp[found].anyof) == 0) begin
@@ -636,6 +675,8 @@ module tb_top;
         repeat (length) @(posedge clk);
         shadow_reset();
         doorbell_seen = 1'b0;
+        wd_limit_value = `LV_WD_LIMIT_RESET;
+        wd_limit_changed = 1'b0;
         case (access)
             1: begin
                 fork
