@@ -189,7 +189,10 @@ module lv_mvd #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     wire [`LV_MBX_W-1:0] start_x = s_mbi_data[`LV_MBI_X];
+    // Column bits above the line buffer's depth are unused in narrow builds.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [`LV_MBX_W-1:0] next_x = start_x + 1'b1;
+    /* verilator lint_on UNUSEDSIGNAL */
     assign line_rd_en = mb_start || (state_reg == STATE_READ_FIRST);
     assign line_rd_addr = (mb_start && (start_x != {`LV_MBX_W{1'b0}})) ? next_x[LINE_ADDR_W-1:0] :
         (mb_start ? {LINE_ADDR_W{1'b0}} : {{(LINE_ADDR_W - 1) {1'b0}}, 1'b1});

@@ -243,7 +243,10 @@ module lv_deblock #(
     wire [255:0] top_mvs = info_top_reg[314:59];
 
     wire [`LV_KIND_W-1:0] in_kind = in_mbi_reg[`LV_MBI_KIND];
+    // Column bits above the line buffer's depth are unused in narrow builds.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [`LV_MBX_W-1:0] in_x = in_mbi_reg[`LV_MBI_X];
+    /* verilator lint_on UNUSEDSIGNAL */
     wire in_pcm = (in_kind == `LV_KIND_I_PCM);
     wire in_intra = (in_kind == `LV_KIND_I_NXN) || (in_kind == `LV_KIND_I_16X16) || in_pcm;
     wire [15:0] in_nz = in_mbi_reg[`LV_MBI_NZ_LUMA];
