@@ -52,6 +52,7 @@ model-%:
 # Tests
 # ----------------------------------------------------------------------------
 test:
+	cd dv/model && python3 -m unittest
 	bash dv/run_tests.sh $(TESTS)
 
 test-%:
