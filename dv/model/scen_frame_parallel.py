@@ -173,6 +173,19 @@ def slot_reuse(bench):
         job = bench.add_job(case, ctx)
         prepare(job)
         reassign_slots(job, bench.memory, new_base=True)
+
+    # idr_cabac: picture 1 is cut short and concealed, picture 2 reads it and
+    # must report ERRF_REF_ERROR, and picture 4, after the IDR, is given
+    # picture 1's slot while picture 2 may still be decoding
+    job = bench.add_job("idr_cabac", 4)
+    prepare(job)
+    scenarios.truncate_slice(job.pictures[1], 0, 0.5)
+    job.outcomes[1] = {"result": D["RESULT_CONCEALED"], "flags": 0,
+                       "flags_mask": ALL & ~errf("OVERRUN", "ENTROPY"),
+                       "anyof": errf("OVERRUN", "ENTROPY")}
+    reassign_slots(job, bench.memory, new_base=True)
+    if job.pictures[4].slot != job.pictures[1].slot:
+        raise SystemExit("idr_cabac picture 4 does not take picture 1's slot")
     start(bench)
     finish_all(bench)
 
