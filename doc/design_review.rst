@@ -120,7 +120,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - The RE read a reference's base and compressed-copy flag from the buffer table at its start, after a later admission had reassigned or invalidated the slot, and read the wrong buffer or format. The error flag of a slot was cleared by the slot's next writer before a reader had reported it.
      - Critical
      - At admission each reference's base, size and compressed-copy flag are copied into the picture's own state and used at RE start. Error flags are kept per decode tag until every reader has finished.
-     - top_slot_reuse passes (make test-top_slot_reuse) for slots moved to a new base while a queued picture reads the old one. The error flag case is not yet tested.
+     - top_slot_reuse passes (make test-top_slot_reuse) for slots moved to a new base while a queued picture reads the old one, and for a concealed picture's slot given to a later picture while its reader may still be decoding, which reports ERRF_REF_ERROR. Whether the reader finished after the rewrite is not observed.
    * - 19
      - Protocol model: two consecutive pictures with one output slot were assigned to the two REs, and the buffer rule held each of them for the other. Both engines hung.
      - Critical

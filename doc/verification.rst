@@ -160,7 +160,7 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_slot_reuse
      - A reference slot reassigned or invalidated between a picture's admission and its RE start, and a writer's error flag reported by a reader that finishes after the slot has been rewritten
      - make test-top_slot_reuse
-     - Passes for slots moved to a new base; the error flag case is not tested
+     - Passes. The reader of the error flag is not observed to finish after the rewrite
    * - top_same_output_pair
      - Two consecutive pictures with one output slot on two REs in asynchronous mode (protocol-model counterexample)
      - make test-top_same_output_pair
