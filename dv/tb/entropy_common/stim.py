@@ -66,6 +66,22 @@ def error_case(rng, encode, entropy, width, height, types, mutate, tries=50, **f
     raise RuntimeError("no MB fits the error case")
 
 
+def past_end(rng, encode, entropy, width, height, types, **fixed):
+    """One slice that goes on past the last MB of the picture. It is encoded
+    for a picture one row taller and parsed with the true height, so the
+    parser must write every MB of the picture and then one ERR record
+    (code 3) naming the MB after the last."""
+    out = []
+    for case in picture(rng, encode, entropy, width, height + 1, types, slices=2, **fixed):
+        inside = width * height - case["first"]
+        if inside <= 0 or len(case["mbs"]) <= inside:
+            continue
+        case.update({"h": height, "trunc": 3, "min_mbs": inside, "nmbs": inside,
+                     "words": [w for w in case["words"] if w[2] < inside]})
+        out.append(case)
+    return out
+
+
 def stop_bit(data):
     for i in range(len(data) * 8 - 1, -1, -1):
         if (data[i >> 3] >> (7 - (i & 7))) & 1:

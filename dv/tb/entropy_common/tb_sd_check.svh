@@ -288,7 +288,7 @@
     endtask
 
     function automatic string trunc_name();
-        return (trunc == 2) ? "invalid value" : "truncated";
+        return (trunc == 3) ? "past the picture" : (trunc == 2) ? "invalid value" : "truncated";
     endfunction
 
     function automatic bit exp_last(integer i);
@@ -395,8 +395,10 @@
             end
 `endif
         end else begin
-            // truncated (code 1) or invalid (code 2): whole MB records, then one ERR record
-            err_code = (trunc == 2) ? (16'd1 << `LV_ERRF_ENTROPY) : (16'd1 << `LV_ERRF_OVERRUN);
+            // truncated (code 1), invalid (code 2) or running past the last MB of the
+            // picture (code 3): whole MB records, then one ERR record
+            err_code = (trunc == 3) ? (16'd1 << `LV_ERRF_MB_ORDER) :
+                       (trunc == 2) ? (16'd1 << `LV_ERRF_ENTROPY) : (16'd1 << `LV_ERRF_OVERRUN);
             records = 0;
             for (int i = 0; i < n_cmp && i < exp_word.size(); i++)
                 if (exp_code[i] == 0) records = records + 1;
