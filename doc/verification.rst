@@ -212,7 +212,7 @@ match ffmpeg.
    * - err_watchdog
      - A small R_WD_LIMIT: ED expiry, RE expiry with its ED still writing to a minimum-size ring, and a mid-picture RE expiry with three dependent pictures in flight, which must report ERRF_REF_ERROR
      - make test-err_watchdog
-     - The RE expiry with its ED still writing to a minimum-size ring runs in top_abort_drain (make test-top_abort_drain, edge build), which passes
+     - The RE expiry with its ED still writing to a minimum-size ring runs in top_abort_drain (make test-top_abort_drain, edge build), which passes. An RE expiry alone, on an all-P_Skip picture whose ED stays well under the limit (ERRF_WD_RE set, ERRF_WD_ED clear, the next pictures decoding), runs in err_watchdog, which passes
    * - err_axi
      - Error responses on descriptor, status, bitstream, record, co-located, reference and write traffic, with the outcomes of the specification
      - make test-err_axi

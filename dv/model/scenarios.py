@@ -241,6 +241,8 @@ def err_missing_slice(bench):
 def err_watchdog(bench):
     job = bench.add_job("i_cabac", 0)
     prepare(job)
+    skips = bench.add_job("qp51", 1)
+    prepare(skips)
     bench.place()
     bench.global_setup(wd_limit=0)
     watchdog = errf("WD_ED", "WD_RE")
@@ -261,9 +263,25 @@ def err_watchdog(bench):
     job.pictures[1].check = "written"
     bench.produce(job, 1)
     bench.wait(job)
+    # the RE alone runs out: the P picture is all P_Skip, so its ED writes its
+    # records in about 45 counted cycles per MB while its RE counts about 150,
+    # mostly reference reads; 80 cycles per MB leaves each side almost a
+    # factor of two from the limit
+    bench.write(D["R_WD_LIMIT"], D["WD_LIMIT_RESET"])
+    bench.produce(skips, 1)
+    bench.wait(skips)
+    bench.write(D["R_WD_LIMIT"], 80)
+    skips.outcomes[1] = {"result": D["RESULT_TIMEOUT"], "flags": errf("WD_RE"),
+                         "flags_mask": ALL & ~errf("MISSING_MB")}
+    skips.pictures[1].check = "written"
+    bench.produce(skips, 1)
+    bench.wait(skips)
+    # the next pictures decode under the reset limit
     bench.write(D["R_WD_LIMIT"], D["WD_LIMIT_RESET"])
     bench.produce(job)
     bench.wait(job)
+    bench.produce(skips)
+    bench.wait(skips)
 
 
 def err_axi(bench):
