@@ -66,12 +66,12 @@ interface specification.
      - Planned
    * - cabac
      - lv_cabac
-     - A model CABAC encoder encodes random syntax elements of every High Profile kind (mb_type, sub_mb_type, mvd, ref_idx, cbp, qp delta, coded block flags, significance maps including 8x8, levels, end of slice, I_PCM) under random cabac_init_idc and QP, and the engine must decode them back. Bins per cycle are counted.
+     - A model CABAC encoder encodes random syntax elements of every High Profile kind (mb_type, sub_mb_type, mvd, ref_idx, cbp, qp delta, coded block flags, significance maps including 8x8, levels, end of slice, I_PCM) under random cabac_init_idc and QP, and the engine must decode them back. B_8x8 MBs of whole 8x8 sub-MBs with a direct one are drawn under both direct_8x8_inference_flag values. Slices that run past the last MB of the picture must end with an ERRF_MB_ORDER record after their whole MBs. Bins per cycle are counted.
      - make test-cabac
      - Planned
    * - cavlc
      - lv_cavlc
-     - A model CAVLC encoder writes random MBs: every coeff_token table by nC, level suffix growth and escapes, total_zeros and run_before, 8x8 blocks as four interleaved 4x4 blocks, Exp-Golomb MB elements. Invalid codes must end the slice with ERRF_ENTROPY.
+     - A model CAVLC encoder writes random MBs: every coeff_token table by nC, level suffix growth and escapes, total_zeros and run_before, 8x8 blocks as four interleaved 4x4 blocks, Exp-Golomb MB elements. Invalid codes must end the slice with ERRF_ENTROPY. B_8x8 MBs of whole 8x8 sub-MBs with a direct one are drawn under both direct_8x8_inference_flag values.
      - make test-cavlc
      - Planned
    * - inter
@@ -137,6 +137,14 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - B pyramids, 8x8 transforms, weighted prediction, spatial and temporal direct and scaling matrices (b_spatial_cabac, b_spatial_cavlc, b_temporal_cabac, b_temporal_cavlc, b_cqm_cabac)
      - make test-top_bframes
      - Planned
+   * - top_p_cqm
+     - I and P pictures with the JVT default scaling matrices, CABAC (p_cqm_cabac)
+     - make test-top_p_cqm
+     - Passes
+   * - top_pcm
+     - I pictures with many I_PCM MBs, CABAC and CAVLC (pcm_cabac, pcm_cavlc). libx264 never writes I_PCM, so the streams come from the slice testbenches' entropy models, with small levels and QPs from 10 to 30 that keep the inverse transform in range. B pictures from the same models conceal, as in top_bframes, so the cases hold one I picture each.
+     - make test-top_pcm
+     - Passes
    * - top_async_tags
      - An IBBP stream with three references and more than 16 pictures in asynchronous mode on two REs, so that decode tags are reused while references outlive them
      - make test-top_async_tags

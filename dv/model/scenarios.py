@@ -453,6 +453,8 @@ SCENARIOS = {
     "qp_range": simple("qp10", "qp34", "qp51", wd_limit=65536),
     "odd_size": simple("odd_48x32", "odd_80x48", "odd_112x80"),
     "one_mb_wide": simple("one_mb_wide"),
+    "pcm": simple("pcm_cabac", "pcm_cavlc"),
+    "p_cqm": simple("p_cqm_cabac"),
     "max_width": simple("max_width"),
     "bframes": simple("b_spatial_cabac", "b_temporal_cabac", "b_spatial_cavlc",
                       "b_temporal_cavlc", "b_cqm_cabac"),

@@ -76,7 +76,8 @@ def build(entropy, seed, pictures, profile, width, height):
         mbs_pic = []
         for s in range(len(bounds) - 1):
             stype = m.SLICE_I if ptype == m.SLICE_I else rng.choice([ptype, ptype, ptype, m.SLICE_I])
-            sp = {"type": stype, "first": bounds[s], "qp": rng.randint(10, 45),
+            top_qp = 30 if profile == "pcm" else 45
+            sp = {"type": stype, "first": bounds[s], "qp": rng.randint(10, top_qp),
                   "idc": rng.randint(0, 2), "nref0": rng.randint(0, max(refs - 1, 0)),
                   "nref1": rng.randint(0, max(refs - 1, 0)), "dspatial": rng.randint(0, 1),
                   "t8x8": t8x8, "d8x8": d8x8, "cip": 0}

@@ -193,8 +193,9 @@ class Picture:
 class Gen:
     """Draws MBs. profile: 'normal', 'dense' (QP 18 like intra content),
     'gentle' (small vectors and levels, for the ffmpeg cross-check), 'skips'
-    (mostly skipped MBs) or 'direct_subs' (B_8x8 of whole 8x8 sub-MBs with a
-    direct one)."""
+    (mostly skipped MBs), 'direct_subs' (B_8x8 of whole 8x8 sub-MBs with a
+    direct one) or 'pcm' (many I_PCM MBs in I slices, small vectors, levels
+    and QPs from 10 to 30, which keep the inverse transform within its range)."""
 
     def __init__(self, rng, entropy, profile="normal"):
         self.rng = rng
@@ -203,7 +204,9 @@ class Gen:
 
     def level(self, pos_weight=1.0):
         r = self.rng.random()
-        if self.profile == "gentle":
+        if self.profile == "pcm":
+            mag = 1 if r < 0.8 else self.rng.randint(2, 3)
+        elif self.profile == "gentle":
             mag = 1 if r < 0.6 else self.rng.randint(2, 6) if r < 0.95 else self.rng.randint(7, 300)
         elif self.profile == "dense":
             top = max(2, int(40 * pos_weight))
@@ -241,7 +244,7 @@ class Gen:
 
     def mvd(self):
         r = self.rng.random()
-        if self.profile == "gentle":
+        if self.profile in ("gentle", "pcm"):
             return self.rng.randint(-40, 40) if r < 0.9 else 0
         if r < 0.3:
             return 0
@@ -263,7 +266,8 @@ def choose_mb(g, pic, cur, sp, prev_qp):
     # mb type
     if st == SLICE_I:
         r = rng.random()
-        kind = KIND_I_PCM if r < 0.03 else KIND_I_16X16 if r < (0.25 if dense else 0.45) else KIND_I_NXN
+        pcm = 0.3 if g.profile == "pcm" else 0.03
+        kind = KIND_I_PCM if r < pcm else KIND_I_16X16 if r < (0.25 if dense else 0.45) else KIND_I_NXN
     else:
         r = rng.random()
         if r < (0.9 if g.profile == "skips" else 0.22):
@@ -384,7 +388,10 @@ def choose_mb(g, pic, cur, sp, prev_qp):
     # QP
     if cur.has_qpd():
         r = rng.random()
-        cur.qpd = 0 if r < 0.5 else rng.randint(-3, 3) if r < 0.85 else rng.randint(-26, 25)
+        if g.profile == "pcm":
+            cur.qpd = 0 if r < 0.5 else max(10 - prev_qp, min(30 - prev_qp, rng.randint(-3, 3)))
+        else:
+            cur.qpd = 0 if r < 0.5 else rng.randint(-3, 3) if r < 0.85 else rng.randint(-26, 25)
         cur.qp = (prev_qp + cur.qpd + 52) % 52
     else:
         cur.qp = prev_qp
