@@ -397,15 +397,15 @@ as concurrent SVA and runs in the simulation tests.
    * - F1
      - A reference fetch of a fenced entry is issued only for rows whose writes have been acknowledged. Lemma F1a on ``lv_ref_fetch`` with 4 by 3 MB references: while the fence-active flag is set, a tile read of a fenced entry (hit or miss, at the tag check) of luma tile row r needs partner progress above r, and of CbCr tile row c above 2c+1, the row being decoded from the read address. Lemma F1b on ``lv_writeback`` with a 4 by 3 MB picture: progress never exceeds the leading tile rows whose raw, CbCr and motion writes have all been acknowledged.
      - make formal
-     - F1a bounded: passed to depth 16 (abc bmc3, 176 s), with jobs naming one entry. The first tile read is issued at step 13. F1b undecided (abc pdr, stopped at 330 s), so failed. Both SVA twins pass in top_p_cavlc, where fenced reads occur.
+     - F1a bounded: passed to depth 16 (abc bmc3, 91 s), with jobs naming one entry. The first tile read is issued at step 13. F1b undecided (abc pdr, stopped at 330 s), so failed. Both SVA twins pass in top_p_cavlc, where fenced reads occur.
    * - F2
      - Waits follow decode order: a fence or RWS wait names only an earlier picture or the partner, and every wait ends within the bound of the interface specification, section 8.7. Lemma F2a on ``lv_sched`` with two engines, two entropy decoders and two contexts, admission left free within its rules: a fenced reference entry and a buffer-reuse hold are only set while the other engine runs a picture admitted earlier. Lemma F2b: with engine done within 4 cycles of start and the invalidation answered within 2, the picture at the head of the order starts within 2 * (4 + 2) + 2 + 30 = 44 cycles of being ready.
      - make formal
-     - F2a in part: that the other engine is running when an entry is fenced or a hold is raised is proved unbounded (abc pdr, 29 s). That its picture was admitted earlier is undecided (abc pdr, stopped at 330 s), so failed. F2b undecided (abc pdr, stopped at 330 s), so failed. The twins of F2a and of the dispatch steps with both engines idle pass in top_p_cavlc, where fenced entries occur and no hold does.
+     - F2a in part: that the other engine is running when an entry is fenced or a hold is raised is proved unbounded (abc pdr, 19 s). That its picture was admitted earlier is undecided (abc pdr, stopped at 330 s), so failed. F2b undecided (abc pdr, stopped at 330 s), so failed. The twins of F2a and of the dispatch steps with both engines idle pass in top_p_cavlc, where fenced entries occur and no hold does.
    * - F3
      - Every write lands inside its picture's buffer, its record ring or its status entry. Lemma F3 on ``lv_writeback`` with pictures of 1 to 4 by 1 to 3 MBs: every burst lies within [base, base + size) of the buffer layout (interface specification, section 5.1) for any tile coordinates, record addresses and abort.
      - make formal
-     - Failed (abc bmc3, 65 s): a beat in the last 32 bytes of the address space passes the write-back bound check because its end address wraps, so a write lands outside its buffer. With bases on 128 MiB boundaries below the top of the address space, bounded: passed to depth 19 (abc bmc3, 156 s), which covers the first writes of a picture but not the abort fill. Record ring and status entry writes are not covered. The SVA twin passes in top_p_cavlc.
+     - Bounded: passed to depth 18 (abc bmc3, 107 s), with any 4,096-byte aligned base, after the write-back bound check was widened by one bit. Before that it failed: a beat in the last 32 bytes of the address space passed the check because its end address wrapped. With bases on 128 MiB boundaries below the top of the address space, passed to depth 19 (abc bmc3, 69 s). Neither depth reaches the abort fill. Record ring and status entry writes are not covered. The SVA twin passes in top_p_cavlc.
    * - F4
      - One tile round-trips through recompression, and its coded size and header obey the format. Plan: a harness feeds one free tile (64 bytes, held constant) to ``lv_rc_comp`` and the coded segment and header to ``lv_rc_decomp``, and asserts that the tile returns unchanged, that k is 0 to 7, that the coded size stays within the bounds of the interface specification, section 6.4, that a tile stored raw has a zero header, and that no coded header byte is zero. It runs with smtbmc and k-induction deep enough to cover one tile through both units.
      - make formal

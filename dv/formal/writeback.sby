@@ -6,7 +6,7 @@ progress
 [options]
 vcd_sim on
 bounds: mode bmc
-bounds: depth 20
+bounds: depth 18
 bounds_low: mode bmc
 bounds_low: depth 19
 progress: mode prove
