@@ -532,3 +532,162 @@ CI runs the targets below.
    * - mutants
      - The campaign of section 10
      - Planned
+
+12 Coverage
+===========
+
+Line and branch coverage is measured with Verilator 5.052, because the
+simulator counts neither. ``make coverage`` builds every self-checking test
+with ``--coverage-line`` and ``--coverage-user`` and runs it with the prep
+inputs, seeds and plusargs of ``dv/run_tests.sh``. The data of all passing
+runs is merged with ``verilator_coverage``, and only files under ``rtl/`` are
+counted. The target is the requirement of 90% of lines and 90% of branches
+over the RTL. The target fails when a test does not build or pass under
+Verilator, when either total is below 90%, or when an exclusion matches
+nothing. It is not yet run in CI.
+
+A line counts as covered when a statement block or branch arm that spans it
+ran at least once. A branch is one arm of an ``if``, a ``case`` item or a
+``?:`` in procedural code, counted over every instance and parameter set of
+the module. Continuous assignments carry no coverage point in Verilator and
+are not in the figures.
+
+12.1 Test set
+-------------
+
+The run covers the unit tests common, cabac, cavlc, inter and deblock and
+every ``top_*``, ``err_*`` and ``reset_*`` test and random_state that has no
+``KNOWN_ISSUE`` file. Top-level testbenches that differ only in their name
+share one model. Differences from the simulator runs are listed below.
+
+.. list-table:: Differences from the simulator runs
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Coverage run
+   * - Random start state
+     - ``+verilator+rand+reset+2`` draws the start state of the whole model, not only of the module that the test's ``random_state`` file names
+   * - Known issues
+     - top_bframes, top_rc and top_ring_order are not run
+   * - Edge build
+     - edge_i_cabac and edge_max_width are not run, so the narrow parameter sets of the edge build are not measured
+   * - Bound checkers
+     - The top-level file lists hold no checker, so the cover properties of ``lv_top_chk``, ``lv_ed_chk`` and ``lv_motion_chk`` are not collected
+
+12.2 Results
+------------
+
+The figures below were measured by ``make coverage`` on 37 tests (49 runs),
+all of which built and passed under Verilator.
+
+.. list-table:: RTL coverage per unit (make coverage)
+   :header-rows: 1
+   :widths: 28 26 26 20
+
+   * - Unit
+     - Lines
+     - Branches
+     - Measured by
+   * - ``rtl/common``
+     - 50 / 50 (100.0%)
+     - 30 / 30 (100.0%)
+     - make coverage
+   * - ``rtl/ed/cabac``
+     - 6,020 / 6,044 (99.6%)
+     - 394 / 402 (98.0%)
+     - make coverage
+   * - ``rtl/ed/cavlc``
+     - 1,710 / 1,747 (97.9%)
+     - 414 / 424 (97.6%)
+     - make coverage
+   * - ``rtl/ed``
+     - 1,041 / 1,182 (88.1%)
+     - 370 / 454 (81.5%)
+     - make coverage
+   * - ``rtl/re/motion``
+     - 1,536 / 1,595 (96.3%)
+     - 562 / 598 (94.0%)
+     - make coverage
+   * - ``rtl/re/pixel``
+     - 1,500 / 1,584 (94.7%)
+     - 680 / 730 (93.2%)
+     - make coverage
+   * - ``rtl/top``
+     - 1,087 / 1,114 (97.6%)
+     - 385 / 406 (94.8%)
+     - make coverage
+   * - Total
+     - 12,944 / 13,316 (97.2%)
+     - 2,835 / 3,044 (93.1%)
+     - make coverage
+
+The ``rtl/ed`` group misses 90% on its own, although the totals meet the
+target. Its gaps are in ``lv_slice_hdr`` (74.4% of lines, 66.9% of
+branches), ``lv_slice_rec`` (79.4%, 61.4%) and ``lv_ref_list`` (86.3%,
+83.9%). Of the cover properties compiled into the unit tests, 8 of 8 were
+hit. The cover points of section 6 are not yet written as cover properties
+or covergroups, so they are not measured.
+
+The run took 1,065 s (17.8 minutes) with at most three jobs at once: 771 s to build eight
+models and the rest to run and merge. Models of the whole design compile two
+files at a time. Initialisation code is compiled at ``-O0``, because gcc
+takes over ten minutes on it at ``-O1``.
+
+12.3 Exclusions
+---------------
+
+Exclusions are listed in ``dv/coverage/exclusions`` with a reason on each
+line.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - File
+     - Lines
+     - Reason
+   * - ``rtl/common/lv_ram_sp.v``
+     - all
+     - No module of either build and no testbench instantiates the one-port RAM wrapper
+
+No assertion-only code or unreachable default is excluded, so the figures
+count every such line and arm as a miss.
+
+12.4 Largest uncovered areas
+----------------------------
+
+The files below have the most missed lines. Per-file figures are written to
+``build/cov/report.txt``.
+
+.. list-table:: Largest uncovered areas (make coverage)
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - File
+     - Missed lines
+     - Missed code
+   * - ``rtl/ed/lv_slice_hdr.v``
+     - 81
+     - Slice header fields that no stream of the set carries: pic_order_cnt_lsb, field and redundant picture fields, reordering commands, weight tables, MMCO commands, Exp-Golomb codes over 31 bits
+   * - ``rtl/re/motion/lv_rec_rd.v``
+     - 31
+     - Record checks that end in an error: a lost end of picture, an abort during concealment, a wrong record type, span or MB count
+   * - ``rtl/ed/lv_ref_list.v``
+     - 27
+     - Reference list modification, its search and its error
+   * - ``rtl/ed/cavlc/lv_cavlc_tables.vh``
+     - 25
+     - The zero defaults of the coeff_token, total_zeros and run_before lookups, not shown to be unreachable
+   * - ``rtl/re/pixel/lv_iqit.v``
+     - 23
+     - I_PCM samples, QP clipping below zero and the 8x8 dequantisation store
+   * - ``rtl/re/pixel/lv_iqit_idct8.v``
+     - 22
+     - The launch, step and output sequencing of the 8x8 inverse transform, none of which ran
+   * - ``rtl/re/motion/lv_rec_emit.v``
+     - 20
+     - I_PCM records and the 8x8 luma category
+   * - ``rtl/re/pixel/lv_intra.v``
+     - 18
+     - Intra 8x8 prediction and its reference filter, and I_PCM
