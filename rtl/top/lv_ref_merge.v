@@ -84,13 +84,18 @@ module lv_ref_merge #(
         end
     end
 
+    // While an address is held only its engine requests, so the pointer
+    // moves past the engine whose address is taken, held or not.
+    wire [NUM_RE-1:0] arb_request = hold_reg ?
+        ({{(NUM_RE - 1) {1'b0}}, 1'b1} << hold_index_reg) : (s_arvalid & lid_room);
+
     lv_rr_arb #(
         .N(NUM_RE)
     ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (s_arvalid & lid_room),
-        .advance    (m_arready && !hold_reg),
+        .request    (arb_request),
+        .advance    (m_arready),
         .grant      (arb_grant),
         .grant_valid(arb_valid)
     );
