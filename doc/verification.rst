@@ -579,7 +579,12 @@ share one model. Differences from the simulator runs are listed below.
 ------------
 
 The figures below were measured by ``make coverage`` on 37 tests (49 runs),
-all of which built and passed under Verilator.
+all of which built and passed under Verilator. That run failed only because
+``lv_ram_sp``, which carries no coverage point, had no exclusion yet, so the
+exclusion leaves the figures unchanged. A second run with the exclusion in
+place was stopped before its end, so a passing run of the target is not yet
+recorded. Testbenches with code of their own get a model each, and each model
+of the whole design takes 5 to 8 minutes to build on this machine.
 
 .. list-table:: RTL coverage per unit (make coverage)
    :header-rows: 1
