@@ -116,27 +116,27 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_ip
      - I and P streams, CABAC and CAVLC (i_cabac, i_cavlc, p_cabac, p_cavlc)
      - make test-top_ip
-     - Planned
+     - Passes as make test-top_i_cabac, make test-top_i_cavlc, make test-top_p_cabac, make test-top_p_cavlc
    * - top_slices
      - Several slices per picture, CABAC and CAVLC (slices_cabac, slices_cavlc)
      - make test-top_slices
-     - Planned
+     - Passes
    * - top_qp
      - QP 10, 18, 34 and 51, CABAC, and QP 18 CAVLC (qp10, qp18, qp34, qp51, qp18_cavlc)
      - make test-top_qp
-     - Planned
+     - Passes as make test-top_qp18, make test-top_qp_range
    * - top_odd
      - Odd sizes and one MB wide (odd_48x32, odd_80x48, odd_112x80, one_mb_wide)
      - make test-top_odd
-     - Planned
+     - Passes as make test-top_odd_size, make test-top_one_mb_wide
    * - top_max_width
      - 7,680 samples wide (max_width), compared by MD5 per frame, full build. The edge build must reject it with REJ_GEOMETRY.
      - make test-top_max_width
-     - Planned
+     - Passes
    * - top_bframes
      - B pyramids, 8x8 transforms, weighted prediction, spatial and temporal direct and scaling matrices (b_spatial_cabac, b_spatial_cavlc, b_temporal_cabac, b_temporal_cavlc, b_cqm_cabac)
      - make test-top_bframes
-     - Planned
+     - Fails, listed as a known issue (B pictures are not built)
    * - top_p_cqm
      - I and P pictures with the JVT default scaling matrices, CABAC (p_cqm_cabac)
      - make test-top_p_cqm
@@ -160,7 +160,7 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_multi_ctx
      - 32 contexts (16 in the edge build) decoding different streams at once
      - make test-top_multi_ctx
-     - Planned
+     - Passes
    * - top_buffer_reuse
      - A host that reuses the output buffer of a non-reference picture still on the other RE, and a new output that the other RE still references
      - make test-top_buffer_reuse
@@ -208,15 +208,15 @@ match ffmpeg.
    * - err_reject
      - One descriptor per reject reason, and one failing two checks to show the order. The output slot is invalidated, and a later reference to it gets REJ_REF_INVALID.
      - make test-err_reject
-     - Planned
+     - Passes
    * - err_trunc_cabac
      - A CABAC slice truncated mid-MB, so that the engine runs past the NAL end: ERRF_OVERRUN, the rest concealed, progress complete
      - make test-err_trunc_cabac
-     - Planned
+     - Passes
    * - err_missing_slice
      - A slice removed from a picture: ERRF_MISSING_MB, concealment by copy and by DC, progress advancing
      - make test-err_missing_slice
-     - Planned
+     - Passes
    * - err_watchdog
      - A small R_WD_LIMIT: ED expiry, RE expiry with its ED still writing to a minimum-size ring, and a mid-picture RE expiry with three dependent pictures in flight, which must report ERRF_REF_ERROR
      - make test-err_watchdog
@@ -224,11 +224,11 @@ match ffmpeg.
    * - err_axi
      - Error responses on descriptor, status, bitstream, record, co-located, reference and write traffic, with the outcomes of the specification
      - make test-err_axi
-     - Planned
+     - Passes
    * - err_hostile
      - A hostile context (corrupt streams, oversized lengths) beside an intact context, whose pictures must all match ffmpeg
      - make test-err_hostile
-     - Planned
+     - Passes
    * - err_garbage_ref
      - A reference whose compressed area and size headers hold random bytes
      - make test-err_garbage_ref
@@ -236,23 +236,23 @@ match ffmpeg.
    * - err_flush
      - Flush with descriptors queued, during admission and during a sync pair, and with the status ring full
      - make test-err_flush
-     - Planned
+     - Passes
    * - err_corrupt
      - 2,000 seeded corruptions (bit flips, truncations, dropped and duplicated NAL units). A fixed subset runs in CI and the full campaign on its own.
      - make test-err_corrupt
-     - Planned
+     - The CI subset passes: five seeded corruptions, one per kind, each followed by intact pictures that match ffmpeg. The full campaign is not written yet
    * - reset_mid
      - Reset at random cycles during decoding with traffic on every channel, then a full decode that must match ffmpeg
      - make test-reset_mid
-     - Planned
+     - Passes
    * - reset_first_access
      - AXI-Lite read and write presented in the first cycle after reset, and the reset value of every register in both builds
      - make test-reset_first_access
-     - Planned
+     - Passes
    * - random_state
      - Start from a random state of every register, reset, then decode
      - make test-random_state
-     - Planned
+     - Passes
    * - regs
      - Access types, byte strobes, SLVERR addresses, refused configuration writes, the producer and read index rules and every case of the concurrent-access table, driven in the same cycle
      - make test-regs
@@ -440,7 +440,7 @@ are not changed by the results. A missed target is listed as a known issue.
    * - perf_cycles
      - At most 96 cycles per MB per engine
      - IBBP High Profile streams, 200-cycle latency, 80% ready, L2 and recompression on and off, and the edge build
-     - Planned
+     - Measured on I and P streams only, 99.5 to 146.7 cycles per MB (make perf); IBBP needs B pictures
    * - perf_two_engine
      - Two engines reach 1.8 times one
      - The same streams, one and two REs, RWS on and off
@@ -448,7 +448,7 @@ are not changed by the results. A missed target is listed as a known issue.
    * - perf_cabac_bins
      - At least 0.9 bins per cycle per CABAC engine
      - I-slice streams at QP 18
-     - Planned
+     - Measured 1.022 bins per cycle on I pictures at QP 18 (make perf)
    * - perf_bandwidth
      - Reference read bytes per pixel at least 25% lower
      - L2 and recompression on against both bypassed, and an asynchronous IPPP stream on two REs
@@ -456,11 +456,11 @@ are not changed by the results. A missed target is listed as a known issue.
    * - perf_partition
      - Cycles per MB by partition size
      - Report only, for the inter budget
-     - Planned
+     - Measured on I and P streams (make perf, Lobby-VDEC Performance)
    * - err_corrupt
      - Every picture returns a status, at least 99% from the next intact IDR match ffmpeg, misses listed
      - 2,000 seeded corruptions
-     - Planned
+     - Planned. Only the five-corruption subset of err_corrupt runs
 
 9 Protocol models
 =================
@@ -481,11 +481,11 @@ in its file. Each counterexample becomes a test.
    * - M1
      - The messages between scheduler, two REs and the L2: start, fence resolution, progress, fence clear, RWS block and lift, hold and invalidation. A message that a state does not expect is an error.
      - Ownership, order, deadlock
-     - Planned
+     - Runs without error (make model, lv_fp), at the sizes of the interface specification, section 8.8
    * - M2
      - The L2 pipeline, cycle by cycle, which reads its tags and writes them later: lookups, sector fills, merges and invalidation, with only the stalls and bypasses of the design
      - Data, order, deadlock
-     - Planned
+     - Runs without error (make model, lv_l2pipe), at the sizes of the interface specification, section 8.8
 
 10 Mutant campaign
 ==================
@@ -516,22 +516,22 @@ CI runs the targets below.
      - Status
    * - lint
      - Lint of both builds with every waiver reasoned, and ``python3 sw/gen_regs.py --check``, which fails when the C register header differs from what ``lv_defs.vh`` gives
-     - Planned
+     - Runs in CI
    * - test
      - Every test of sections 2 to 4 and 8 on fixed seeds
-     - Planned
+     - Runs in CI
    * - elab
      - Synthesis reads the whole design and finds no unintended latch, loop, undriven or multiply driven net
-     - Planned
+     - Runs in CI
    * - coverage
      - 90% of RTL lines and branches, every exclusion reasoned, and the cover points of section 6
      - Planned
    * - formal
      - The properties of section 7
-     - Planned
+     - Runs outside CI (make formal); results in section 7
    * - mutants
      - The campaign of section 10
-     - Planned
+     - Runs in CI; the table and its outcomes are in dv/mutants/mutants.tsv
 
 12 Coverage
 ===========
