@@ -339,41 +339,42 @@ module lv_axi_fabric_chk #(
             (({20'd0, m_axi_awaddr[11:0]} + ({24'd0, m_axi_awlen} + 32'd1) * BEAT_BYTES) <=
              32'd4096));
 
-    // Write data follows the address order with the granted length
-    int unsigned len_q[$];
-    int unsigned beat_count;
-    logic        beat_known;
-    logic [ 7:0] beat_len;
-
-    always @(*) begin
-        beat_known = (len_q.size() != 0);
-        beat_len   = beat_known ? len_q[0][7:0] : 8'd0;
-    end
+    // Write data follows the address order with the granted length. Data may
+    // run ahead of its address, as AXI allows, so the burst lengths seen on W
+    // and on AW are queued apart and compared in order.
+    int unsigned aw_len_q[$];
+    int unsigned w_len_q[$];
+    int unsigned w_beats;
+    logic        len_mismatch;
 
     always @(posedge clk) begin
+        len_mismatch <= 1'b0;
         if (!rst_n) begin
-            len_q.delete();
-            beat_count <= 0;
+            aw_len_q.delete();
+            w_len_q.delete();
+            w_beats <= 0;
         end else begin
-            if (m_axi_wvalid && m_axi_wready && beat_known) begin
+            if (m_axi_wvalid && m_axi_wready) begin
                 if (m_axi_wlast) begin
-                    void'(len_q.pop_front());
-                    beat_count <= 0;
+                    w_len_q.push_back(w_beats);
+                    w_beats <= 0;
                 end else begin
-                    beat_count <= beat_count + 1;
+                    w_beats <= w_beats + 1;
                 end
             end
             if (m_axi_awvalid && m_axi_awready) begin
-                len_q.push_back({24'd0, m_axi_awlen});
+                aw_len_q.push_back({24'd0, m_axi_awlen});
+            end
+            if (aw_len_q.size() != 0 && w_len_q.size() != 0) begin
+                len_mismatch <= (aw_len_q[0] != w_len_q[0]);
+                void'(aw_len_q.pop_front());
+                void'(w_len_q.pop_front());
             end
         end
     end
 
-    a_w_after_aw: assert property (@(posedge clk) disable iff (!rst_n)
-        (m_axi_wvalid && m_axi_wready) |-> beat_known);
     a_wlast_place: assert property (@(posedge clk) disable iff (!rst_n)
-        (m_axi_wvalid && m_axi_wready && beat_known) |->
-            (m_axi_wlast == (beat_count == {24'd0, beat_len})));
+        !len_mismatch);
 
     // Routing and limits
     a_one_r: assert property (@(posedge clk) disable iff (!rst_n)
