@@ -64,7 +64,7 @@ figures are in `doc/implementation.rst`, performance details in
 ## Running
 
 CI runs `make lint test elab mutants` through `.ci/run`, which installs what it
-uses (about half an hour on 8 cores). The other targets run outside CI.
+uses (11 minutes on an otherwise idle 8-core machine). The other targets run outside CI.
 
 | Target | What it does |
 |---|---|
