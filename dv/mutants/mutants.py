@@ -10,6 +10,7 @@ run:   apply each row whose test is active to a copy of the tree and run it
 import argparse
 import concurrent.futures
 import os
+import random
 import re
 import shutil
 import subprocess
@@ -96,7 +97,6 @@ def test_for(path):
 
 def shuffled(items, seed):
     # The draw itself is made by shuf, fed a fixed pseudo-random byte stream.
-    import random
     source = os.path.join(ROOT, "build", "mutants", "random-source")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     stream = random.Random(seed)
