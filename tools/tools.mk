@@ -9,6 +9,15 @@ SLANG        ?= slang
 ELAB_LINT    ?= gatesyn lint --rules chip --no-latches
 export SIM SIM_RANDOM SIM_BUILD_ERROR
 
+# Compiled model of a testbench, built once and run for many seeds (the
+# campaign): the compiler's options, to which the file list, top and build
+# folder are added, and the options of each run
+SIM_COMPILE  ?= $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign fast \
+                --x-initial unique --build-jobs 2 \
+                -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+SIM_RUN_ARGS ?= +verilator+error+limit+100000
+export SIM_COMPILE SIM_RUN_ARGS
+
 # Synthesis at the slow corner: script TOP FILE_LIST SDC OUT_DIR THREADS
 SYNTH        ?= gatesyn tools/lv_synth.tcl
 SYNTH_THREADS ?= 4
