@@ -30,6 +30,7 @@ REF1_IP = ["-bf", "0", "-8x8dct", "0", "-weightp", "0", "-refs", "1"]
 REF3_IP = ["-bf", "0", "-8x8dct", "0", "-weightp", "0", "-refs", "3"]
 INTRA = ["-g", "1", "-bf", "0", "-8x8dct", "0"]
 IDR3 = ["-g", "3", "-keyint_min", "3", "-sc_threshold", "0"]
+IDR5 = ["-g", "5", "-keyint_min", "5", "-sc_threshold", "0"]
 BFEAT = ["-bf", "2", "-b-pyramid", "normal", "-weightp", "2", "-8x8dct", "1", "-refs", "3"]
 # B and weighted prediction cases, one feature stressed each
 WEIGHTP = ["-bf", "0", "-weightp", "2", "-8x8dct", "1", "-refs", "2"]
@@ -135,6 +136,15 @@ CASES = {
     "b_cqm8x8_cavlc":   ("testsrc2",  64, 48, 7, 22, 0, CQM8 + ["-direct-pred", "temporal",
                                                                "-x264-params", "cqm=jvt"],
                          "yuv"),
+    # IBBP with an IDR every five pictures, for the corruption campaign
+    "b_idr_cabac":      ("noise",     64, 48, 10, 26, 1, BFEAT + IDR5 + ["-direct-pred", "spatial"],
+                         "yuv"),
+    "b_idr_cavlc":      ("testsrc",   64, 48, 10, 26, 0, BFEAT + IDR5 +
+                         ["-direct-pred", "temporal"], "yuv"),
+    "b_idr_weightb_cabac": ("fadeslow", 64, 48, 10, 26, 1, WEIGHTB + IDR5 +
+                            ["-direct-pred", "temporal"], "yuv"),
+    "b_idr_weightb_cavlc": ("fadeout",  64, 48, 10, 26, 0, WEIGHTB + IDR5 +
+                            ["-direct-pred", "spatial"], "yuv"),
     # I_PCM MBs, which libx264 never writes, from the slice testbenches' own
     # entropy models: entropy, seed and model profile in place of the options
     "pcm_cabac":        ("model",    128, 96, 1, 0, 1, ["cabac", 11, "pcm"], "yuv"),
