@@ -4,3 +4,4 @@
 ../../../rtl/top/lv_l2_port.v
 ../../../rtl/top/lv_l2.v
 tb_l2.sv
+../../checkers/lv_l2_chk.sv
