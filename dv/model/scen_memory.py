@@ -221,6 +221,10 @@ def missing_fence(bench):
     for job in bench.jobs:
         bench.wait(job)
     bench.counters()
+    # The second picture of a sync pair starts with the first and reads its
+    # rows, so the fence stall counter must have counted a wait. Which pair
+    # waited is not observed.
+    bench.commands.append("RANGE %04x %08x %08x %08x" % (D["R_PERF_STALL_FENCE"], ALL, 1, ALL))
 
 
 def ref_bandwidth(bench):
