@@ -119,7 +119,7 @@ interface specification.
      - lv_l2
      - Phases of sector requests from two ports, each with the fabric bursts that the L2 model (``dv/model/l2model.py``) predicts: cold misses, every sector of eight blocks within one latency (merges), back-to-back misses to one line from one port and from both, hits, the L2 disabled, 64 cold blocks at a 3,000-cycle latency (48 reads outstanding), an error burst and its waiting reads, invalidation with fills into the range outstanding followed by a rewrite of the range, four ways of one set, random reads under backpressure and reordering (data only), and reset under traffic with the memory rewritten during the reset. Every answer is compared with memory. The RWS block is compared with the rule for thresholds 0, 2 and the maximum, and an engine blocked while its partner runs must be released at once when the partner stalls on a fence and then finish its read.
      - make test-l2
-     - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold
+     - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold. The port checker ``lv_l2_chk`` is bound here and in the campaign testbench (err_campaign_sample and ``make campaign``). It is not yet in the checker list of the other top-level tests. It holds requests and responses stable, returns one beat for every requested beat of each engine port in acceptance order with ``rlast`` on the last, answers every read within 200,000 cycles, keeps at most 37 reads per engine port (the 32-entry queue, the read register and the four-beat output FIFO), at most 48 fills and 112 reads on the fabric port, accepts no read on a port held by RWS, and holds the invalidation request until its one-cycle ready. The l2 testbench reaches 36 reads on one port
 
 3 Top-level stream tests
 ========================
@@ -309,7 +309,7 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - make test-top_trunc_mid_mb
      - Passes
    * - top_missing_fence
-     - idr_slices pictures without their middle slice, their last slice, or their first and last slices, in asynchronous and synchronous contexts with the L2 and recompression on. The next picture reads the damaged one and is fenced on it when the two run at once, so concealment must publish every row. Whether a fence wait occurred is not observed.
+     - idr_slices pictures without their middle slice, their last slice, or their first and last slices, in asynchronous and synchronous contexts with the L2 and recompression on. The next picture reads the damaged one and is fenced on it when the two run at once, so concealment must publish every row. R_PERF_STALL_FENCE must be above zero at the end, so at least one fence wait took place. Which pair waited is not observed.
      - make test-top_missing_fence
      - Passes
    * - top_ref_bandwidth
@@ -372,6 +372,10 @@ match ffmpeg.
      - A reference whose compressed area and size headers, or its size headers alone, are overwritten with random bytes after it has been written, with the L2 and recompression on. The picture that reads it first must report ERRF_DECOMP, and every read must stay inside the buffers.
      - make test-err_garbage_ref
      - Passes with the decompressor in the memory path
+   * - err_hostile_hold
+     - Design review 4: two hostile QP 1 CABAC I pictures, admitted first at a limit of 3,000 cycles per MB, hold both REs until their ED watchdogs expire after 45,000 counted cycles. Two intact QP 1 CAVLC I pictures of another context, admitted next at 2,000 cycles per MB (a 30,000-cycle budget), wait on full 4,096-byte record rings until then. The hostile pictures must end RESULT_TIMEOUT with ERRF_WD_ED and write every byte, and the intact ones must be RESULT_DECODED with no flag and match ffmpeg. That the intact EDs stopped on a full ring is inferred, not observed: at QP 1 almost every coefficient is nonzero and takes 4 bytes of record, so each picture's records are several times the ring
+     - make test-err_hostile_hold
+     - Passes: the intact pictures end near cycle 53,000 with 7,485 and 7,327 counted ED cycles and no flag
    * - err_flush
      - Flush with descriptors queued, during admission and during a sync pair, and with the status ring full
      - make test-err_flush
@@ -381,7 +385,7 @@ match ffmpeg.
      - make test-err_corrupt
      - Passes
    * - err_campaign_sample
-     - The first 20 seeds of the corruption campaign, one context each, all queued at once
+     - 20 seeds of the corruption campaign that cover every kind, both coders and I, P and IBBP streams (about 1,200 MBs), one context each, all queued at once, with the write bounds monitor of section 8
      - make test-err_campaign_sample
      - Passes
    * - reset_mid
@@ -630,20 +634,55 @@ are not changed by the results. A missed target is listed as a known issue.
      - See the campaign description below
 
 The corruption campaign draws each corruption from its seed alone: one of
-the streams that decode today (I and P, CABAC and CAVLC, one or three slices,
-with and without a later IDR), one of its pictures and one kind. The kinds are
-bit flips, byte drops, byte insertions, truncation, a lost NAL unit, a
-duplicated NAL unit, a slice of another stream put in front of or in place of
-a slice, and bit flips in the first bytes of a slice header. Each corruption
-gets its own context, one run holds 16 of them on two engines, and every
-fifth context is synchronous. B pictures, the L2 and recompression are not in
-the stream set. The damaged picture and the pictures up to the next IDR may
-end with any result and are not compared. From that IDR on, status entries
-and pictures must match the transaction-level model and ffmpeg. The memory
-model checks every write against the union of the test's buffers, record
-rings and status entries, not against the buffer of the writing picture.
-``make campaign`` writes ``build/campaign/report.txt`` and exits non-zero
-unless every check holds.
+the streams below, one of its pictures and one kind. The streams are I, P and
+IBBP, CABAC and CAVLC, with one or three slices and with and without a later
+IDR. The IBBP streams carry spatial and temporal direct prediction, explicit
+weights on P pictures and implicit weights on B pictures, and four of them
+have an IDR every five pictures. The kinds are bit flips, byte drops, byte
+insertions, truncation, a lost NAL unit, a duplicated NAL unit, a slice of
+another stream (I, P or B) put in front of or in place of a slice, and bit
+flips in the first bytes of a slice header. Each corruption gets its own
+context, one run holds 16 of them on two engines and four EDs, every fifth
+context is synchronous, and the L2 and recompression are on. The damaged
+picture and the pictures up to the next IDR may end with any result and are
+not compared. From that IDR on, status entries and pictures must match the
+transaction-level model and ffmpeg.
+
+Besides the memory model's check against the union of the test's buffers,
+the write bounds monitor (``lv_write_bounds_chk``) checks every write beat
+against the pictures in flight at that moment. It follows only the ports: the
+register writes give the record and status rings, and the descriptor reads
+give each picture's geometry and output base. A picture is in flight from the
+read of its descriptor to the write of its status entry, which names the
+descriptor. The table below gives the writes it allows.
+
+.. table:: Writes allowed by the write bounds monitor
+
+   ==================== ===================================================
+   Writer (ID)          Allowed bytes
+   ==================== ===================================================
+   WID_SCHED            The next entry of one context's status ring, one
+                        whole entry
+   WID_REC_WR0 to 3     The writing ED's own record ring, while a picture
+                        is in flight
+   WID_WB0 and 1        The used bytes of the raw tile rows and the motion
+                        records of a picture in flight
+   WID_RC0 and 1        The compressed slots and the used bytes of the size
+                        header rows of a picture in flight
+   ==================== ===================================================
+
+The ports do not tell which picture a pixel write belongs to: the write IDs
+name the engine, not the picture, and an engine's current picture is not
+visible outside the block. A write into the buffer of another picture in
+flight is therefore not caught. Record writes are checked against the whole
+ring of their ED, not against the positions that ring flow control allows.
+
+The campaign testbench is compiled once and every run uses that model
+(``SIM_COMPILE``, Lobby-VDEC Tool Flow, section 2). ``make campaign`` writes
+``build/campaign/report.txt``, lists every miss with its seed and exits
+non-zero unless every check holds. A part of the seeds runs with
+``python3 dv/campaign/run_campaign.py --first N --count M``, and
+``--report`` totals the runs already in the output folder.
 
 9 Protocol models
 =================

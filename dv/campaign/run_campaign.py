@@ -4,7 +4,11 @@
 # ============================================================================
 """Runs every seed of seeds.txt, RUN_SIZE corruptions to a simulation, and
 writes a report of pictures, statuses, hangs, writes outside the buffers,
-assertion failures and the match rate from the next intact IDR on."""
+assertion failures and the match rate from the next intact IDR on.
+
+With SIM_COMPILE set, the testbench is compiled once and every run uses that
+model, with SIM_RUN_ARGS on its command line. Otherwise each run is a SIM
+simulation of its own."""
 
 import argparse
 import concurrent.futures
@@ -12,6 +16,7 @@ import glob
 import json
 import os
 import re
+import shlex
 import subprocess
 import sys
 import time
@@ -50,15 +55,39 @@ def prepare(run_dir, seeds):
     bench.save(run_dir)
 
 
-def simulate(run_dir, timeout):
-    sim = os.environ.get("SIM", "poppy sim").split()
+def compile_model(out):
+    """One compiled model of the testbench; returns its program, or None."""
+    command = shlex.split(os.environ.get("SIM_COMPILE", ""))
+    if not command:
+        return None
+    folder = os.path.abspath(os.path.join(out, "model"))
+    os.makedirs(folder, exist_ok=True)
     files = os.path.join(ROOT, "dv", "tb", TEST, "files.f")
+    log = os.path.join(out, "model.log")
+    start = time.time()
+    with open(log, "w") as handle:
+        result = subprocess.run(command + ["-F", files, "--top-module", "tb_" + TEST,
+                                           "-Mdir", folder], stdout=handle,
+                                stderr=subprocess.STDOUT, cwd=ROOT)
+    program = os.path.join(folder, "Vtb_" + TEST)
+    if result.returncode != 0 or not os.access(program, os.X_OK):
+        raise SystemExit("the campaign testbench did not build (see %s)" % log)
+    print("model built in %.0f s" % (time.time() - start), flush=True)
+    return program
+
+
+def simulate(run_dir, timeout, program):
+    if program:
+        command = [program] + shlex.split(os.environ.get("SIM_RUN_ARGS", ""))
+    else:
+        files = os.path.join(ROOT, "dv", "tb", TEST, "files.f")
+        command = os.environ.get("SIM", "poppy sim").split() + [
+            "-F", files, "--top", "tb_" + TEST, "--seed", "1"]
     log = os.path.join(run_dir, "sim.log")
     start = time.time()
     with open(log, "w") as handle:
         try:
-            result = subprocess.run(sim + ["-F", files, "--top", "tb_" + TEST, "--seed", "1",
-                                           "+out_dir=" + run_dir], stdout=handle,
+            result = subprocess.run(command + ["+out_dir=" + run_dir], stdout=handle,
                                     stderr=subprocess.STDOUT, cwd=ROOT, timeout=timeout)
             code = result.returncode
         except subprocess.TimeoutExpired:
@@ -91,10 +120,19 @@ def analyse(run_dir, code):
     out_of_bounds = len(re.findall(r"dram: write (?:at \S+ outside every buffer|to padding)",
                                    text))
     counted = re.search(r"(\d+) writes outside the buffers or into padding", text)
+    # The write bounds monitor prints its summary at the end of a run that
+    # was not stopped; a stopped run still shows each write it reported.
+    bounds = re.search(r"write bounds: (\d+) beats checked, (\d+) outside", text)
+    bounds_reported = len(re.findall(r"write bounds: (?!\d+ beats checked)", text))
+    bounds_outside = max(int(bounds.group(2)) if bounds else 0, bounds_reported)
+    bounds_checked = int(bounds.group(1)) if bounds else 0
     other = len(re.findall(r"AXI protocol errors|write beats with unknown data|"
                            r"register accesses timed out|bad descriptor or status transfers|"
                            r"not expected", text))
-    assertions = text.count("ProcAssertFail")
+    # Concurrent assertions of the checkers and of the memory model; the
+    # testbench's own failed checks are counted per picture instead.
+    assertions = text.count("ProcAssertFail") + len(re.findall(
+        r"%Error: \S+: Assertion failed in \S+\.(?!fail:|report:)\w+: ", text))
     for line in text.splitlines():
         match = STATUS_RE.search(line)
         if match:
@@ -114,15 +152,19 @@ def analyse(run_dir, code):
         match = PICTURE_BAD_RE.search(line)
         if match and int(match.group(1)) in check_ctx:
             cases[check_ctx[int(match.group(1))]]["bad_check"].add(int(match.group(1)))
+    passed = "TEST PASSED" in text
     return {"cases": cases, "hang": hang, "built": built, "oob": out_of_bounds,
             "oob_total": int(counted.group(1)) if counted else out_of_bounds,
+            "bounds_outside": bounds_outside, "bounds_checked": bounds_checked,
+            "bounds_summary": bool(bounds), "passed": passed,
             "assertions": assertions, "other": other}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seeds", default=os.path.join(HERE, "seeds.txt"))
-    parser.add_argument("--first", type=int, default=0, help="first seed index")
+    parser.add_argument("--first", type=int, default=0,
+                        help="first seed index, a multiple of the run size")
     parser.add_argument("--count", type=int, default=None, help="seeds to run")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "2")))
     parser.add_argument("--timeout", type=int, default=1800)
@@ -137,22 +179,29 @@ def main():
             with open(path) as handle:
                 results.append(json.load(handle))
         return report(results, args.out)
+    if args.first % campaign.RUN_SIZE:
+        raise SystemExit("--first must be a multiple of %d" % campaign.RUN_SIZE)
     seeds = read_seeds(args.seeds)
     seeds = seeds[args.first:] if args.count is None else seeds[args.first:args.first + args.count]
     groups = [seeds[i:i + campaign.RUN_SIZE] for i in range(0, len(seeds), campaign.RUN_SIZE)]
     os.makedirs(args.out, exist_ok=True)
+    program = compile_model(args.out)
+    # runs are numbered from the first seed, so parts of the campaign can
+    # share one output folder
+    offset = args.first // campaign.RUN_SIZE
 
     def one(index):
-        run_dir = os.path.abspath(os.path.join(args.out, "run%03d" % index))
+        run_dir = os.path.abspath(os.path.join(args.out, "run%03d" % (offset + index)))
         prepare(run_dir, groups[index])
-        code, seconds = simulate(run_dir, args.timeout)
+        code, seconds = simulate(run_dir, args.timeout, program)
         result = analyse(run_dir, code)
-        result["index"] = index
+        result["index"] = offset + index
         result["seconds"] = seconds
         with open(os.path.join(run_dir, "result.json"), "w") as handle:
             json.dump(result, handle, default=sorted)
-        print("run %03d: seeds %d-%d, %.0f s%s" % (index, groups[index][0], groups[index][-1],
-                                                   seconds, ", HANG" if result["hang"] else ""),
+        print("run %03d: seeds %d-%d, %.0f s%s" % (result["index"], groups[index][0],
+                                                   groups[index][-1], seconds,
+                                                   ", HANG" if result["hang"] else ""),
               flush=True)
         return result
 
@@ -176,12 +225,15 @@ def normalize(result):
 def report(results, out):
     results = [normalize(json.loads(json.dumps(r, default=sorted))) for r in results]
     totals = {"pictures": 0, "statuses": 0, "strict": 0, "matched": 0, "hangs": 0, "oob": 0,
-              "assertions": 0, "unbuilt": 0, "corruptions": 0, "other": 0}
+              "bounds": 0, "checked": 0, "assertions": 0, "unbuilt": 0, "corruptions": 0,
+              "other": 0}
     misses = []
     kinds = {}
     for result in results:
         totals["hangs"] += int(result["hang"])
         totals["oob"] += result["oob_total"]
+        totals["bounds"] += result.get("bounds_outside", 0)
+        totals["checked"] += result.get("bounds_checked", 0)
         totals["assertions"] += result["assertions"]
         totals["unbuilt"] += int(not result["built"])
         run_fault = []
@@ -193,9 +245,17 @@ def report(results, out):
             run_fault.append("%d assertion failures in its run" % result["assertions"])
         if not result["built"]:
             run_fault.append("run did not build")
+        if result.get("bounds_outside"):
+            run_fault.append("%d writes outside the pictures in flight in its run"
+                             % result["bounds_outside"])
+        # a run that ended cleanly must have printed the monitor's summary
+        other = result["other"]
+        if result.get("passed") and not result.get("bounds_summary"):
+            run_fault.append("no write bounds summary in its run")
+            other += 1
         if result["other"]:
             run_fault.append("%d other testbench errors in its run" % result["other"])
-        totals["other"] += result["other"]
+        totals["other"] += other
         for ctx in sorted(result["cases"]):
             info = result["cases"][ctx]
             totals["corruptions"] += 1
@@ -229,6 +289,8 @@ def report(results, out):
         "statuses returned      %d" % totals["statuses"],
         "hangs                  %d" % totals["hangs"],
         "out-of-bounds writes   %d" % totals["oob"],
+        "outside pictures       %d (of %d write beats checked)" % (totals["bounds"],
+                                                                  totals["checked"]),
         "assertion failures     %d" % totals["assertions"],
         "runs not built         %d" % totals["unbuilt"],
         "other testbench errors %d" % totals["other"],
@@ -240,7 +302,8 @@ def report(results, out):
     with open(os.path.join(out, "report.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
-    ok = (totals["hangs"] == 0 and totals["oob"] == 0 and totals["assertions"] == 0
+    ok = (totals["hangs"] == 0 and totals["oob"] == 0 and totals["bounds"] == 0
+          and totals["assertions"] == 0
           and totals["unbuilt"] == 0 and totals["other"] == 0
           and totals["statuses"] == totals["pictures"]
           and rate >= MATCH_TARGET)

@@ -18,17 +18,22 @@ import host  # noqa: E402
 D = host.D
 RUN_SIZE = 16
 
-# Streams that decode today, by coder and picture type. Those with a later IDR
-# are listed twice, so that more pictures follow an intact IDR.
+# Streams by coder and picture type. Those with a later IDR are listed twice,
+# so that more pictures follow an intact IDR. The IBBP streams carry spatial
+# and temporal direct prediction and implicit and explicit weights.
 STREAMS = ("i_cabac", "i_cavlc", "idr_cabac", "idr_slices", "i_cabac", "i_cavlc", "idr_cabac",
            "idr_slices", "p_cabac", "p_cavlc", "slices_cabac", "slices_cavlc", "odd_80x48",
-           "one_mb_wide")
-FOREIGN = ("i_cabac", "p_cavlc", "slices_cabac", "qp51")
+           "one_mb_wide", "b_idr_cabac", "b_idr_cavlc", "b_idr_weightb_cabac",
+           "b_idr_weightb_cavlc", "b_idr_cabac", "b_idr_cavlc", "b_idr_weightb_cabac",
+           "b_idr_weightb_cavlc", "b_spatial_cavlc", "b_temporal_cabac", "b_weightb_cabac",
+           "b_weightb_cavlc")
+FOREIGN = ("i_cabac", "p_cavlc", "slices_cabac", "qp51", "b_spatial_cabac", "b_weightb_cavlc")
 KINDS = ("flip", "byte_drop", "byte_insert", "truncate", "lose_nal", "dup_nal", "foreign",
          "header")
 
-# The sample in make test: the first seeds of the campaign
-SAMPLE_SEEDS = tuple(range(20))
+# The sample in make test: 20 seeds of the campaign that cover every kind,
+# both coders and I, P and IBBP streams, at about 1,200 MBs in all
+SAMPLE_SEEDS = (0, 1, 5, 8, 11, 13, 15, 18, 21, 27, 28, 34, 35, 36, 44, 50, 51, 58, 63, 69)
 
 _foreign_cache = {}
 
@@ -138,7 +143,8 @@ def scenario(bench, seeds):
         lines.append("ctx %d seed %d case %s picture %d strict_from %d pictures %d %s" % (
             ctx, seed, case, number, strict, len(job.pictures), what))
     bench.place()
-    bench.global_setup()
+    # L2 and recompression on
+    bench.global_setup(l2=True)
     for job in bench.jobs:
         bench.produce(job)
     for job in bench.jobs:
