@@ -49,7 +49,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - The watchdog counted cycles spent waiting on other pictures. A hostile context holding both REs for its full budget made an intact context's ED wait on a full ring until its own watchdog fired.
      - Critical
      - The watchdog counts only cycles in which the unit's own picture could move. The ED pauses on a full ring, and the RE on records, fences and RWS.
-     - err_hostile_hold passes (make test-err_hostile_hold): two hostile QP 1 I pictures hold both REs until their ED watchdogs expire at their full budget of 45,000 counted cycles, while two intact pictures of another context, with a 30,000-cycle budget, wait on full 4,096-byte record rings. The intact pictures end near cycle 53,000, after both hostile pictures, with about 7,400 counted ED cycles, no flag and RESULT_DECODED, and match ffmpeg. That their EDs stopped on a full ring is inferred from the size of their records, not observed. err_hostile passes (make test-err_hostile): a context of random slice data and an oversized bitstream length beside an intact context, whose pictures all match ffmpeg.
+     - err_hostile_hold passes (make test-err_hostile_hold): two hostile QP 1 I pictures hold both REs until their ED watchdogs expire at their full budget of 45,000 counted cycles, while two intact pictures of another context, with a 30,000-cycle budget, wait on full 4,096-byte record rings. A monitor on the memory port sees both intact rings full for about 43,500 cycles before their first record read, while the intact pictures count about 7,400 ED cycles, end RESULT_DECODED with no flag and match ffmpeg. err_hostile passes (make test-err_hostile): a context of random slice data and an oversized bitstream length beside an intact context, whose pictures all match ffmpeg.
    * - 5
      - An RE aborted at MB row 100 published full progress over rows it had never written. Later pictures already admitted read the old rows and stale compressed headers with a clean status, and a garbage header could send the decompressor outside its slot.
      - Critical

@@ -373,9 +373,9 @@ match ffmpeg.
      - make test-err_garbage_ref
      - Passes with the decompressor in the memory path
    * - err_hostile_hold
-     - Design review 4: two hostile QP 1 CABAC I pictures, admitted first at a limit of 3,000 cycles per MB, hold both REs until their ED watchdogs expire after 45,000 counted cycles. Two intact QP 1 CAVLC I pictures of another context, admitted next at 2,000 cycles per MB (a 30,000-cycle budget), wait on full 4,096-byte record rings until then. The hostile pictures must end RESULT_TIMEOUT with ERRF_WD_ED and write every byte, and the intact ones must be RESULT_DECODED with no flag and match ffmpeg. That the intact EDs stopped on a full ring is inferred, not observed: at QP 1 almost every coefficient is nonzero and takes 4 bytes of record, so each picture's records are several times the ring
+     - Design review 4: two hostile QP 1 CABAC I pictures, admitted first at a limit of 3,000 cycles per MB, hold both REs until their ED watchdogs expire after 45,000 counted cycles. Two intact QP 1 CAVLC I pictures of another context, admitted next at 2,000 cycles per MB (a 30,000-cycle budget), wait on full 4,096-byte record rings until then. The hostile pictures must end RESULT_TIMEOUT with ERRF_WD_ED and write every byte, and the intact ones must be RESULT_DECODED with no flag and match ffmpeg. A monitor on the memory port counts each record ring's bytes written before the ring's first record read, and two rings must have been full for longer than the intact budget before it
      - make test-err_hostile_hold
-     - Passes: the intact pictures end near cycle 53,000 with 7,485 and 7,327 counted ED cycles and no flag
+     - Passes: the intact EDs' rings were full from cycles 3,663 and 3,851 until their first reads at 47,134 and 47,401, and the intact pictures counted 7,485 and 7,327 ED cycles with no flag
    * - err_flush
      - Flush with descriptors queued, during admission and during a sync pair, and with the status ring full
      - make test-err_flush

@@ -59,6 +59,11 @@ def hostile_hold(bench):
     bench.wait(hostile)
     bench.wait(intact)
     bench.counters()
+    # every ring, of which the two intact EDs' must stay full for longer than
+    # the intact budget before their first read
+    budget = INTACT_LIMIT * intact.pictures[0].mbs
+    bench.extra_files = {"rings.txt": ["2"] + [
+        "%d %x %x %d" % (ed, base, RING_BYTES, budget) for ed, base in enumerate(bench.ring_bases)]}
     bench.notes.append("hostile limit %d, intact limit %d, rings of %d bytes" % (
         HOSTILE_LIMIT, INTACT_LIMIT, RING_BYTES))
 
