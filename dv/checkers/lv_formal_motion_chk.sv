@@ -13,7 +13,12 @@ module lv_formal_ref_fetch_chk (
     input wire [             `LV_MBX_W-1:0] width_reg,
     input wire [             `LV_MBY_W-1:0] height_reg,
     input wire                              check_go,
-    input wire [            `LV_ADDR_W-1:0] check_addr_reg
+    input wire [            `LV_ADDR_W-1:0] check_addr_reg,
+    input wire                              pic_start,
+    input wire                              s_win_valid,
+    input wire                              iter_valid_reg,
+    input wire                              check_valid_reg,
+    input wire                              m_ar_valid
 );
     function automatic longint roundup(input longint value, input longint step);
         return ((value + step - 1) / step) * step;
@@ -60,6 +65,31 @@ module lv_formal_ref_fetch_chk (
     // ------------------------------------------------------------------------
     a_f1_fence: assert property (@(posedge clk) disable iff (!rst_n)
         check_go |-> !fence_broken());
+
+    // ------------------------------------------------------------------------
+    // Assumptions of the lane proof
+    // ------------------------------------------------------------------------
+    a_f1_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        pic_start |-> !s_win_valid && !iter_valid_reg && !check_valid_reg && !m_ar_valid);
+
+    a_f1_progress_grows: assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && fence_active && !pic_start |-> partner_progress >= $past(partner_progress));
+endmodule
+
+// ============================================================================
+// Assumption of the fetch geometry proof
+// ============================================================================
+module lv_formal_ref_geo_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire pic_start,
+    input wire job_valid,
+    input wire geo_valid_reg,
+    input wire addr_valid_reg
+);
+    a_f1_geo_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        pic_start |-> !job_valid && !geo_valid_reg && !addr_valid_reg);
 endmodule
 
 bind lv_ref_lane lv_formal_ref_fetch_chk u_lv_formal_ref_fetch_chk (.*);
+bind lv_ref_fetch lv_formal_ref_geo_chk u_lv_formal_ref_geo_chk (.*);

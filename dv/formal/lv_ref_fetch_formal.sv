@@ -1,5 +1,5 @@
 // ============================================================================
-// lv_ref_fetch_formal.sv : reference fetch proof harness, fence rule
+// lv_ref_fetch_formal.sv : reference fetch proof harness, window geometry
 // ============================================================================
 `include "lv_defs.vh"
 
@@ -40,11 +40,31 @@ module lv_ref_fetch_formal (
     input wire [             `LV_DPB_W-1:0] watched
 );
     // ------------------------------------------------------------------------
-    // Proof sizes
+    // Proof sizes and the 4 by 3 MB buffer layout
     // ------------------------------------------------------------------------
     localparam MAX_WIDTH_MBS = 4;
     localparam MAX_HEIGHT_MBS = 3;
-    localparam SECTION = 4096;
+    localparam CHROMA_OFFSET = 4096;
+    localparam LUMA_ROWS = 4 * MAX_HEIGHT_MBS;
+    localparam CHROMA_ROWS = 2 * MAX_HEIGHT_MBS;
+    localparam LAST_TILE_X = MAX_WIDTH_MBS - 1;
+    localparam LANES = 2;
+
+    // Window descriptor fields, as the lane reads them
+    localparam WIN_PLANE = 111;
+    localparam WIN_TILE_X = 42;
+    localparam WIN_TILE_COLS = 40;
+    localparam WIN_TILE_ROW0 = 29;
+    localparam WIN_TILE_ROW1 = 18;
+
+    // Each task proves one group of rules. The layout and watched base rules
+    // are proved in their own task and assumed in the others, which each
+    // stand on those alone.
+`ifdef LV_FORMAL_LAYOUT
+`define LV_LAYOUT_RULE assert
+`else
+`define LV_LAYOUT_RULE assume
+`endif
 
     // ------------------------------------------------------------------------
     // Reset in the first cycle only
@@ -53,7 +73,7 @@ module lv_ref_fetch_formal (
     always @(posedge clk) init_reg <= 1'b1;
     always @(*) assume (rst_n == init_reg);
 
-    // One entry watched over the whole trace
+    // One entry watched over the whole trace stands for every entry
     reg [`LV_DPB_W-1:0] watched_reg;
     always @(posedge clk) watched_reg <= watched;
     always @(*) begin
@@ -63,7 +83,7 @@ module lv_ref_fetch_formal (
     end
 
     // ------------------------------------------------------------------------
-    // Engine side: reference table and fence flag, as the engine keeps them
+    // Engine side: reference table and fence flags, as the engine keeps them
     // ------------------------------------------------------------------------
     reg [`LV_MAX_DPB*`LV_ADDR_W-1:0] ref_base_reg;
     reg [           `LV_MAX_DPB-1:0] ref_fenced_reg;
@@ -87,44 +107,43 @@ module lv_ref_fetch_formal (
         progress_seen_reg <= partner_progress;
     end
 
-    // Jobs name the watched entry only, in both lists. With all sixteen
-    // entries free the first tile read was out of reach of the solvers.
-    always @(*) begin
-        if (s_job_valid) begin
-            assume (s_job_entry == watched);
-            assume (s_job_entry1 == watched);
-            assume (s_job_pred != 2'b00);
-        end
-    end
-
-    // Partner progress only grows while the fence names its picture
-    always @(*) begin
-        if (rst_n && fence_active_reg && !pic_start) begin
-            assume (partner_progress >= progress_seen_reg);
-        end
-    end
-
-    wire [`LV_ADDR_W-1:0] watched_base = ref_base_reg[`LV_ADDR_W*watched+:`LV_ADDR_W];
+    // The watched base is taken by constant slices, because a second
+    // variable select of the table next to the fetch's own one left the
+    // solvers with an equivalence of two 640-bit shifters.
+    reg [`LV_ADDR_W-1:0] watched_base;
     integer e;
 
-    // The engine starts a picture with the fetch idle, and buffers are
-    // aligned and disjoint.
-    wire fetch_idle;
-    always @(*) begin
-        if (pic_start) begin
-            assume (fetch_idle);
+    always @(posedge clk) begin
+        if (rst_n && pic_start) begin
             for (e = 0; e < `LV_MAX_DPB; e = e + 1) begin
-                assume (start_ref_base[`LV_ADDR_W*e+:15] == 15'd0);
-                if (e != watched) begin
-                    assume (start_ref_base[`LV_ADDR_W*e+:`LV_ADDR_W] !=
-                            start_ref_base[`LV_ADDR_W*watched+:`LV_ADDR_W]);
+                if (watched == e) begin
+                    watched_base <= start_ref_base[`LV_ADDR_W*e+:`LV_ADDR_W];
                 end
             end
         end
     end
 
+    genvar entry;
+    generate
+        for (entry = 0; entry < `LV_MAX_DPB; entry = entry + 1) begin : g_watched
+            always @(*) begin
+                if (init_reg && started_reg && watched == entry) begin
+                    i_watched: `LV_LAYOUT_RULE (ref_base_reg[`LV_ADDR_W*entry+:`LV_ADDR_W] ==
+                                                watched_base);
+                end
+            end
+        end
+    endgenerate
+
+    // Partner progress only grows while the fence names its picture
+    always @(*) begin
+        if (init_reg && fence_active_reg && !pic_start) begin
+            assume (partner_progress >= progress_seen_reg);
+        end
+    end
+
     // ------------------------------------------------------------------------
-    // Unit under proof
+    // Unit under proof, with both lanes cut
     // ------------------------------------------------------------------------
     wire                     s_job_ready;
     wire                     m_ref_arvalid;
@@ -216,48 +235,202 @@ module lv_ref_fetch_formal (
         .stall_read      (stall_read)
     );
 
-    assign fetch_idle = !u_dut.geo_valid_reg && !u_dut.addr_valid_reg
-        && !u_dut.g_lane[0].u_lane.iter_valid_reg && !u_dut.g_lane[0].u_lane.check_valid_reg
-        && !u_dut.g_lane[1].u_lane.iter_valid_reg && !u_dut.g_lane[1].u_lane.check_valid_reg;
+    // The engine starts a picture only with the job register, the geometry
+    // and address stages and every lane idle.
+    always @(*) begin
+        if (init_reg && pic_start) begin
+            assume (!u_dut.job_valid);
+            assume (!u_dut.geo_valid_reg);
+            assume (!u_dut.addr_valid_reg);
+        end
+    end
 
     // ------------------------------------------------------------------------
-    // Tile reads as issued by either lane: a request leaving the tag check,
-    // hit or miss
+    // Tile rule, as the lane proof gives it at each lane's miss port
     // ------------------------------------------------------------------------
-    wire [1:0] issue = {u_dut.g_lane[1].u_lane.check_go, u_dut.g_lane[0].u_lane.check_go};
-    wire [`LV_ADDR_W-1:0] issue_addr[0:1];
-    assign issue_addr[0] = u_dut.g_lane[0].u_lane.check_addr_reg;
-    assign issue_addr[1] = u_dut.g_lane[1].u_lane.check_addr_reg;
-    wire fenced = fence_active_reg && ref_fenced_reg[watched];
+    function automatic tile_ok;
+        input [`LV_RT_W-1:0] tile;
+        input [`LV_ADDR_W-1:0] address;
+        reg [`LV_DPB_W-1:0] entry;
+        reg plane;
+        reg [8:0] tile_x;
+        reg [10:0] tile_row;
+        reg [11:0] need;
+        begin
+            entry = tile[24:21];
+            plane = tile[20];
+            tile_x = tile[19:11];
+            tile_row = tile[10:0];
+            need = plane ? {tile_row, 1'b1} : {1'b0, tile_row};
+            tile_ok = ((entry != watched) || (address == watched_base +
+                       (plane ? CHROMA_OFFSET : 0) + {tile_row, 8'd0} + {tile_x, 6'd0}))
+                && (tile_x <= LAST_TILE_X)
+                && (tile_row < (plane ? CHROMA_ROWS : LUMA_ROWS))
+                && (!fence_active_reg || !ref_fenced_reg[entry] ||
+                    ({1'b0, partner_progress} > need));
+        end
+    endfunction
 
-    // Buffers sit on 32 KiB boundaries, so the upper bits name the buffer
-    genvar lane;
+    genvar list;
     generate
-        for (lane = 0; lane < 2; lane = lane + 1) begin : g_issue
-            wire in_watched = (issue_addr[lane][`LV_ADDR_W-1:15] == watched_base[`LV_ADDR_W-1:15]);
-            wire [14:0] issue_offset = issue_addr[lane][14:0];
-            wire issue_chroma = (issue_offset >= SECTION);
-            wire [3:0] issue_row = issue_offset[11:8];
-            wire [`LV_TROW_W:0] need = issue_chroma ? {6'd0, issue_row, 1'b1} : {7'd0, issue_row};
-
-            // F1: a read of a fenced entry only below the partner's progress
+        for (list = 0; list < LANES; list = list + 1) begin : g_lane_miss
             always @(*) begin
-                if (rst_n && started_reg && issue[lane] && in_watched) begin
-                    f1_raw_plane: assert (issue_offset < 2 * SECTION);
-                    f1_inside: assert (issue_offset[7:0] < 64 * MAX_WIDTH_MBS);
-                    f1_rows: assert (issue_row < (issue_chroma ? 2 * MAX_HEIGHT_MBS : 4 * MAX_HEIGHT_MBS));
-                    if (fenced) begin
-                        f1_fence: assert ({1'b0, partner_progress} > need);
-                    end
+                if (init_reg && u_dut.lane_ar_valid[list]) begin
+                    assume (tile_ok(u_dut.lane_ar_tile[list], u_dut.lane_ar_addr[list]));
                 end
             end
         end
     endgenerate
 
+`ifdef LV_FORMAL_ISSUE
+    // F1: every tile read leaving the fetch
+    always @(*) begin
+        if (init_reg && m_ref_arvalid) begin
+            f1_issue: assert (tile_ok(m_ref_artile, m_ref_araddr));
+        end
+    end
+`endif
+
+    // ------------------------------------------------------------------------
+    // Windows handed to the lanes, as the lane proof assumes them
+    // ------------------------------------------------------------------------
+    function automatic window_ok;
+        input [111:0] window;
+        reg plane;
+        reg [8:0] tile_x;
+        reg [1:0] cols;
+        reg [10:0] row0;
+        reg [10:0] row1;
+        reg [9:0] last_x;
+        begin
+            plane = window[WIN_PLANE];
+            tile_x = window[WIN_TILE_X+:9];
+            cols = window[WIN_TILE_COLS+:2];
+            row0 = window[WIN_TILE_ROW0+:11];
+            row1 = window[WIN_TILE_ROW1+:11];
+            last_x = {1'b0, tile_x} + {8'd0, cols} - 10'd1 + ((cols == 2'd0) ? 10'd4 : 10'd0);
+            window_ok = (row0 <= row1) && (row1 < (plane ? CHROMA_ROWS : LUMA_ROWS)) &&
+                (last_x <= LAST_TILE_X);
+        end
+    endfunction
+
+    function automatic [27:0] offset_want;
+        input [111:0] window;
+        begin
+            offset_want = (window[WIN_PLANE] ? CHROMA_OFFSET[27:0] : 28'd0) +
+                {window[WIN_TILE_ROW0+:11], 8'd0};
+        end
+    endfunction
+
+    wire [111:0] geo_win[0:LANES-1];
+    wire [111:0] addr_win[0:LANES-1];
+    assign geo_win[0]  = u_dut.geo_win_reg[0];
+    assign geo_win[1]  = u_dut.geo_win_reg[1];
+    assign addr_win[0] = u_dut.addr_win_reg[0];
+    assign addr_win[1] = u_dut.addr_win_reg[1];
+
+    generate
+        for (list = 0; list < LANES; list = list + 1) begin : g_lane_window
+            wire take = u_dut.addr_out && u_dut.addr_pred_reg[list];
+
+`ifdef LV_FORMAL_WINDOW
+            always @(*) begin
+                if (init_reg && take) begin
+                    f1_window: assert (window_ok(addr_win[list]));
+                    f1_offset: assert (u_dut.addr_offset_reg[list] == offset_want(addr_win[list]));
+                end
+            end
+
+            // Strengthening invariants of the two stages
+            always @(*) begin
+                if (init_reg && u_dut.geo_valid_reg) begin
+                    i_geo_window: assert (window_ok(geo_win[list]));
+                end
+                if (init_reg && u_dut.addr_valid_reg) begin
+                    i_addr_window: assert (window_ok(addr_win[list]));
+                    i_addr_offset: assert (u_dut.addr_offset_reg[list] ==
+                                           offset_want(addr_win[list]));
+                end
+            end
+`endif
+
+`ifdef LV_FORMAL_BASE
+            always @(*) begin
+                if (init_reg && take && u_dut.addr_entry_reg[list] == watched) begin
+                    f1_base: assert (u_dut.addr_base_reg[list] == watched_base);
+                end
+                if (init_reg && u_dut.geo_valid_reg && u_dut.geo_entry_reg[list] == watched) begin
+                    i_geo_base: assert (u_dut.geo_base_reg[list] == watched_base);
+                end
+                if (init_reg && u_dut.addr_valid_reg && u_dut.addr_entry_reg[list] == watched) begin
+                    i_addr_base: assert (u_dut.addr_base_reg[list] == watched_base);
+                end
+            end
+`endif
+        end
+    endgenerate
+
+    // ------------------------------------------------------------------------
+    // Layout of the 4 by 3 MB picture, for the lanes and the address stage
+    // ------------------------------------------------------------------------
+    // Pitch 256 bytes, so one pitch unit, and the CbCr plane at 4,096 bytes.
+    // Once the first layout has given the pitch, it stays one unit, because
+    // every picture of the harness has the same size.
+    wire layout_busy = u_dut.layout_start_reg || (u_dut.u_layout.valid_reg != 8'd0);
+    wire layout_held = u_dut.u_layout.out_valid || u_dut.geo_valid_reg || u_dut.addr_valid_reg;
+    reg  pitch_known_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            pitch_known_reg <= 1'b0;
+        end else if (u_dut.u_layout.valid_reg[1]) begin
+            pitch_known_reg <= 1'b1;
+        end
+    end
+
+    always @(*) begin
+        if (init_reg) begin
+            f1_pitch: `LV_LAYOUT_RULE (!pitch_known_reg || u_dut.pitch_units_reg == 7'd1);
+            if (layout_busy || layout_held || pitch_known_reg) begin
+                i_started: `LV_LAYOUT_RULE (started_reg);
+            end
+            if (layout_held || (u_dut.u_layout.valid_reg[7:2] != 6'd0)) begin
+                i_known: `LV_LAYOUT_RULE (pitch_known_reg);
+            end
+            if (started_reg) begin
+                i_size: `LV_LAYOUT_RULE (u_dut.width_reg == MAX_WIDTH_MBS &&
+                                u_dut.height_reg == MAX_HEIGHT_MBS);
+            end
+            if ((u_dut.u_layout.valid_reg != 8'd0) || layout_held || pitch_known_reg) begin
+                i_stage1: `LV_LAYOUT_RULE (u_dut.u_layout.tile_pitch == 16'd256 &&
+                                  u_dut.u_layout.luma_units_reg == 16'd3);
+            end
+            if ((u_dut.u_layout.valid_reg[7:1] != 7'd0) || layout_held) begin
+                i_chroma: `LV_LAYOUT_RULE (u_dut.u_layout.raw_chroma_offset == CHROMA_OFFSET);
+            end
+            if (u_dut.u_layout.valid_reg[7:1] != 7'd0) begin
+                i_units: `LV_LAYOUT_RULE (u_dut.pitch_units_reg == 7'd1);
+            end
+            if ((u_dut.u_layout.valid_reg[7:2] != 6'd0) || layout_held) begin
+                i_chroma_reg: `LV_LAYOUT_RULE (u_dut.chroma_offset_reg == CHROMA_OFFSET);
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reachability of the checked cases
+    // ------------------------------------------------------------------------
+    always @(*) begin
+        if (init_reg) begin
+            c_window_l1: cover (u_dut.addr_out && u_dut.addr_pred_reg[1] && addr_win[1][WIN_PLANE]
+                                && u_dut.addr_entry_reg[1] == watched);
+        end
+    end
+
     // verilator lint_off UNUSEDSIGNAL
-    wire unused = &{1'b0, s_job_ready, m_ref_arvalid, m_ref_araddr, m_ref_arlen, m_ref_arid,
-        m_ref_artile, m_ref_rready, rw_valid, rw_pred, rw_data0, rw_data1, rw_plane, rw_first,
-        rw_last, rw_mb_last, rw_frac0_x, rw_frac0_y, rw_frac1_x, rw_frac1_y, rw_blk_x, rw_blk_y,
-        rw_width, cur_mb_addr, axi_idle, axi_error, stall_fence, stall_read};
+    wire unused = &{1'b0, s_job_ready, m_ref_arlen, m_ref_arid, m_ref_rready, rw_valid, rw_pred,
+        rw_data0, rw_data1, rw_plane, rw_first, rw_last, rw_mb_last, rw_frac0_x, rw_frac0_y,
+        rw_frac1_x, rw_frac1_y, rw_blk_x, rw_blk_y, rw_width, cur_mb_addr, axi_idle, axi_error,
+        stall_fence, stall_read};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

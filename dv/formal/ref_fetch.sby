@@ -1,35 +1,51 @@
 [tasks]
-bmc
+layout
+window
+base
+issue
+reach
 
 [options]
-vcd_sim on
-bmc: mode bmc
-bmc: depth 16
+layout: mode prove
+layout: depth 3
+window: mode prove
+window: depth 3
+base: mode prove
+base: depth 1
+issue: mode prove
+issue: depth 3
+reach: mode cover
+reach: depth 20
 
 [engines]
-bmc: abc bmc3
+layout: smtbmc yices
+window: smtbmc yices
+base: smtbmc bitwuzla
+issue: smtbmc yices
+reach: smtbmc yices
 
 [script]
-read_slang -I . --top lv_ref_fetch_formal lv_ref_fetch_formal.sv lv_ref_fetch.v lv_ref_lane.v lv_buf_layout.v lv_fifo.v lv_deep_fifo.v lv_ram_tp_free.v lv_ref_asm_free.v
+layout: read_slang -I . -D LV_FORMAL_LAYOUT --top lv_ref_fetch_formal lv_ref_fetch_formal.sv lv_ref_fetch.v lv_ref_lane_free.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v
+window: read_slang -I . -D LV_FORMAL_WINDOW --top lv_ref_fetch_formal lv_ref_fetch_formal.sv lv_ref_fetch.v lv_ref_lane_free.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v
+base: read_slang -I . -D LV_FORMAL_BASE --top lv_ref_fetch_formal lv_ref_fetch_formal.sv lv_ref_fetch.v lv_ref_lane_free.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v
+issue: read_slang -I . -D LV_FORMAL_ISSUE --top lv_ref_fetch_formal lv_ref_fetch_formal.sv lv_ref_fetch.v lv_ref_lane_free.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v
+reach: read_slang -I . --top lv_ref_fetch_formal lv_ref_fetch_formal.sv lv_ref_fetch.v lv_ref_lane_free.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v
 prep -top lv_ref_fetch_formal
 flatten
-# The L1 slot state only decides hit or miss and when a request moves on,
-# so its decisions are left free.
-cutpoint lv_ref_fetch_formal/w:u_dut.g_lane[0].u_lane.miss_room lv_ref_fetch_formal/w:u_dut.g_lane[0].u_lane.queue_in_ready lv_ref_fetch_formal/w:u_dut.g_lane[0].u_lane.win_in_ready lv_ref_fetch_formal/w:u_dut.g_lane[0].u_lane.check_hit
-cutpoint lv_ref_fetch_formal/w:u_dut.g_lane[1].u_lane.miss_room lv_ref_fetch_formal/w:u_dut.g_lane[1].u_lane.queue_in_ready lv_ref_fetch_formal/w:u_dut.g_lane[1].u_lane.win_in_ready lv_ref_fetch_formal/w:u_dut.g_lane[1].u_lane.check_hit
+memory_map
+# The fill and window order queues only decide when a window moves on and
+# feed the cut lanes and the window rows, so their readies are left free.
+cutpoint lv_ref_fetch_formal/w:u_dut.order_in_ready lv_ref_fetch_formal/w:u_dut.fill_in_ready
 setundef -undriven -anyseq
 opt_clean
-techmap
-opt -fast
 setundef -anyseq
+opt -fast
 
 [files]
 lv_ref_fetch_formal.sv
-lv_ram_tp_free.v
-lv_ref_asm_free.v
+lv_ref_lane_free.v
 ../../rtl/include/lv_defs.vh
 ../../rtl/re/motion/lv_ref_fetch.v
-../../rtl/re/motion/lv_ref_lane.v
-../../rtl/re/motion/lv_deep_fifo.v
 ../../rtl/re/pixel/lv_buf_layout.v
 ../../rtl/common/lv_fifo.v
+../../rtl/common/lv_reg_slice.v

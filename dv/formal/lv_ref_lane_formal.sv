@@ -1,0 +1,320 @@
+// ============================================================================
+// lv_ref_lane_formal.sv : reference lane proof harness, fence rule
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_ref_lane_formal (
+    input wire clk,
+
+    // Free stimulus
+    input wire                              rst_n,
+    input wire                              pic_start,
+    input wire [`LV_MAX_DPB*`LV_ADDR_W-1:0] start_ref_base,
+    input wire [           `LV_MAX_DPB-1:0] start_ref_fenced,
+    input wire                              start_fence_active,
+    input wire                              fence_clear,
+    input wire [            `LV_TROW_W-1:0] partner_progress,
+    input wire                              s_win_valid,
+    input wire [                     111:0] s_win_data,
+    input wire [             `LV_DPB_W-1:0] s_win_entry,
+    input wire [            `LV_ADDR_W-1:0] s_win_base,
+    input wire [                      27:0] s_win_offset,
+    input wire [          `LV_MBADDR_W-1:0] s_win_mb_addr,
+    input wire                              m_ar_ready,
+    input wire                              fill_write,
+    input wire                              fill_high,
+    input wire [                       6:0] fill_slot,
+    input wire [                     255:0] fill_data,
+    input wire                              rw_ready,
+    input wire [             `LV_DPB_W-1:0] watched
+);
+    // ------------------------------------------------------------------------
+    // Proof sizes and the 4 by 3 MB buffer layout
+    // ------------------------------------------------------------------------
+    localparam MAX_WIDTH_MBS = 4;
+    localparam MAX_HEIGHT_MBS = 3;
+    localparam PITCH_UNITS = 1;
+    localparam ROW_BYTES = 256 * PITCH_UNITS;
+    localparam CHROMA_OFFSET = 4096;
+    localparam LUMA_ROWS = 4 * MAX_HEIGHT_MBS;
+    localparam CHROMA_ROWS = 2 * MAX_HEIGHT_MBS;
+    localparam LAST_TILE_X = MAX_WIDTH_MBS - 1;
+
+    // Window descriptor fields, as the lane reads them
+    localparam WIN_PLANE = 111;
+    localparam WIN_TILE_X = 42;
+    localparam WIN_TILE_COLS = 40;
+    localparam WIN_TILE_ROW0 = 29;
+    localparam WIN_TILE_ROW1 = 18;
+
+    // ------------------------------------------------------------------------
+    // Reset in the first cycle only
+    // ------------------------------------------------------------------------
+    reg init_reg = 1'b0;
+    always @(posedge clk) init_reg <= 1'b1;
+    always @(*) assume (rst_n == init_reg);
+
+    // One entry watched over the whole trace stands for every entry, so the
+    // harness keeps one base instead of the table.
+    reg [`LV_DPB_W-1:0] watched_reg;
+    always @(posedge clk) watched_reg <= watched;
+    always @(*) begin
+        if (init_reg) begin
+            assume (watched == watched_reg);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Engine side: watched base and fence flags, as the engine keeps them
+    // ------------------------------------------------------------------------
+    reg [            `LV_ADDR_W-1:0] watched_base_reg;
+    reg [           `LV_MAX_DPB-1:0] ref_fenced_reg;
+    reg                              fence_active_reg;
+    reg [            `LV_TROW_W-1:0] progress_seen_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ref_fenced_reg   <= {`LV_MAX_DPB{1'b0}};
+            fence_active_reg <= 1'b0;
+        end else if (pic_start) begin
+            watched_base_reg <= start_ref_base[`LV_ADDR_W*watched+:`LV_ADDR_W];
+            ref_fenced_reg   <= start_ref_fenced;
+            fence_active_reg <= start_fence_active;
+        end else if (fence_clear) begin
+            fence_active_reg <= 1'b0;
+        end
+        progress_seen_reg <= partner_progress;
+    end
+
+    // Partner progress only grows while the fence names its picture
+    always @(*) begin
+        if (init_reg && fence_active_reg && !pic_start) begin
+            assume (partner_progress >= progress_seen_reg);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Windows as the fetch's address stage forms them
+    // ------------------------------------------------------------------------
+    wire                  win_plane = s_win_data[WIN_PLANE];
+    wire [           8:0] win_tile_x = s_win_data[WIN_TILE_X+:9];
+    wire [           1:0] win_cols = s_win_data[WIN_TILE_COLS+:2];
+    wire [          10:0] win_row0 = s_win_data[WIN_TILE_ROW0+:11];
+    wire [          10:0] win_row1 = s_win_data[WIN_TILE_ROW1+:11];
+    wire [           9:0] win_last_x = {1'b0, win_tile_x} + {7'd0, win_cols} - 10'd1 +
+        ((win_cols == 2'd0) ? 10'd4 : 10'd0);
+    wire [          27:0] win_offset_want = (win_plane ? CHROMA_OFFSET[27:0] : 28'd0) +
+        {win_row0, 8'd0};
+
+    always @(*) begin
+        if (init_reg && s_win_valid) begin
+            if (s_win_entry == watched) begin
+                assume (s_win_base == watched_base_reg);
+            end
+            assume (s_win_offset == win_offset_want);
+            assume (win_row0 <= win_row1);
+            assume (win_row1 < (win_plane ? CHROMA_ROWS : LUMA_ROWS));
+            assume (win_last_x <= LAST_TILE_X);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Unit under proof
+    // ------------------------------------------------------------------------
+    wire                    s_win_ready;
+    wire                    m_ar_valid;
+    wire [  `LV_ADDR_W-1:0] m_ar_addr;
+    wire [             6:0] m_ar_slot;
+    wire [    `LV_RT_W-1:0] m_ar_tile;
+    wire                    rw_valid;
+    wire [           255:0] rw_data;
+    wire                    rw_plane;
+    wire                    rw_first;
+    wire                    rw_last;
+    wire                    rw_mb_last;
+    wire [             2:0] rw_frac_x;
+    wire [             2:0] rw_frac_y;
+    wire [             1:0] rw_blk_x;
+    wire [             1:0] rw_blk_y;
+    wire [             1:0] rw_width;
+    wire                    req_take;
+    wire [`LV_MBADDR_W-1:0] iter_mb_addr;
+    wire                    stall_fence;
+    wire                    stall_read;
+
+    lv_ref_lane #(
+        .WIN_W(112)
+    ) u_dut (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .pic_start       (pic_start),
+        .pic_width_mbs   (MAX_WIDTH_MBS[`LV_MBX_W-1:0]),
+        .pic_height_mbs  (MAX_HEIGHT_MBS[`LV_MBY_W-1:0]),
+        .pitch_units     (PITCH_UNITS[6:0]),
+        .ref_base        (start_ref_base),
+        .ref_fenced      (ref_fenced_reg),
+        .fence_active    (fence_active_reg),
+        .partner_progress(partner_progress),
+        .s_win_valid     (s_win_valid),
+        .s_win_ready     (s_win_ready),
+        .s_win_data      (s_win_data),
+        .s_win_entry     (s_win_entry),
+        .s_win_base      (s_win_base),
+        .s_win_offset    (s_win_offset),
+        .s_win_mb_addr   (s_win_mb_addr),
+        .m_ar_valid      (m_ar_valid),
+        .m_ar_ready      (m_ar_ready),
+        .m_ar_addr       (m_ar_addr),
+        .m_ar_slot       (m_ar_slot),
+        .m_ar_tile       (m_ar_tile),
+        .fill_write      (fill_write),
+        .fill_high       (fill_high),
+        .fill_slot       (fill_slot),
+        .fill_data       (fill_data),
+        .rw_valid        (rw_valid),
+        .rw_ready        (rw_ready),
+        .rw_data         (rw_data),
+        .rw_plane        (rw_plane),
+        .rw_first        (rw_first),
+        .rw_last         (rw_last),
+        .rw_mb_last      (rw_mb_last),
+        .rw_frac_x       (rw_frac_x),
+        .rw_frac_y       (rw_frac_y),
+        .rw_blk_x        (rw_blk_x),
+        .rw_blk_y        (rw_blk_y),
+        .rw_width        (rw_width),
+        .req_take        (req_take),
+        .iter_mb_addr_reg(iter_mb_addr),
+        .stall_fence     (stall_fence),
+        .stall_read      (stall_read)
+    );
+
+    // The engine starts a picture only with the fetch's address stage, the
+    // lane's walk, its tag check and its miss queue empty.
+    always @(*) begin
+        if (init_reg && pic_start) begin
+            assume (!s_win_valid);
+            assume (!u_dut.iter_valid_reg);
+            assume (!u_dut.check_valid_reg);
+            assume (u_dut.u_ar_fifo.count_reg == 3'd0);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Tile rule: address, place in the picture and fence
+    // ------------------------------------------------------------------------
+    // A tile is {entry, plane, tile x, tile row}, as the lane tags it.
+    function automatic tile_ok;
+        input [`LV_RT_W-1:0] tile;
+        input [`LV_ADDR_W-1:0] address;
+        reg [`LV_DPB_W-1:0] entry;
+        reg plane;
+        reg [8:0] tile_x;
+        reg [10:0] tile_row;
+        reg [11:0] need;
+        begin
+            entry = tile[24:21];
+            plane = tile[20];
+            tile_x = tile[19:11];
+            tile_row = tile[10:0];
+            need = plane ? {tile_row, 1'b1} : {1'b0, tile_row};
+            tile_ok = ((entry != watched) || (address == watched_base_reg +
+                       (plane ? CHROMA_OFFSET : 0) + {tile_row, 8'd0} + {tile_x, 6'd0}))
+                && (tile_x <= LAST_TILE_X)
+                && (tile_row < (plane ? CHROMA_ROWS : LUMA_ROWS))
+                && (!fence_active_reg || !ref_fenced_reg[entry] ||
+                    ({1'b0, partner_progress} > need));
+        end
+    endfunction
+
+    wire [`LV_RT_W-1:0] check_tile = u_dut.check_tile_reg;
+    wire [`LV_ADDR_W-1:0] check_addr = u_dut.check_addr_reg;
+
+    // F1: every tile leaving the tag check, hit or miss, and every miss
+    // leaving the lane
+    always @(*) begin
+        if (init_reg) begin
+            if (u_dut.check_go) begin
+                f1_check: assert (tile_ok(check_tile, check_addr));
+            end
+            if (m_ar_valid) begin
+                f1_issue: assert (tile_ok(m_ar_tile, m_ar_addr));
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Strengthening invariants for induction
+    // ------------------------------------------------------------------------
+    wire                  iter_plane = u_dut.iter_win_reg[WIN_PLANE];
+    wire [           8:0] iter_first_x = u_dut.iter_win_reg[WIN_TILE_X+:9];
+    wire [           1:0] iter_cols = u_dut.iter_win_reg[WIN_TILE_COLS+:2];
+    wire [          10:0] iter_row1 = u_dut.iter_win_reg[WIN_TILE_ROW1+:11];
+    wire [           9:0] iter_last_x = {1'b0, iter_first_x} + {7'd0, iter_cols} - 10'd1 +
+        ((iter_cols == 2'd0) ? 10'd4 : 10'd0);
+    wire [`LV_DPB_W-1:0] iter_entry = u_dut.iter_entry_reg;
+    wire [10:0] iter_row = u_dut.iter_tile_row_reg;
+    wire [`LV_ADDR_W-1:0] iter_row_want = watched_base_reg + (iter_plane ? CHROMA_OFFSET : 0) +
+        {iter_row, 8'd0};
+
+    always @(*) begin
+        if (init_reg) begin
+            if (u_dut.iter_valid_reg) begin
+                if (iter_entry == watched) begin
+                    i_iter_addr: assert (u_dut.iter_row_addr_reg == iter_row_want);
+                end
+                i_iter_rows: assert (iter_row <= iter_row1);
+                i_iter_limit: assert (iter_row1 < (iter_plane ? CHROMA_ROWS : LUMA_ROWS));
+                i_iter_x: assert (u_dut.iter_tile_x_reg == iter_first_x +
+                                  {7'd0, u_dut.iter_column_reg});
+                i_iter_last: assert (iter_last_x <= LAST_TILE_X);
+                i_iter_cols: assert (iter_cols == 2'd0 || u_dut.iter_column_reg < iter_cols);
+            end
+            if (u_dut.check_valid_reg) begin
+                i_check: assert (tile_ok(check_tile, check_addr));
+            end
+        end
+    end
+
+    // Miss queue entries in order from the read pointer
+    genvar index;
+    generate
+        for (index = 0; index < 4; index = index + 1) begin : g_ar
+            wire [1:0] age = index[1:0] - u_dut.u_ar_fifo.rd_ptr_reg;
+            wire held = ({1'b0, age} < u_dut.u_ar_fifo.count_reg);
+            wire [`LV_RT_W+7+`LV_ADDR_W-1:0] word = u_dut.u_ar_fifo.mem_reg[index];
+
+            always @(*) begin
+                if (init_reg && held) begin
+                    i_ar_entry: assert (tile_ok(word[`LV_ADDR_W+7+:`LV_RT_W],
+                                                word[`LV_ADDR_W-1:0]));
+                end
+            end
+        end
+    endgenerate
+
+    always @(*) begin
+        if (init_reg) begin
+            i_ar_count: assert (u_dut.u_ar_fifo.count_reg <= 3'd4);
+            i_ar_ptr: assert (u_dut.u_ar_fifo.wr_ptr_reg ==
+                              u_dut.u_ar_fifo.rd_ptr_reg + u_dut.u_ar_fifo.count_reg[1:0]);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Reachability of the checked cases
+    // ------------------------------------------------------------------------
+    always @(*) begin
+        if (init_reg) begin
+            c_fenced_miss: cover (m_ar_valid && m_ar_tile[24:21] == watched && fence_active_reg &&
+                                  ref_fenced_reg[watched] && m_ar_tile[20]);
+            c_fence_stall: cover (stall_fence);
+        end
+    end
+
+    // verilator lint_off UNUSEDSIGNAL
+    wire unused = &{1'b0, s_win_ready, m_ar_slot, rw_valid, rw_data, rw_plane, rw_first, rw_last,
+        rw_mb_last, rw_frac_x, rw_frac_y, rw_blk_x, rw_blk_y, rw_width, req_take, iter_mb_addr,
+        stall_fence, stall_read};
+    // verilator lint_on UNUSEDSIGNAL
+endmodule

@@ -1,0 +1,34 @@
+[tasks]
+lane
+reach
+
+[options]
+lane: mode prove
+lane: depth 3
+reach: mode cover
+reach: depth 12
+
+[engines]
+lane: smtbmc yices
+reach: smtbmc yices
+
+[script]
+read_slang -I . --top lv_ref_lane_formal lv_ref_lane_formal.sv lv_ref_lane.v lv_deep_fifo.v lv_fifo.v lv_ram_tp_free.v lv_ref_asm_free.v
+prep -top lv_ref_lane_formal
+flatten
+# Hit or miss, and when a request moves on, is left free: the slot state
+# only decides those.
+cutpoint lv_ref_lane_formal/w:u_dut.miss_room lv_ref_lane_formal/w:u_dut.queue_in_ready lv_ref_lane_formal/w:u_dut.win_in_ready lv_ref_lane_formal/w:u_dut.check_hit
+setundef -undriven -anyseq
+opt_clean
+setundef -anyseq
+opt -fast
+
+[files]
+lv_ref_lane_formal.sv
+lv_ram_tp_free.v
+lv_ref_asm_free.v
+../../rtl/include/lv_defs.vh
+../../rtl/re/motion/lv_ref_lane.v
+../../rtl/re/motion/lv_deep_fifo.v
+../../rtl/common/lv_fifo.v
