@@ -5,9 +5,10 @@
 """Writes the top-level testbench inputs for one stream case of
 dv/tests/cases/PERF_MANIFEST, decoded in context 0 with the default memory
 settings of the testbench and record rings of RING_BYTES (default 64 KB, also
-given as -). The L2 and recompression are on unless bypass is named.
+given as -). The L2 and recompression are on unless bypass is named, and l2
+leaves the L2 on with recompression off.
 
-Usage: perf_host.py CASE OUT_DIR [RING_BYTES [bypass]]
+Usage: perf_host.py CASE OUT_DIR [RING_BYTES [bypass|l2]]
 """
 
 import os
@@ -41,20 +42,21 @@ def read_both(folder=gen_streams.CASES_DIR):
 
 
 def main():
-    if len(sys.argv) not in (3, 4, 5) or (len(sys.argv) == 5 and sys.argv[4] != "bypass"):
+    if len(sys.argv) not in (3, 4, 5) or (len(sys.argv) == 5 and
+                                          sys.argv[4] not in ("bypass", "l2")):
         raise SystemExit(__doc__.strip().splitlines()[-1])
     case, out = sys.argv[1], sys.argv[2]
     ring_bytes = host.RING_BYTES
     if len(sys.argv) >= 4 and sys.argv[3] != "-":
         ring_bytes = int(sys.argv[3])
-    bypass = len(sys.argv) == 5
+    memory = sys.argv[4] if len(sys.argv) == 5 else None
     gen_streams.read_manifest = read_both
     bench = host.Bench()
     scenarios.prepare(bench.add_job(case, 0))
 
     # the steps of the scenarios' run_all, with the ring size given here
     bench.place()
-    bench.global_setup(ring_bytes=ring_bytes, bypass=bypass)
+    bench.global_setup(ring_bytes=ring_bytes, bypass=memory is not None, l2=memory == "l2")
     for job in bench.jobs:
         bench.produce(job)
     for job in bench.jobs:

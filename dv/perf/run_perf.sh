@@ -5,7 +5,8 @@
 # Usage: run_perf.sh [run ...]
 # A run is a case of PERF_MANIFEST, or CASE:BYTES for record rings of BYTES
 # instead of the host model's 64 KB, followed by @one for a build with one
-# engine and @bypass for the L2 and recompression bypassed. The default is
+# engine, @bypass for the L2 and recompression bypassed and @l2 for the L2 on
+# with recompression off. The default is
 # every case, then the CABAC I stream again with 1 MB rings, then the IBBP
 # stream bypassed, on one engine, and on one engine bypassed. At most
 # PERF_JOBS simulations run at once (default 2).
@@ -40,6 +41,7 @@ run_one() {
     [ "$options" = "@$1" ] && options=
     case "$options@" in *@one@*) list=dv/perf/files_one_re.f ;; esac
     case "$options@" in *@bypass@*) bypass=bypass ;; esac
+    case "$options@" in *@l2@*) bypass=l2 ;; esac
     rm -rf "$out"
     mkdir -p "$out"
     if ! python3 dv/perf/perf_host.py "$name" "$out" "$ring" $bypass > "$out/prep.log" 2>&1; then
