@@ -226,6 +226,142 @@ module lv_writeback_formal (
         end
     end
 
+`ifdef LV_FORMAL_BOUNDS
+    // ------------------------------------------------------------------------
+    // One picture per trace
+    // ------------------------------------------------------------------------
+    // A second start would check the bursts of the first picture still in
+    // flight against the second one's buffer, so the induction proof takes
+    // one picture, any geometry within the proof sizes and any base.
+    always @(*) begin
+        if (seen_reg) begin
+            assume (!s_start_valid);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Strengthening invariants: layout, picture registers, open burst and
+    // the burst queue
+    // ------------------------------------------------------------------------
+    function [31:0] align4k;
+        input [31:0] value;
+        begin
+            align4k = (value + 32'd4095) & 32'hFFFF_F000;
+        end
+    endfunction
+
+    wire [ 6:0] segments = width_reg[8:2] + {6'd0, |width_reg[1:0]};
+    wire [ 4:0] lines = width_reg[8:5] + {3'd0, |width_reg[4:0]};
+    wire [15:0] luma_units = segments * height_reg;
+    wire [13:0] header_units = lines * height_reg;
+    wire [17:0] mb_units = width_reg * height_reg;
+    wire [31:0] raw_chroma = align4k({6'd0, luma_units, 10'd0});
+    wire [31:0] comp_luma = align4k(raw_chroma + {7'd0, luma_units, 9'd0});
+    wire [31:0] comp_chroma = align4k(comp_luma + {6'd0, luma_units, 10'd0});
+    wire [31:0] header_luma = align4k(comp_chroma + {7'd0, luma_units, 9'd0});
+    wire [31:0] header_chroma = align4k(header_luma + {9'd0, header_units, 9'd0});
+    wire [31:0] motion = align4k(header_chroma + {10'd0, header_units, 8'd0});
+    wire [31:0] total = motion + {7'd0, mb_units, 7'd0};
+
+    wire [7:0] layout_stages = u_dut.u_layout.valid_reg;
+    wire layout_out = u_dut.u_layout.out_valid;
+    wire [2:0] state = u_dut.state_reg;
+    wire pipe_empty = !u_dut.a_valid_reg && !u_dut.b_valid_reg && !u_dut.open_reg &&
+        (u_dut.u_aw.count_reg == 3'd0);
+    wire [`LV_ADDR_W:0] open_low = {1'b0, u_dut.open_addr_reg};
+    wire [`LV_ADDR_W:0] open_high = open_low + {{(`LV_ADDR_W - 8) {1'b0}},
+        {1'b0, u_dut.open_len_reg} + 4'd1, 5'd0};
+
+    always @(*) begin
+        if (rst_n) begin
+            if (!seen_reg) begin
+                i_idle: assert (state == 3'd0 && pipe_empty && !layout_out &&
+                                layout_stages == 8'd0);
+            end else begin
+                i_base: assert (u_dut.base_reg == base_reg);
+                i_one_layout: assert ((layout_stages & (layout_stages - 8'd1)) == 8'd0);
+                i_size: assert (u_dut.width_reg == width_reg && u_dut.height_reg == height_reg);
+                i_stage1: assert (u_dut.u_layout.luma_units_reg == luma_units &&
+                                  u_dut.u_layout.header_units_reg == header_units &&
+                                  u_dut.u_layout.mbs_reg == mb_units &&
+                                  u_dut.u_layout.tile_pitch == {1'b0, segments, 8'd0} &&
+                                  u_dut.u_layout.header_pitch == {lines, 7'd0});
+                if (layout_stages[7:1] != 7'd0 || layout_out) begin
+                    i_raw_chroma: assert (u_dut.u_layout.raw_chroma_offset == raw_chroma);
+                end
+                if (layout_stages[7:2] != 6'd0 || layout_out) begin
+                    i_comp_luma: assert (u_dut.u_layout.comp_luma_offset == comp_luma);
+                end
+                if (layout_stages[7:3] != 5'd0 || layout_out) begin
+                    i_comp_chroma: assert (u_dut.u_layout.comp_chroma_offset == comp_chroma);
+                end
+                if (layout_stages[7:4] != 4'd0 || layout_out) begin
+                    i_header_luma: assert (u_dut.u_layout.header_luma_offset == header_luma);
+                end
+                if (layout_stages[7:5] != 3'd0 || layout_out) begin
+                    i_header_chroma: assert (u_dut.u_layout.header_chroma_offset == header_chroma);
+                end
+                if (layout_stages[7:6] != 2'd0 || layout_out) begin
+                    i_motion: assert (u_dut.u_layout.motion_offset == motion);
+                end
+                if (layout_stages[7] || layout_out) begin
+                    i_total: assert (u_dut.u_layout.total_bytes == total);
+                end
+                if (state == 3'd1) begin
+                    i_layout: assert (pipe_empty && (layout_out ? layout_stages == 8'h80 :
+                                                     layout_stages != 8'd0));
+                end else begin
+                    i_end: assert (u_dut.end_reg == buffer_low + {9'd0, total});
+                    i_after: assert (layout_out && layout_stages == 8'd0);
+                end
+            end
+            if (u_dut.open_reg) begin
+                i_open: assert (seen_reg && open_low >= buffer_low && open_high <= buffer_high);
+            end
+            i_aw_count: assert (u_dut.u_aw.count_reg <= 3'd4);
+            i_aw_ptr: assert (u_dut.u_aw.wr_ptr_reg ==
+                              u_dut.u_aw.rd_ptr_reg + u_dut.u_aw.count_reg[1:0]);
+        end
+    end
+
+    // The layout's end against the buffer size of the harness, which rounds
+    // the motion section up to 4,096 bytes as well
+    always @(*) begin
+        if (rst_n && seen_reg) begin
+            i_geometry: assert (width_reg >= 1 && width_reg <= MAX_WIDTH_MBS &&
+                                height_reg >= 1 && height_reg <= MAX_HEIGHT_MBS &&
+                                base_reg[11:0] == 12'd0);
+            i_formula: assert (total <= buffer_size);
+        end
+    end
+
+    genvar slot;
+    generate
+        for (slot = 0; slot < 4; slot = slot + 1) begin : g_aw
+            wire [1:0] rank = slot[1:0] - u_dut.u_aw.rd_ptr_reg;
+            wire held = ({1'b0, rank} < u_dut.u_aw.count_reg);
+            wire [`LV_ADDR_W+2:0] word = u_dut.u_aw.mem_reg[slot];
+            wire [`LV_ADDR_W:0] low = {1'b0, word[`LV_ADDR_W-1:0]};
+            wire [`LV_ADDR_W:0] high = low + {{(`LV_ADDR_W - 8) {1'b0}},
+                {1'b0, word[`LV_ADDR_W+:3]} + 4'd1, 5'd0};
+
+            always @(*) begin
+                if (rst_n && held) begin
+                    i_aw_entry: assert (seen_reg && low >= buffer_low && high <= buffer_high);
+                end
+            end
+        end
+    endgenerate
+
+    // Reachability of the fill and of writes in the last section
+    always @(*) begin
+        if (rst_n) begin
+            c_fill_burst: cover (state == 3'd4 && u_dut.advance && u_dut.close);
+            c_motion_burst: cover (m_wb_awvalid && m_wb_awaddr >= base_reg + {8'd0, motion});
+        end
+    end
+`endif
+
 `ifdef LV_FORMAL_PROGRESS
     // ------------------------------------------------------------------------
     // Tile and record streams as deblocking and the MV unit send them

@@ -1,27 +1,28 @@
 [tasks]
 bounds
-bounds_low
+bounds_reach
 progress
 
 [options]
 vcd_sim on
-bounds: mode bmc
-bounds: depth 18
-bounds_low: mode bmc
-bounds_low: depth 19
+bounds: mode prove
+bounds: depth 2
+bounds_reach: mode cover
+bounds_reach: depth 20
 progress: mode prove
 
 [engines]
-bounds: abc bmc3
-bounds_low: abc bmc3
+bounds: smtbmc bitwuzla
+bounds_reach: smtbmc yices
 progress: abc pdr
 
 [script]
-bounds: read_slang -I . --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
-bounds_low: read_slang -I . -D LV_FORMAL_LOW_BASE --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
+bounds: read_slang -I . -D LV_FORMAL_BOUNDS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
+bounds_reach: read_slang -I . -D LV_FORMAL_BOUNDS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
 progress: read_slang -I . -D LV_FORMAL_PROGRESS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
 prep -top lv_writeback_formal
 flatten
+memory_map
 setundef -undriven -anyseq
 opt_clean
 
