@@ -62,7 +62,9 @@ module lv_sched_formal #(
     input wire [   NUM_RE*`LV_CYC_W-1:0] re_done_cycles,
     input wire [NUM_RE*`LV_ERRMAP_W-1:0] re_done_errmap,
     input wire [             NUM_RE-1:0] done_choice,
-    input wire                           inval_choice
+    input wire                           inval_choice,
+    input wire [               `LV_TAG_W-1:0] watch_a,
+    input wire [               `LV_TAG_W-1:0] watch_b
 );
     localparam TAGS = 1 << `LV_TAG_W;
     localparam TAG_W = `LV_TAG_W;
@@ -367,14 +369,156 @@ module lv_sched_formal #(
 `endif
 
 `ifdef LV_FORMAL_ORDER
+    // ------------------------------------------------------------------------
+    // Admission order of a watched pair of tags
+    // ------------------------------------------------------------------------
+    // Tags a and b, fixed over the trace, stand for every pair. earlier_reg
+    // is set when the live picture of a was admitted before that of b.
+    wire [TAG_W-1:0] tag_a;
+    wire [TAG_W-1:0] tag_b;
+    reg  [TAG_W-1:0] tag_a_reg;
+    reg  [TAG_W-1:0] tag_b_reg;
+    reg              earlier_reg;
+
+    assign tag_a = watch_a;
+    assign tag_b = watch_b;
+
+    always @(posedge clk) begin
+        tag_a_reg <= tag_a;
+        tag_b_reg <= tag_b;
+    end
+
     always @(*) begin
-        if (rst_n && fence_write) begin
-            f2_fence_earlier: assert (older_reg[other_tag*TAGS+rd_tag]);
-        end
-        if (rst_n && hold) begin
-            f2_hold_earlier: assert (older_reg[other_tag*TAGS+rd_tag]);
+        assume (tag_a != tag_b);
+        if (init_reg) begin
+            assume (tag_a == tag_a_reg);
+            assume (tag_b == tag_b_reg);
         end
     end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            earlier_reg <= 1'b0;
+        end else if (admit && admit_tag == tag_b) begin
+            earlier_reg <= live_reg[tag_a];
+        end else if (admit && admit_tag == tag_a) begin
+            earlier_reg <= 1'b0;
+        end
+    end
+
+    // F2: a fence or a hold for picture b against the other engine's picture
+    // a only when a was admitted first
+    always @(*) begin
+        if (rst_n && (fence_write || hold) && other_busy && other_tag == tag_a &&
+            rd_tag == tag_b) begin
+            f2_earlier: assert (earlier_reg);
+        end
+    end
+
+    always @(*) begin
+        if (rst_n) begin
+            c_fence: cover (fence_write && other_busy && other_tag == tag_a && rd_tag == tag_b);
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Strengthening invariants: the dispatch queue against the live tags
+    // ------------------------------------------------------------------------
+    wire [TAG_W:0] queued = u_dut.req_count_reg;
+    reg  [TAG_W+2:0] live_count;
+    integer bit_index;
+
+    always @(*) begin
+        live_count = {(TAG_W + 3) {1'b0}};
+        for (bit_index = 0; bit_index < TAGS; bit_index = bit_index + 1) begin
+            live_count = live_count + {{(TAG_W + 2) {1'b0}}, live_reg[bit_index]};
+        end
+    end
+    wire [TAG_W-1:0] queue_head = u_dut.req_head_reg;
+
+    always @(*) begin
+        if (rst_n) begin
+            i_count: assert (queued <= TAGS);
+            i_tail: assert (u_dut.req_tail_reg == queue_head + queued[TAG_W-1:0]);
+            i_busy: assert (busy_reg == u_dut.re_busy_reg);
+            if (u_dut.rd_state_reg != 3'd0) begin
+                i_rd_head: assert (queued != 0 && rd_tag == u_dut.head_tag);
+                if (u_dut.rd_second_reg) begin
+                    i_rd_pair: assert (queued >= 2);
+                end
+            end
+            if (u_dut.rd_scan_reg) begin
+                i_scan: assert (u_dut.rd_state_reg == 3'd4);
+            end
+            if (busy_reg[0] && busy_reg[1]) begin
+                i_engines: assert (tag_reg[0+:TAG_W] != tag_reg[TAG_W+:TAG_W]);
+            end
+
+            // Every live picture is queued or running, which bounds the
+            // queue without a counting argument over distinct tags.
+            i_live_count: assert ({3'd0, queued} + {5'd0, busy_reg[0]} + {5'd0, busy_reg[1]} ==
+                                  live_count);
+        end
+    end
+
+    genvar slot;
+    genvar slot2;
+    genvar engine;
+    generate
+        for (e = 0; e < NUM_RE; e = e + 1) begin : g_engine_tag
+            wire [TAG_W-1:0] engine_tag = tag_reg[e*TAG_W+:TAG_W];
+            always @(*) begin
+                if (rst_n && busy_reg[e]) begin
+                    i_engine_tag: assert (u_dut.re_tag_reg[e*TAG_W+:TAG_W] == engine_tag);
+                    i_engine_live: assert (live_reg[engine_tag]);
+                end
+            end
+        end
+
+        for (slot = 0; slot < TAGS; slot = slot + 1) begin : g_queue
+            wire [TAG_W-1:0] rank = slot[TAG_W-1:0] - queue_head;
+            wire held = ({1'b0, rank} < queued);
+            wire [TAG_W-1:0] tag = u_dut.req_tags_reg[slot*TAG_W+:TAG_W];
+
+            always @(*) begin
+                if (rst_n && held) begin
+                    i_queue_live: assert (live_reg[tag]);
+                end
+            end
+
+            for (engine = 0; engine < NUM_RE; engine = engine + 1) begin : g_busy
+                wire [TAG_W-1:0] engine_tag = tag_reg[engine*TAG_W+:TAG_W];
+
+                always @(*) begin
+                    if (rst_n && held && busy_reg[engine]) begin
+                        i_queue_not_busy: assert (tag != engine_tag);
+                        if (tag == tag_b && engine_tag == tag_a) begin
+                            i_busy_first: assert (earlier_reg);
+                        end
+                    end
+                end
+            end
+
+            for (slot2 = 0; slot2 < TAGS; slot2 = slot2 + 1) begin : g_pair
+                if (slot2 != slot) begin : g_other
+                    wire [TAG_W-1:0] rank2 = slot2[TAG_W-1:0] - queue_head;
+                    wire held2 = ({1'b0, rank2} < queued);
+                    wire [TAG_W-1:0] tag2 = u_dut.req_tags_reg[slot2*TAG_W+:TAG_W];
+
+                    always @(*) begin
+                        if (rst_n && held && held2) begin
+                            if (slot2 > slot) begin
+                                i_queue_unique: assert (tag != tag2);
+                            end
+                            if (tag == tag_a && tag2 == tag_b && rank < rank2) begin
+                                i_queue_order: assert (earlier_reg);
+                            end
+                        end
+                    end
+                end
+            end
+        end
+    endgenerate
 `endif
 
     // ------------------------------------------------------------------------

@@ -1,22 +1,28 @@
 [tasks]
 busy
 order
+order_reach
 bound
 
 [options]
 vcd_sim on
 busy: mode prove
 order: mode prove
+order: depth 2
+order_reach: mode cover
+order_reach: depth 30
 bound: mode prove
 
 [engines]
 busy: abc pdr
-order: abc pdr
+order: smtbmc bitwuzla
+order_reach: smtbmc yices
 bound: abc pdr
 
 [script]
 busy: read_slang -I . -D LV_FORMAL_BUSY --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 order: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+order_reach: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 bound: read_slang -I . -D LV_FORMAL_DISPATCH --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 prep -top lv_sched_formal
 flatten
