@@ -5,6 +5,7 @@
 """Deliberate test bugs.
 
 draw:  add rows to mutants.tsv from lines drawn with shuf across the units
+       (--files and --count draw a further set from the named files only)
 run:   apply each row whose test is active to a copy of the tree and run it
 """
 import argparse
@@ -52,6 +53,11 @@ SKIP_LINE = re.compile(
 # Units with a testbench of their own; the rest wait for the top-level tests.
 UNIT_TESTS = [
     ("rtl/common/", "common"),
+    ("rtl/top/lv_l2", "l2"),
+    ("rtl/re/pixel/lv_rc_", "rc"),
+    ("rtl/re/motion/lv_mvd_dsf", "mvd_dsf"),
+    ("rtl/re/motion/lv_ref_lane", "ref_fetch"),
+    ("rtl/re/motion/lv_mvd_", "top_bframes"),
     ("rtl/ed/cabac/", "cabac"),
     ("rtl/ed/cavlc/", "cavlc"),
     ("rtl/re/motion/lv_inter", "inter"),
@@ -117,13 +123,15 @@ def outside_brackets(code, pattern):
     return None
 
 
-def candidates():
+def candidates(prefixes=None):
     found = []
     for base, _, files in os.walk(os.path.join(ROOT, "rtl")):
         for name in sorted(files):
             if not name.endswith(".v"):
                 continue
             path = os.path.relpath(os.path.join(base, name), ROOT)
+            if prefixes and not any(path.startswith(p) for p in prefixes):
+                continue
             with open(os.path.join(ROOT, path)) as handle:
                 lines = handle.read().split("\n")
             if any("generated" in line.lower() for line in lines[:4]):
@@ -138,13 +146,16 @@ def candidates():
     return found
 
 
-def draw(seed):
+def draw(seed, prefixes=None, count=None):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
-    need = {"control": TOTAL // 2 - sum(r["class"] == "control" for r in rows),
-            "data": TOTAL - TOTAL // 2 - sum(r["class"] == "data" for r in rows)}
+    if prefixes:
+        need = {"control": count // 2, "data": count - count // 2}
+    else:
+        need = {"control": TOTAL // 2 - sum(r["class"] == "control" for r in rows),
+                "data": TOTAL - TOTAL // 2 - sum(r["class"] == "data" for r in rows)}
     next_id = 1 + max([int(r["id"]) for r in rows] or [0])
-    for entry in shuffled(candidates(), seed):
+    for entry in shuffled(candidates(prefixes), seed):
         path, number, kind = entry.rsplit(":", 2)
         if need[kind] <= 0 or (path, number) in taken:
             continue
@@ -269,11 +280,17 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--seed", type=int, default=20261220)
+    draw_cmd.add_argument("--files", nargs="*", default=[],
+                          help="draw only from files whose path starts with one of these")
+    draw_cmd.add_argument("--count", type=int, default=0,
+                          help="rows to add from --files, half of them control")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.seed)
+        if bool(args.files) != bool(args.count):
+            parser.error("--files and --count go together")
+        draw(args.seed, args.files, args.count)
         return 0
     return run(args.ids)
 
