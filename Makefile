@@ -85,8 +85,10 @@ formal:
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy against its test
 # ----------------------------------------------------------------------------
+MUTANTS    ?=
+
 mutants:
-	python3 dv/mutants/mutants.py run
+	python3 dv/mutants/mutants.py run $(MUTANTS)
 
 # ----------------------------------------------------------------------------
 # Performance streams with stage probes (outside CI, several minutes)

@@ -227,7 +227,12 @@ def run_row(row, work):
         return "does not build"
     if "timed out" in log:
         return "wall-clock time-out (not a kill)"
-    return "killed"
+    # Only a seed that ran and failed is a kill. A missing simulator, test or
+    # input is a run that could not be made.
+    if re.search(r"^FAIL \S+ seed \d+ \(exit", log, re.M):
+        return "killed"
+    reason = [text for text in log.split("\n") if text.startswith("FAIL")] or log.strip().split("\n")[-1:]
+    return "could not run: " + (reason[0] if reason else "no output")
 
 
 def run(selected):
