@@ -24,6 +24,10 @@ TOTAL = 30
 MAX_WAIVERS = 2
 # A survivor whose note starts so is listed as a known issue, not waived.
 KNOWN = "known issue:"
+# A survivor whose note starts so must be proved equal to the original by eqy,
+# with the configuration dv/mutants/equiv/MODULE.eqy.
+EQUIVALENT = "equivalent:"
+EQUIV = os.path.join(ROOT, "dv", "mutants", "equiv")
 
 # Fixed list of operators: name, pattern, replacement
 OPERATORS = [
@@ -196,6 +200,38 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+def prove(row, copy):
+    """Equivalence of the mutated module with the original, for each parameter set."""
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    template = os.path.join(EQUIV, module + ".eqy")
+    if not os.path.exists(template):
+        return "equivalence not proved: no %s" % os.path.relpath(template, ROOT)
+    with open(template) as handle:
+        text = handle.read()
+    found = re.search(r"^# sets:(.*)$", text, re.M)
+    sets = [part.split() for part in found.group(1).split("|")] if found else [[]]
+    names = []
+    for number, assignments in enumerate(sets):
+        config = text.replace("@INCLUDE@", os.path.join(ROOT, "rtl", "include"))
+        config = config.replace("@ROOT@", ROOT)
+        config = config.replace("@GOLD@", os.path.join(ROOT, row["file"]))
+        config = config.replace("@GATE@", os.path.join(copy, row["file"]))
+        for assignment in assignments:
+            name, value = assignment.split("=")
+            config = config.replace("@%s@" % name, value)
+        path = os.path.join(copy, "equiv%d.eqy" % number)
+        with open(path, "w") as handle:
+            handle.write(config)
+        proc = subprocess.run(["eqy", "-f", "-d", os.path.join(copy, "equiv%d" % number), path],
+                              capture_output=True, text=True)
+        log = proc.stdout + proc.stderr
+        if proc.returncode != 0 or "Successfully proved designs equivalent" not in log:
+            return "equivalence not proved for %s (see %s)" % (
+                " ".join(assignments) or "defaults", os.path.join(copy, "equiv%d" % number))
+        names.append(" ".join(assignments) or "defaults")
+    return "proved equivalent by eqy (%s)" % ", ".join(names)
+
+
 def run_row(row, work):
     copy = os.path.join(work, "m%s" % row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -217,10 +253,16 @@ def run_row(row, work):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    if row.get("waiver", "").startswith(EQUIVALENT):
+        proof = prove(row, copy)
+        if not proof.startswith("proved"):
+            return proof
     env = dict(os.environ, BUILD=os.path.join(copy, "build"), JOBS="1")
     proc = subprocess.run(["bash", os.path.join(copy, "dv", "run_tests.sh"), row["test"]],
                           env=env, capture_output=True, text=True)
     log = proc.stdout + proc.stderr
+    if proc.returncode == 0 and row.get("waiver", "").startswith(EQUIVALENT):
+        return "survived, " + proof
     if proc.returncode == 0:
         return "SURVIVED"
     if "did not build" in log:
@@ -254,7 +296,8 @@ def run(selected):
     failed = 0
     ran = 0
     known = 0
-    waivers = [r for r in rows if r.get("waiver") and not r["waiver"].startswith(KNOWN)]
+    waivers = [r for r in rows if r.get("waiver") and not r["waiver"].startswith(KNOWN)
+               and not r["waiver"].startswith(EQUIVALENT)]
     for row in todo:
         outcome = outcomes[row["id"]]
         note = row.get("waiver", "")
@@ -270,7 +313,8 @@ def run(selected):
             known += 1
             continue
         ran += 1
-        if outcome != "killed" and not outcome.startswith("survived, waived"):
+        if outcome != "killed" and not outcome.startswith("survived, waived") and \
+                not outcome.startswith("survived, proved equivalent"):
             failed += 1
     if len(waivers) > MAX_WAIVERS:
         print("%d waivers, at most %d allowed" % (len(waivers), MAX_WAIVERS))
