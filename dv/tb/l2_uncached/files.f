@@ -1,0 +1,6 @@
+-F ../../../rtl/common/common.f
++incdir+../../../rtl/include
+../../../rtl/top/lv_l2_bank.v
+../../../rtl/top/lv_l2_port.v
+../../../rtl/top/lv_l2.v
+tb_l2_uncached.sv
