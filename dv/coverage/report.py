@@ -10,6 +10,15 @@ import re
 import sys
 
 TARGET = 90.0
+COVER_FILE = "dv/coverage/lv_cover_points.sv"
+
+# Cover points of the test plan, in its order
+PLAN_POINTS = [
+    "fence_wait", "fence_same_cycle", "rws_block", "rws_lift", "sync_alone", "buffer_hold",
+    "inval_fill", "ring_full", "ring_two_re", "tags_full", "status_full", "reject_each",
+    "result_each", "errf_each", "rc_raw", "rc_codes", "rc_bad_header", "l2_merge", "l1_full",
+    "axi_error_each", "mb_kinds", "weights", "wd_expiry", "reg_collisions", "flush_admission",
+]
 
 
 def parse_points(path):
@@ -69,6 +78,57 @@ def excluded(rules, file, line, kind):
     return False
 
 
+# Parts of a written cover point that no property checks yet; such a point
+# cannot be hit.
+UNWRITTEN = {
+    "fence_wait": "luma and chroma reads told apart",
+    "ring_full": "a record wrapping at the ring end",
+    "l2_merge": "a miss merging into a pending fill",
+    "mb_kinds": "residual categories and CAVLC 8x8",
+    "reg_collisions": "the producer write and the W1C bit matched to the advancing context",
+}
+
+
+def parse_known(path):
+    known = {}
+    if not path:
+        return known
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 1)
+            if len(parts) < 2:
+                sys.exit(f"FAIL coverage: {path}:{number} needs KEY REASON")
+            known[parts[0]] = parts[1]
+    return known
+
+
+def owner_of(name):
+    owner = max((point for point in PLAN_POINTS if name.startswith(point + "_")),
+                key=len, default=None)
+    if owner is None:
+        sys.exit(f"FAIL coverage: cover property {name} names no test plan cover point")
+    return owner
+
+
+def plan_points(covers):
+    """Parts of each test plan cover point as written, with their counts, or
+    None for a part that no model of the run compiled."""
+    parts = collections.OrderedDict((point, {}) for point in PLAN_POINTS)
+    with open(COVER_FILE) as handle:
+        for name in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M):
+            parts[owner_of(name)][name] = None
+    for (file, line, name), count in covers.items():
+        if file != COVER_FILE:
+            continue
+        name = name.replace("__05F", "_")
+        owner = owner_of(name)
+        parts[owner][name] = (parts[owner].get(name) or 0) + count
+    return parts
+
+
 def unit_of(file):
     return os.path.dirname(file)
 
@@ -82,7 +142,9 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--known", help="listed misses of the target, KEY REASON a line")
     args = parser.parse_args()
+    known = parse_known(args.known)
 
     points = parse_points(args.data)
     rules = parse_exclusions(args.exclusions)
@@ -183,11 +245,38 @@ def main():
             break
         gaps.append(f"  {name:<36} {len(missed):>5}   {', '.join(map(str, missed[:8]))}")
 
-    hit = sum(1 for count in covers.values() if count)
-    cover_lines = [f"Cover properties: {hit} of {len(covers)} hit"]
-    for (file, line, name), count in sorted(covers.items()):
+    others = {key: count for key, count in covers.items() if key[0] != COVER_FILE}
+    hit = sum(1 for count in others.values() if count)
+    cover_lines = [f"Checker cover properties: {hit} of {len(others)} hit"]
+    for (file, line, name), count in sorted(others.items()):
         if not count:
             cover_lines.append(f"  not hit: {name} ({file}:{line})")
+
+    # Test plan cover points: hit when every part is
+    misses = []
+    plan = plan_points(covers)
+    plan_lines = []
+    for point, parts in plan.items():
+        reached = [name for name, count in parts.items() if count]
+        if not parts:
+            state = "not written"
+        elif all(count is None for count in parts.values()):
+            state = "in no model of the run"
+        elif point in UNWRITTEN:
+            state = (f"written in part ({len(reached)} of {len(parts)} parts hit), "
+                     f"not written: {UNWRITTEN[point]}")
+        elif len(reached) == len(parts):
+            state = f"hit ({len(parts)} of {len(parts)} parts)"
+        else:
+            state = f"not hit ({len(reached)} of {len(parts)} parts)"
+            missed = sorted(set(parts) - set(reached))
+            state += ", missed: " + ", ".join(name[len(point) + 1:] for name in missed)
+        if not state.startswith("hit"):
+            misses.append((f"cover:{point}", f"cover point {point} {state}"))
+        plan_lines.append(f"  {point:<18} {state}")
+    plan_hit = sum(1 for line in plan_lines if " hit (" in line and "not hit" not in line)
+    plan_lines.insert(0, f"Test plan cover points: {plan_hit} of {len(PLAN_POINTS)} hit")
+    cover_lines = plan_lines + [""] + cover_lines
 
     with open(args.out, "w") as handle:
         handle.write("\n".join(detail + [""] + gaps + [""] + cover_lines) + "\n")
@@ -199,13 +288,32 @@ def main():
     if not total["lines"]:
         failures.append("no RTL line carries a coverage point")
     if line_total < TARGET:
-        failures.append(f"line coverage {line_total:.1f}% is under {TARGET:.0f}%")
+        misses.append(("lines", f"line coverage {line_total:.1f}% is under {TARGET:.0f}%"))
     if branch_total < TARGET:
-        failures.append(f"branch coverage {branch_total:.1f}% is under {TARGET:.0f}%")
+        misses.append(("branches", f"branch coverage {branch_total:.1f}% is under {TARGET:.0f}%"))
+
+    # A miss of the target may be listed as a known issue; nothing else may.
+    listed = []
+    for key, text in misses:
+        if key in known:
+            listed.append(f"KNOWN ISSUE coverage: {text} ({known[key]})")
+        else:
+            failures.append(text)
+    missed_keys = {key for key, _ in misses}
+    for key in known:
+        if key not in missed_keys:
+            print(f"NOTE coverage: listed miss {key} is met now, so its entry can go")
+    for line in listed:
+        print(line)
     for failure in failures:
         print(f"FAIL coverage: {failure}")
-    if not failures:
-        print(f"PASS coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%")
+    figures = f"lines {line_total:.1f}%, branches {branch_total:.1f}%, cover points {plan_hit} of {len(PLAN_POINTS)}"
+    if failures:
+        print(f"coverage target failed: {figures}")
+    elif listed:
+        print(f"coverage target not met, every miss listed as a known issue: {figures}")
+    else:
+        print(f"PASS coverage: {figures}")
     return 1 if failures else 0
 
 

@@ -1,0 +1,535 @@
+// ============================================================================
+// lv_cover_points.sv : test plan cover points for the coverage run
+// ============================================================================
+// Each property name starts with its cover point, which is hit when all are.
+
+`include "lv_defs.vh"
+
+// ----------------------------------------------------------------------------
+// Scheduler: fences, rings, status words, watchdogs, flush
+// ----------------------------------------------------------------------------
+module lv_cover_sched #(
+    parameter NUM_ED  = 4,
+    parameter NUM_RE  = 2,
+    parameter NUM_CTX = 32
+) (
+    input wire                               clk,
+    input wire                               rst_n,
+    input wire [                NUM_CTX-1:0] ctx_flush,
+    input wire                               m_desc_arvalid,
+    input wire                               m_desc_arready,
+    input wire                               m_desc_rvalid,
+    input wire                               m_desc_rready,
+    input wire                               m_desc_rlast,
+    input wire [             `LV_RESP_W-1:0] m_desc_rresp,
+    input wire                               m_stat_wvalid,
+    input wire                               m_stat_wready,
+    input wire                               m_stat_wlast,
+    input wire [             `LV_MEM_DW-1:0] m_stat_wdata,
+    input wire                               m_stat_bvalid,
+    input wire                               m_stat_bready,
+    input wire [             `LV_RESP_W-1:0] m_stat_bresp,
+    input wire [                 NUM_ED-1:0] ed_done_valid,
+    input wire [                 NUM_ED-1:0] ed_done_ready,
+    input wire [                 NUM_ED-1:0] ed_done_timeout,
+    input wire [                 NUM_ED-1:0] ring_room,
+    input wire [                 NUM_RE-1:0] re_start_valid,
+    input wire [                 NUM_RE-1:0] re_start_ready,
+    input wire [               `LV_ED_W-1:0] re_start_ring,
+    input wire                               re_start_fence_active,
+    input wire [                 NUM_RE-1:0] re_done_valid,
+    input wire [                 NUM_RE-1:0] re_done_ready,
+    input wire [  NUM_RE*`LV_FLAGS_W-1:0]    re_done_flags,
+    input wire [                 NUM_RE-1:0] re_busy
+);
+
+    wire [NUM_RE-1:0] start_take = re_start_valid & re_start_ready;
+    wire [NUM_RE-1:0] done_take = re_done_valid & re_done_ready;
+
+    // Status entry words 0 and 1 on the first beat of each entry
+    reg first_beat_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            first_beat_reg <= 1'b1;
+        end else if (m_stat_wvalid && m_stat_wready) begin
+            first_beat_reg <= m_stat_wlast;
+        end
+    end
+
+    wire       entry = m_stat_wvalid && m_stat_wready && first_beat_reg;
+    wire [7:0] result = m_stat_wdata[23:16];
+    wire [7:0] reject = m_stat_wdata[31:24];
+    wire [15:0] flags = m_stat_wdata[47:32];
+
+    // Descriptor reads outstanding
+    reg [7:0] desc_open_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            desc_open_reg <= 8'd0;
+        end else begin
+            desc_open_reg <= desc_open_reg + {7'd0, m_desc_arvalid && m_desc_arready}
+                - {7'd0, m_desc_rvalid && m_desc_rready && m_desc_rlast};
+        end
+    end
+
+    // Ring of each RE's picture
+    reg [`LV_ED_W-1:0] ring_reg[NUM_RE];
+
+    always @(posedge clk) begin
+        for (int i = 0; i < NUM_RE; i++) begin
+            if (start_take[i]) ring_reg[i] <= re_start_ring;
+        end
+    end
+
+    // Result codes, reject reasons and error flags
+    result_each_decoded: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_DECODED));
+    result_each_concealed: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_CONCEALED));
+    result_each_rejected: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED));
+    result_each_timeout: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_TIMEOUT));
+    result_each_flushed: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_FLUSHED));
+    reject_each_magic: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_MAGIC));
+    reject_each_geometry: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_GEOMETRY));
+    reject_each_unsupported: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_UNSUPPORTED));
+    reject_each_field_range: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_FIELD_RANGE));
+    reject_each_out_slot: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_OUT_SLOT));
+    reject_each_out_align: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_OUT_ALIGN));
+    reject_each_ref_invalid: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_REF_INVALID));
+    reject_each_ref_self: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_REF_SELF));
+    reject_each_dpb_count: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_DPB_COUNT));
+    reject_each_bitstream: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_BITSTREAM));
+    reject_each_conceal_ref: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_CONCEAL_REF));
+    reject_each_axi: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && (result == `LV_RESULT_REJECTED) && (reject == `LV_REJ_AXI));
+    errf_each_slice_hdr: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_SLICE_HDR]);
+    errf_each_entropy: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_ENTROPY]);
+    errf_each_overrun: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_OVERRUN]);
+    errf_each_mb_order: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_MB_ORDER]);
+    errf_each_record: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_RECORD]);
+    errf_each_axi: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_AXI]);
+    errf_each_wd_ed: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_WD_ED]);
+    errf_each_wd_re: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_WD_RE]);
+    errf_each_wr_bounds: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_WR_BOUNDS]);
+    errf_each_decomp: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_DECOMP]);
+    errf_each_ref_error: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_REF_ERROR]);
+    errf_each_missing_mb: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_MISSING_MB]);
+    errf_each_ring_len: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_RING_LEN]);
+    errf_each_no_slice: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_NO_SLICE]);
+    errf_each_pps_id: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_PPS_ID]);
+    errf_each_colocated: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_COLOCATED]);
+
+    generate
+        if (NUM_RE > 1) begin : g_pair
+            fence_same_cycle_start_at_done: cover property (@(posedge clk) disable iff (!rst_n)
+                (start_take[0] && done_take[1]) || (start_take[1] && done_take[0]));
+            fence_same_cycle_fenced_start_at_done: cover property (@(posedge clk)
+                disable iff (!rst_n)
+                re_start_fence_active && ((start_take[0] && done_take[1]) ||
+                                          (start_take[1] && done_take[0])));
+            ring_two_re_both: cover property (@(posedge clk) disable iff (!rst_n)
+                (re_busy[1:0] == 2'b11) && (ring_reg[0] == ring_reg[1]));
+        end
+    endgenerate
+
+    ring_full_no_room: cover property (@(posedge clk) disable iff (!rst_n)
+        ~&ring_room);
+    wd_expiry_ed: cover property (@(posedge clk) disable iff (!rst_n)
+        |(ed_done_valid & ed_done_ready & ed_done_timeout));
+    wd_expiry_re: cover property (@(posedge clk) disable iff (!rst_n)
+        entry && flags[`LV_ERRF_WD_RE]);
+    flush_admission_desc_open: cover property (@(posedge clk) disable iff (!rst_n)
+        (|ctx_flush) && (desc_open_reg != 8'd0));
+    axi_error_each_descriptor: cover property (@(posedge clk) disable iff (!rst_n)
+        m_desc_rvalid && m_desc_rready && (m_desc_rresp != `LV_RESP_OKAY));
+    axi_error_each_status: cover property (@(posedge clk) disable iff (!rst_n)
+        m_stat_bvalid && m_stat_bready && (m_stat_bresp != `LV_RESP_OKAY));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// L2: RWS block, invalidation during fills, fills outstanding
+// ----------------------------------------------------------------------------
+module lv_cover_l2 #(
+    parameter NP = 2
+) (
+    input wire          clk,
+    input wire          rst_n,
+    input wire [NP-1:0] rws_block,
+    input wire          l2_inval_valid,
+    input wire          l2_inval_ready,
+    input wire          m_arvalid,
+    input wire          m_arready,
+    input wire          m_rvalid,
+    input wire          m_rready,
+    input wire          m_rlast
+);
+
+    reg [7:0] fills_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fills_reg <= 8'd0;
+        end else begin
+            fills_reg <= fills_reg + {7'd0, m_arvalid && m_arready}
+                - {7'd0, m_rvalid && m_rready && m_rlast};
+        end
+    end
+
+    rws_block_held: cover property (@(posedge clk) disable iff (!rst_n) |rws_block);
+    inval_fill_waits: cover property (@(posedge clk) disable iff (!rst_n)
+        l2_inval_valid && !l2_inval_ready && (fills_reg != 8'd0));
+    l2_merge_outstanding_48: cover property (@(posedge clk) disable iff (!rst_n)
+        fills_reg == 8'd48);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Reference fetch: fences, L1 misses, abort, errors, partition jobs
+// ----------------------------------------------------------------------------
+module lv_cover_ref_fetch (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  abort_request,
+    input wire                  s_job_valid,
+    input wire                  s_job_ready,
+    input wire [           1:0] s_job_pred,
+    input wire [           1:0] s_job_width,
+    input wire [           1:0] s_job_height,
+    input wire                  m_ref_arvalid,
+    input wire                  m_ref_arready,
+    input wire                  m_ref_rvalid,
+    input wire                  m_ref_rready,
+    input wire                  m_ref_rlast,
+    input wire [`LV_RESP_W-1:0] m_ref_rresp,
+    input wire                  stall_fence
+);
+
+    reg [7:0] misses_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            misses_reg <= 8'd0;
+        end else begin
+            misses_reg <= misses_reg + {7'd0, m_ref_arvalid && m_ref_arready}
+                - {7'd0, m_ref_rvalid && m_ref_rready && m_ref_rlast};
+        end
+    end
+
+    wire job = s_job_valid && s_job_ready;
+
+    // Partition shapes and lists
+    mb_kinds_shape_16x16: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_width == 2'd2) && (s_job_height == 2'd2));
+    mb_kinds_shape_16x8: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_width == 2'd2) && (s_job_height == 2'd1));
+    mb_kinds_shape_8x16: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_width == 2'd1) && (s_job_height == 2'd2));
+    mb_kinds_shape_8x8: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_width == 2'd1) && (s_job_height == 2'd1));
+    mb_kinds_shape_8x4: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_width == 2'd1) && (s_job_height == 2'd0));
+    mb_kinds_shape_4x8: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_width == 2'd0) && (s_job_height == 2'd1));
+    mb_kinds_shape_4x4: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_width == 2'd0) && (s_job_height == 2'd0));
+    mb_kinds_pred_l0: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_pred == 2'd1));
+    mb_kinds_pred_l1: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_pred == 2'd2));
+    mb_kinds_pred_bi: cover property (@(posedge clk) disable iff (!rst_n)
+        job && (s_job_pred == 2'd3));
+
+    fence_wait_pixel: cover property (@(posedge clk) disable iff (!rst_n) stall_fence);
+    l1_full_misses_64: cover property (@(posedge clk) disable iff (!rst_n)
+        misses_reg == 8'd64);
+    wd_expiry_abort_outstanding: cover property (@(posedge clk) disable iff (!rst_n)
+        abort_request && (misses_reg != 8'd0));
+    axi_error_each_reference: cover property (@(posedge clk) disable iff (!rst_n)
+        m_ref_rvalid && m_ref_rready && (m_ref_rresp != `LV_RESP_OKAY));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Co-located reads
+// ----------------------------------------------------------------------------
+module lv_cover_mvd_col (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  m_col_rvalid,
+    input wire [`LV_RESP_W-1:0] m_col_rresp,
+    input wire                  stall_fence
+);
+
+    fence_wait_colocated: cover property (@(posedge clk) disable iff (!rst_n) stall_fence);
+    axi_error_each_colocated: cover property (@(posedge clk) disable iff (!rst_n)
+        m_col_rvalid && (m_col_rresp != `LV_RESP_OKAY));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Engine: record, write-back and compressed write errors
+// ----------------------------------------------------------------------------
+module lv_cover_engine (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  m_rec_rvalid,
+    input wire [`LV_RESP_W-1:0] m_rec_rresp,
+    input wire                  m_wb_bvalid,
+    input wire [`LV_RESP_W-1:0] m_wb_bresp,
+    input wire                  m_rc_bvalid,
+    input wire [`LV_RESP_W-1:0] m_rc_bresp
+);
+
+    axi_error_each_record_read: cover property (@(posedge clk) disable iff (!rst_n)
+        m_rec_rvalid && (m_rec_rresp != `LV_RESP_OKAY));
+    axi_error_each_write_back: cover property (@(posedge clk) disable iff (!rst_n)
+        m_wb_bvalid && (m_wb_bresp != `LV_RESP_OKAY));
+    axi_error_each_compressed_write: cover property (@(posedge clk) disable iff (!rst_n)
+        m_rc_bvalid && (m_rc_bresp != `LV_RESP_OKAY));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Entropy decoder: bitstream and record write errors
+// ----------------------------------------------------------------------------
+module lv_cover_ed (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  m_bs_rvalid,
+    input wire [`LV_RESP_W-1:0] m_bs_rresp,
+    input wire                  m_rec_bvalid,
+    input wire [`LV_RESP_W-1:0] m_rec_bresp
+);
+
+    axi_error_each_bitstream: cover property (@(posedge clk) disable iff (!rst_n)
+        m_bs_rvalid && (m_bs_rresp != `LV_RESP_OKAY));
+    axi_error_each_record_write: cover property (@(posedge clk) disable iff (!rst_n)
+        m_rec_bvalid && (m_rec_bresp != `LV_RESP_OKAY));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Decompressor: rejected header
+// ----------------------------------------------------------------------------
+module lv_cover_rc_decomp (
+    input wire clk,
+    input wire rst_n,
+    input wire decomp_error
+);
+
+    rc_bad_header_rejected: cover property (@(posedge clk) disable iff (!rst_n) decomp_error);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// MB information at the inverse transform: kinds and 8x8 transforms
+// ----------------------------------------------------------------------------
+module lv_cover_iqit (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  s_mbi_valid,
+    input wire                  s_mbi_ready,
+    input wire [`LV_MBI_W-1:0]  s_mbi_data
+);
+
+    wire       mb = s_mbi_valid && s_mbi_ready;
+    wire [3:0] kind = s_mbi_data[`LV_MBI_KIND];
+
+    mb_kinds_kind_i_nxn: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_I_NXN) && !s_mbi_data[`LV_MBI_CONCEAL]);
+    mb_kinds_kind_i_16x16: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_I_16X16) && !s_mbi_data[`LV_MBI_CONCEAL]);
+    mb_kinds_kind_i_pcm: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_I_PCM) && !s_mbi_data[`LV_MBI_CONCEAL]);
+    mb_kinds_kind_p: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_P) && !s_mbi_data[`LV_MBI_CONCEAL]);
+    mb_kinds_kind_b: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_B) && !s_mbi_data[`LV_MBI_CONCEAL]);
+    mb_kinds_kind_p_skip: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_P_SKIP) && !s_mbi_data[`LV_MBI_CONCEAL]);
+    mb_kinds_kind_b_skip: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_B_SKIP) && !s_mbi_data[`LV_MBI_CONCEAL]);
+    mb_kinds_kind_b_direct: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_B_DIRECT) && !s_mbi_data[`LV_MBI_CONCEAL]);
+
+    mb_kinds_intra_8x8: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && (kind == `LV_KIND_I_NXN) && s_mbi_data[`LV_MBI_T8X8]);
+    mb_kinds_inter_8x8: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && ((kind == `LV_KIND_P) || (kind == `LV_KIND_B)) && s_mbi_data[`LV_MBI_T8X8]);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Weighting modes and direct prediction
+// ----------------------------------------------------------------------------
+module lv_cover_mvd_weight (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       in_valid,
+    input wire [1:0] in_pred,
+    input wire [1:0] wmode
+);
+
+    wire bi = in_valid && (in_pred == `LV_PRED_BI);
+
+    weights_default: cover property (@(posedge clk) disable iff (!rst_n)
+        bi && (wmode == `LV_WMODE_DEFAULT));
+    weights_explicit: cover property (@(posedge clk) disable iff (!rst_n)
+        bi && (wmode == `LV_WMODE_EXPLICIT));
+    weights_implicit: cover property (@(posedge clk) disable iff (!rst_n)
+        bi && (wmode == `LV_WMODE_IMPLICIT));
+
+endmodule
+
+module lv_cover_mvd_direct (
+    input wire clk,
+    input wire rst_n,
+    input wire start,
+    input wire spatial
+);
+
+    weights_spatial_direct: cover property (@(posedge clk) disable iff (!rst_n)
+        start && spatial);
+    weights_temporal_direct: cover property (@(posedge clk) disable iff (!rst_n)
+        start && !spatial);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Registers: collisions and the first cycle after reset
+// ----------------------------------------------------------------------------
+module lv_cover_regs (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire [`LV_AXIL_AW-1:0] s_axil_awaddr,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire        s_axil_arvalid,
+    input wire        s_axil_arready,
+    input wire [`LV_AXIL_AW-1:0] s_axil_araddr,
+    input wire        cons_adv_valid,
+    input wire        stat_adv_valid
+);
+
+    localparam [`LV_AXIL_AW-1:0] CTX_PENDING = `LV_AXIL_AW'h0024;
+
+    reg reset_seen_reg;
+
+    always @(posedge clk) reset_seen_reg <= !rst_n;
+
+    wire write = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready;
+    wire read = s_axil_arvalid && s_axil_arready;
+
+    reg_collisions_w1c_set_and_clear: cover property (@(posedge clk) disable iff (!rst_n)
+        write && (s_axil_awaddr == CTX_PENDING) && stat_adv_valid);
+    reg_collisions_write_at_consumer_advance: cover property (@(posedge clk)
+        disable iff (!rst_n)
+        write && cons_adv_valid);
+    reg_collisions_read_and_write: cover property (@(posedge clk) disable iff (!rst_n)
+        write && read && (s_axil_awaddr[`LV_AXIL_AW-1:2] == s_axil_araddr[`LV_AXIL_AW-1:2]));
+    reg_collisions_first_cycle: cover property (@(posedge clk)
+        rst_n && reset_seen_reg && (s_axil_arvalid || s_axil_awvalid));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// RWS lift by reason, from both engines of the core
+// ----------------------------------------------------------------------------
+module lv_cover_rws #(
+    parameter NUM_RE = 2
+) (
+    input wire clk,
+    input wire rst_n
+);
+
+    generate
+        if (NUM_RE > 1) begin : g_pair
+            wire [1:0] block = {g_re[1].u_engine.rws_block, g_re[0].u_engine.rws_block};
+            wire [1:0] other = {g_re[1].u_engine.rws_other_stall,
+                                g_re[0].u_engine.rws_other_stall};
+            wire [1:0] rec = {g_re[1].u_engine.stall_rec, g_re[0].u_engine.stall_rec};
+            wire [1:0] write = {g_re[1].u_engine.stall_write, g_re[0].u_engine.stall_write};
+            wire [1:0] fence = {g_re[1].u_engine.stall_fence, g_re[0].u_engine.stall_fence};
+            wire [1:0] done = {g_re[1].u_engine.m_done_valid, g_re[0].u_engine.m_done_valid};
+            reg  [1:0] block_reg;
+            reg  [1:0] done_reg;
+
+            always @(posedge clk) begin
+                block_reg <= block;
+                done_reg  <= done;
+            end
+
+            // Engine i lifted while engine 1-i stalls for the reason
+            wire [1:0] lifted = block_reg & ~block;
+            wire [1:0] cause_rec = {other[0] & rec[0], other[1] & rec[1]};
+            wire [1:0] cause_write = {other[0] & write[0], other[1] & write[1]};
+            wire [1:0] cause_fence = {other[0] & fence[0], other[1] & fence[1]};
+            wire [1:0] cause_end = {done[0] | done_reg[0], done[1] | done_reg[1]};
+
+            rws_lift_record_ring: cover property (@(posedge clk) disable iff (!rst_n)
+                |(lifted & cause_rec));
+            rws_lift_write_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
+                |(lifted & cause_write));
+            rws_lift_fence: cover property (@(posedge clk) disable iff (!rst_n)
+                |(lifted & cause_fence));
+            rws_lift_end_of_picture: cover property (@(posedge clk) disable iff (!rst_n)
+                |(lifted & cause_end));
+        end
+    endgenerate
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Binds
+// ----------------------------------------------------------------------------
+bind lv_sched lv_cover_sched #(
+    .NUM_ED (NUM_ED),
+    .NUM_RE (NUM_RE),
+    .NUM_CTX(NUM_CTX)
+) u_lv_cover_sched (.*);
+bind lv_l2 lv_cover_l2 #(.NP(NP)) u_lv_cover_l2 (.*);
+bind lv_ref_fetch lv_cover_ref_fetch u_lv_cover_ref_fetch (.*);
+bind lv_mvd_col lv_cover_mvd_col u_lv_cover_mvd_col (.*);
+bind lv_engine lv_cover_engine u_lv_cover_engine (.*);
+bind lv_ed lv_cover_ed u_lv_cover_ed (.*);
+bind lv_rc_decomp lv_cover_rc_decomp u_lv_cover_rc_decomp (.*);
+bind lv_iqit lv_cover_iqit u_lv_cover_iqit (.*);
+bind lv_mvd_weight lv_cover_mvd_weight u_lv_cover_mvd_weight (.*);
+bind lv_mvd_direct lv_cover_mvd_direct u_lv_cover_mvd_direct (.*);
+bind lv_regs lv_cover_regs u_lv_cover_regs (.*);
+bind lv_vdec_core lv_cover_rws #(.NUM_RE(NUM_RE)) u_lv_cover_rws (.*);
