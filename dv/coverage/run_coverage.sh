@@ -15,13 +15,11 @@ mkdir -p "$cov"
 # ----------------------------------------------------------------------------
 # Test set
 # ----------------------------------------------------------------------------
-# Tests with a KNOWN_ISSUE file fail in the simulator too and are left out,
-# and the list of them is printed with the figures.
+# Every test with a file list runs. Tests with a KNOWN_ISSUE file fail in the
+# simulator too and are left out, and the list of them is printed with the
+# figures.
 tests=() known=()
-for t in common cabac cavlc inter deblock; do tests+=("$t"); done
-for f in dv/tb/top_*/files.f dv/tb/err_*/files.f dv/tb/reset_*/files.f \
-         dv/tb/random_state/files.f; do
-    [ -f "$f" ] || continue
+for f in dv/tb/*/files.f; do
     t=$(basename "$(dirname "$f")")
     if [ -f "dv/tb/$t/KNOWN_ISSUE" ]; then known+=("$t"); else tests+=("$t"); fi
 done
@@ -32,10 +30,16 @@ done
 # ----------------------------------------------------------------------------
 # Testbenches whose file list and top module differ only by the test name
 # share one model, because the prep inputs alone steer them. Comments are
-# ignored in the comparison.
-declare -A model_of=() first_of=()
+# ignored in the comparison. The tests of dv/coverage/shared run on the model
+# named there, whose design and stimulus are the same.
+declare -A model_of=() first_of=() shared=()
+while read -r t m _; do
+    case "$t" in ''|\#*) continue ;; esac
+    shared[$t]=$m
+done < dv/coverage/shared
 models=()
 for t in "${tests[@]}"; do
+    [ -n "${shared[$t]:-}" ] && continue
     key=$(cat "dv/tb/$t/files.f" "dv/tb/$t/tb_$t.sv" 2>/dev/null \
           | sed -e 's#//.*##' -e "s/$t/NAME/g" -e '/^[[:space:]]*$/d' | md5sum | cut -c1-12)
     if [ -z "${first_of[$key]:-}" ]; then
@@ -44,6 +48,14 @@ for t in "${tests[@]}"; do
     fi
     model_of[$t]=${first_of[$key]}
 done
+for t in "${tests[@]}"; do
+    [ -n "${shared[$t]:-}" ] || continue
+    model_of[$t]=${model_of[${shared[$t]}]:-}
+    if [ -z "${model_of[$t]}" ]; then
+        echo "FAIL coverage: $t runs on the model of ${shared[$t]}, which is not in the run"
+        exit 1
+    fi
+done
 
 # The initialisation code is compiled without optimisation, because gcc
 # takes over ten minutes on it at -O1 and it runs once.
@@ -51,34 +63,44 @@ VFLAGS=(--binary --timing --coverage-line --coverage-user -Wno-fatal
         --x-assign fast --x-initial unique
         -MAKEFLAGS "OPT_FAST=${COV_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
+# Models of the whole design also carry the cover points of the test plan.
 build_one() {
-    local t=$1 threads=$2 obj=$cov/obj-$1
+    local t=$1 threads=$2 obj=$cov/obj-$1 extra=()
     mkdir -p "$obj"
     if [ ! -f "dv/tb/$t/files.f" ]; then
         echo "FAIL $t: no such test" > "$obj/build.result"; return
     fi
+    is_large "$t" && extra=(dv/coverage/lv_cover_points.sv)
     if "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$threads" -F "dv/tb/$t/files.f" \
-           --top-module "tb_$t" -Mdir "$obj" > "$obj/build.log" 2>&1 && [ -x "$obj/Vtb_$t" ]; then
+           "${extra[@]+"${extra[@]}"}" --top-module "tb_$t" -Mdir "$obj" \
+           > "$obj/build.log" 2>&1 && [ -x "$obj/Vtb_$t" ]; then
         echo ok > "$obj/build.result"
     else
         echo "FAIL $t: did not build under Verilator (see $obj/build.log)" > "$obj/build.result"
     fi
 }
 
-# Models of the whole design compile two files at a time in one lane, and
-# the unit models one at a time in the other, to stay within three jobs.
+# Models of the whole design compile with all jobs but one in one lane, and
+# the unit models one at a time in the other. The tests of a model start as
+# soon as it is built, on the jobs that no lane holds.
+is_large() {
+    grep -q 'lv_vdec_\(full\|edge\)\.f' "dv/tb/$1/files.f" 2>/dev/null
+}
+
 large=() small=()
 for m in "${models[@]}"; do
-    if grep -q 'lv_vdec_\(full\|edge\)\.f' "dv/tb/$m/files.f" 2>/dev/null; then
+    rm -f "$cov/obj-$m/build.result"
+    if is_large "$m"; then
         large+=("$m")
     else
         small+=("$m")
     fi
 done
-{ for m in "${large[@]+"${large[@]}"}"; do build_one "$m" $((jobs > 1 ? jobs - 1 : 1)); done; } &
+large_threads=$((jobs > 1 ? jobs - 1 : 1))
+{ for m in "${large[@]+"${large[@]}"}"; do build_one "$m" $large_threads; done; } &
+large_pid=$!
 { for m in "${small[@]+"${small[@]}"}"; do build_one "$m" 1; done; } &
-wait
-echo "built ${#models[@]} models for ${#tests[@]} tests in $(( $(date +%s) - start )) s"
+small_pid=$!
 
 # ----------------------------------------------------------------------------
 # Runs, with the prep inputs, seeds and plusargs of run_tests.sh
@@ -122,16 +144,31 @@ run_one() {
     } > "$out/result" 2>&1
 }
 
-pool() {
-    local fn=$1 t; shift
-    for t in "$@"; do
-        while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-        "$fn" "$t" &
+# Dispatch each test once its model is built and a job is free
+pending=("${tests[@]}") runs=()
+while [ ${#pending[@]} -gt 0 ]; do
+    busy=0
+    kill -0 $large_pid 2> /dev/null && busy=$((busy + large_threads))
+    kill -0 $small_pid 2> /dev/null && busy=$((busy + 1))
+    alive=()
+    for pid in "${runs[@]+"${runs[@]}"}"; do
+        kill -0 "$pid" 2> /dev/null && alive+=("$pid")
     done
-    wait
-}
-
-pool run_one "${tests[@]}"
+    runs=("${alive[@]+"${alive[@]}"}")
+    later=()
+    for t in "${pending[@]}"; do
+        if [ -f "$cov/obj-${model_of[$t]}/build.result" ] && [ $((busy + ${#runs[@]})) -lt "$jobs" ]; then
+            run_one "$t" &
+            runs+=($!)
+        else
+            later+=("$t")
+        fi
+    done
+    pending=("${later[@]+"${later[@]}"}")
+    [ ${#pending[@]} -gt 0 ] && sleep 5
+done
+wait
+echo "built ${#models[@]} models and ran ${#tests[@]} tests in $(( $(date +%s) - start )) s"
 
 # ----------------------------------------------------------------------------
 # Verdicts and merge
@@ -161,6 +198,7 @@ else
 fi
 if [ $rc -eq 0 ]; then
     python3 dv/coverage/report.py --data "$cov/merged.dat" --exclusions dv/coverage/exclusions \
+        --known dv/coverage/known_misses \
         --out "$cov/report.txt" || rc=1
 fi
 echo "coverage run took $(( $(date +%s) - start )) s"
