@@ -115,6 +115,21 @@ interface specification.
      - The rc testbench's picture and damaged image from its generator, read tile by tile in a shuffled order through an L2 model of 40-cycle latency and 70% ready: compressed with damage against the format model's segment decoder (27 bad tiles, counted on decomp_error), raw through an entry without a compressed copy, and raw with CTRL_RC_EN clear. Every L2 read must stay in its 256-byte block and in the buffer. The SVA twin of F4 runs 400 random tiles through four row coders and decoders
      - make test-rc_decomp
      - Passes. 4.3 cycles a tile with every channel ready and 10-cycle latency, including the pipeline's start and end
+   * - rc_row_enc
+     - lv_rc_row_enc
+     - 4,000 rows on two seeds, flat, ramps, small and full noise and alternating 0 and 255, with random gaps between rows. Each row's ``k`` and length in bits must follow the row code rule, the shortest ``k`` and the smallest on a tie (Lobby-VDEC Interface Specification, section 6.1), one output must leave per row in order, and none may leave in the 40 cycles after reset before the first row.
+     - make test-rc_row_enc
+     - Passes
+   * - rc_comp_idle
+     - lv_rc_comp
+     - The ``idle`` output at a 4-MB-wide picture with OKAY responses four cycles late: high after start, low for 200 cycles while one tile of a four-tile segment is held, high again once every burst of the completed segment has its response and ``done_tiles`` adds up to 4, and low while a second segment is incomplete until ``flush`` drops it, with no write for it.
+     - make test-rc_comp_idle
+     - Passes
+   * - l2_uncached
+     - lv_l2
+     - A picture on engine 0 with CTRL_L2_EN clear, whose four reads pass through, then a picture with it set that reads five blocks of one set at a 300-cycle memory latency. The first four allocate the four ways, so the fifth finds every way held and must reach the fabric as one burst with the uncached local ID 2 (Lobby-VDEC Unit Interfaces, section 4.5). Every read must return its sector with OKAY, in order, within 20,000 cycles.
+     - make test-l2_uncached
+     - Passes
    * - l2
      - lv_l2
      - Phases of sector requests from two ports, each with the fabric bursts that the L2 model (``dv/model/l2model.py``) predicts: cold misses, every sector of eight blocks within one latency (merges), back-to-back misses to one line from one port and from both, hits, the L2 disabled, 64 cold blocks at a 3,000-cycle latency (48 reads outstanding), an error burst and its waiting reads, invalidation with fills into the range outstanding followed by a rewrite of the range, four ways of one set, random reads under backpressure and reordering (data only), and reset under traffic with the memory rewritten during the reset. Every answer is compared with memory. The RWS block is compared with the rule for thresholds 0, 2 and the maximum, and an engine blocked while its partner runs must be released at once when the partner stalls on a fence and then finish its read.
@@ -712,17 +727,55 @@ in its file. Each counterexample becomes a test.
 10 Mutant campaign
 ==================
 
-Thirty one-line faults are planted in the RTL to check that the tests catch
-them. A script draws the lines once with ``shuf`` across the units, half of
-them in control logic, and picks each fault from a fixed list of operators.
-The mutant table (old text, new text, and the test that catches it) states
-that its entries are deliberate test bugs and is committed before any run.
-Each mutant is applied to a copy of the RTL and run against its test. A build
-error or a wall-clock time-out is not a kill, and the testbench's cycle
-watchdog is. A survivor gets a new test or is shown equivalent, and at most
-two are waived, each with a reason. A row leaves the table only if it does
-not build or its line is gone, and later draws only add rows. A unit's
-mutants join CI when its own tests first pass.
+One-line faults are planted in the RTL to check that the tests catch them.
+``dv/mutants/mutants.py draw`` picks the lines once with ``shuf`` from a fixed
+pseudo-random stream, half of them in control logic, and picks each fault from
+a fixed list of operators. The mutant table ``dv/mutants/mutants.tsv`` (old
+text, new text, and the test that catches it) states that its entries are
+deliberate test bugs and is committed before any run. Each mutant is applied
+to a copy of the tree and run against its test. Only a seed that ran and
+failed is a kill, and the testbench's cycle watchdog counts as one. A build
+error, a wall-clock time-out or a run that could not start is not a kill. A
+survivor gets a new test or is proved equivalent, and at most two are waived,
+each with a reason. A row leaves the table only if it does not build or its
+line is gone, and later draws only add rows.
+
+The first draw took 30 lines across the whole RTL. One of them was removed
+by a later fix and replaced by a further draw. A second draw took 20 lines
+(``--files`` and ``--count``) across the units that came later: ``lv_l2``,
+``lv_l2_bank`` and ``lv_l2_port``, the compressor and decompressor with their
+row and tile coders, ``lv_mvd_nbr``, ``lv_mvd_part``, ``lv_mvd_col``,
+``lv_mvd_direct``, ``lv_mvd_dsf``, ``lv_mvd_weight``, ``lv_ref_lane`` and
+``lv_inter_weight``. Five of these drew no line, so each got one control and
+one data row of its own in a third draw. The table therefore holds 60 rows,
+ids 1 to 61.
+
+A survivor whose note starts with ``equivalent:`` is compared with the
+original module by eqy before its test runs, with the configuration
+``dv/mutants/equiv/MODULE.eqy`` and each parameter set listed there. The row
+passes only if the proof holds and the test passes. Each configuration was
+also run on a nearby fault that is not equivalent, and eqy refused it.
+
+The outcomes of the rows added for the new units are listed below. They come
+from ``make mutants`` with the rows selected by MUTANTS.
+
+.. list-table:: Outcomes of rows 32 to 61 (make mutants)
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - Rows
+   * - Killed by the test first named
+     - 32 to 42, 44, 46 to 49, 52 to 56, 58
+   * - Survived the test first named, killed by a new test
+     - 43 (l2_uncached), 45 (rc_row_enc), 51 (rc_comp_idle)
+   * - Not decided by the test first named, killed by an existing test
+     - 50 survived top_bframes and is killed by top_b_explicit, whose B slices change list 1 between slices. 59 reached the wall-clock limit of top_bframes under load, which is no kill, and is killed by the cycle watchdog of top_b_weightb
+   * - Proved equivalent by eqy
+     - 57 (a sum of exactly zero clips to zero on either branch), 60 and 61 (a value at the clip bound gives the bound on either branch)
+
+Over the whole table, 54 rows are killed, 3 are proved equivalent, 2 are
+waived (rows 5 and 20) and 1 is a listed known issue (row 9).
 
 11 Continuous integration
 =========================
