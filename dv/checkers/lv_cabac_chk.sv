@@ -19,7 +19,7 @@ module lv_cabac_chk (
     input wire [ 1:0] bins_count,
     input wire        advance,
     input wire [ 2:0] op_mode_reg,
-    input wire [ 9:0] ctx_idx_reg,
+    input wire [ 9:0] ctx_idx,
     // Only the state index is checked, the MPS bit is free.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ 6:0] ctx_state,
@@ -70,7 +70,7 @@ module lv_cabac_chk (
         (bins_count != 2'd0) |-> advance);
     a_regular_ctx: assert property (@(posedge clk) disable iff (!rst_n)
         (advance && (op_mode_reg == `LV_OP_REG)) |->
-            ((ctx_idx_reg != 10'd276) && (ctx_state[5:0] != 6'd63)));
+            ((ctx_idx != 10'd276) && (ctx_state[5:0] != 6'd63)));
     a_no_bins_in_init: assert property (@(posedge clk) disable iff (!rst_n)
         init_busy |-> (op_mode_reg == `LV_OP_NONE));
     a_resid_owns_ops: assert property (@(posedge clk) disable iff (!rst_n)

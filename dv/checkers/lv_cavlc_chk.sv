@@ -27,7 +27,9 @@ module lv_cavlc_chk (
     input wire        bank_write,
     input wire [ 9:0] buf_wr_ptr,
     input wire [ 9:0] buf_commit_ptr,
-    input wire [ 9:0] buf_rd_ptr
+    input wire [ 9:0] buf_rd_ptr,
+    input wire        resid_busy,
+    input wire        avail_settled
 );
 
     // Bit window consumer
@@ -108,6 +110,10 @@ module lv_cavlc_chk (
     a_write_free: assert property (@(posedge clk) disable iff (!rst_n)
         bank_write |-> bank_free[bank_sel]);
 
+    // Registered neighbor availability matches the address while blocks decode
+    a_avail_settled: assert property (@(posedge clk) disable iff (!rst_n)
+        resid_busy |-> avail_settled);
+
     c_error_done: cover property (@(posedge clk) disable iff (!rst_n)
         sd_done && sd_done_error);
     c_bank_wait: cover property (@(posedge clk) disable iff (!rst_n)
@@ -139,5 +145,7 @@ bind lv_cavlc lv_cavlc_chk u_cavlc_chk (
     .bank_write     (run_wr_en || start_wr_en),
     .buf_wr_ptr     (u_emit.wr_ptr_reg),
     .buf_commit_ptr (u_emit.commit_ptr_reg),
-    .buf_rd_ptr     (u_emit.rd_ptr_reg)
+    .buf_rd_ptr     (u_emit.rd_ptr_reg),
+    .resid_busy     (resid_busy),
+    .avail_settled  ((left_avail == left_avail_now) && (above_avail == above_avail_now))
 );

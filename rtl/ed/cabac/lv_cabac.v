@@ -75,7 +75,10 @@ module lv_cabac #(
     wire                       engine_ready;
     wire                       engine_start;
     wire                       fetch_enable;
+    // Only the checkers watch the state of the bin taken.
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [`LV_CTX_STATE_W-1:0] ctx_state;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [`LV_CTX_STATE_W-1:0] ctx_state_next;
     wire [`LV_CTX_STATE_W-1:0] mb_state0;
     wire [`LV_CTX_STATE_W-1:0] mb_state1;
@@ -88,8 +91,10 @@ module lv_cabac #(
 
     wire [       `LV_OP_W-1:0] mb_op_mode0;
     wire [       `LV_OP_W-1:0] mb_op_mode1;
-    wire [  `LV_CTX_IDX_W-1:0] mb_ctx0;
-    wire [  `LV_CTX_IDX_W-1:0] mb_ctx1;
+    wire [  `LV_CTX_IDX_W-1:0] mb_base0;
+    wire [  `LV_CTX_IDX_W-1:0] mb_base1;
+    wire [                1:0] mb_inc0;
+    wire [                1:0] mb_inc1;
     wire [       `LV_OP_W-1:0] resid_op_mode0;
     wire [       `LV_OP_W-1:0] resid_op_mode1;
     wire [  `LV_CTX_IDX_W-1:0] resid_ctx0;
@@ -103,6 +108,7 @@ module lv_cabac #(
     wire                       resid_done1;
     wire                       resid_error0;
     wire                       resid_error1;
+    wire                       resid_error_pending;
     // The residual parser's busy flag is only watched by the checkers.
     /* verilator lint_off UNUSEDSIGNAL */
     wire                       resid_active;
@@ -150,23 +156,30 @@ module lv_cabac #(
     // decoded, and both contexts are read. The bin then only picks one of two
     // registered states, which keeps the context RAM out of the bin loop.
     reg  [       `LV_OP_W-1:0] op_mode_reg;
-    reg  [  `LV_CTX_IDX_W-1:0] ctx_idx_reg;
+    reg  [  `LV_CTX_IDX_W-1:0] ctx_base_reg;
+    reg  [                1:0] ctx_inc_reg;
     reg                        pick_reg;
     reg                        resid_read0_reg;
     reg                        resid_read1_reg;
-    reg                        forward0_reg;
-    reg                        forward1_reg;
+    reg                        prev_regular_reg;
+    reg  [  `LV_CTX_IDX_W-1:0] prev_ctx_idx_reg;
     reg  [`LV_CTX_STATE_W-1:0] forward_state_reg;
 
     wire [       `LV_OP_W-1:0] op_mode_next0 = resid_selected0 ? resid_op_mode0 : mb_op_mode0;
     wire [       `LV_OP_W-1:0] op_mode_next1 = resid_selected1 ? resid_op_mode1 : mb_op_mode1;
-    wire [  `LV_CTX_IDX_W-1:0] ctx_next0 = resid_selected0 ? resid_ctx0 : mb_ctx0;
-    wire [  `LV_CTX_IDX_W-1:0] ctx_next1 = resid_selected1 ? resid_ctx1 : mb_ctx1;
+    wire [  `LV_CTX_IDX_W-1:0] base_next0 = resid_selected0 ? resid_ctx0 : mb_base0;
+    wire [  `LV_CTX_IDX_W-1:0] base_next1 = resid_selected1 ? resid_ctx1 : mb_base1;
+    wire [                1:0] inc_next0 = resid_selected0 ? 2'd0 : mb_inc0;
+    wire [                1:0] inc_next1 = resid_selected1 ? 2'd0 : mb_inc1;
+    // The MB parser's increment from the neighbors is added after the
+    // register, as the context store adds it after its read.
+    wire [  `LV_CTX_IDX_W-1:0] ctx_idx = ctx_base_reg + {{(`LV_CTX_IDX_W - 2) {1'b0}}, ctx_inc_reg};
     wire                       op_regular = (op_mode_reg == `LV_OP_REG);
-    wire                       forward = pick_reg ? forward1_reg : forward0_reg;
+    // Same context as the bin before. The compare is of registers, so only
+    // the engine's lane pick waits for it.
+    wire                       forward = prev_regular_reg && (ctx_idx == prev_ctx_idx_reg);
     wire [`LV_CTX_STATE_W-1:0] ram_state0 = resid_read0_reg ? resid_state0 : mb_state0;
     wire [`LV_CTX_STATE_W-1:0] ram_state1 = resid_read1_reg ? resid_state1 : mb_state1;
-    wire [`LV_CTX_STATE_W-1:0] ram_state = pick_reg ? ram_state1 : ram_state0;
 
     // Only the checkers watch the selection of the bin taken.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -174,8 +187,9 @@ module lv_cabac #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     // A context written this cycle is read back stale by the RAM, so the
-    // updated state is forwarded to the next bin instead.
-    assign ctx_state = forward ? forward_state_reg : ram_state;
+    // updated state is forwarded to the next bin instead. The engine decodes
+    // every candidate and picks one after its range table.
+    assign ctx_state = forward ? forward_state_reg : (pick_reg ? ram_state1 : ram_state0);
 
     // The first word of a record waits for a free record slot.
     assign advance   = engine_ready && !(mb_needs_slot && !rec_slot_free);
@@ -183,21 +197,23 @@ module lv_cabac #(
     always @(posedge clk) begin
         if (!rst_n) begin
             op_mode_reg       <= `LV_OP_NONE;
-            ctx_idx_reg       <= {`LV_CTX_IDX_W{1'b0}};
+            ctx_base_reg      <= {`LV_CTX_IDX_W{1'b0}};
+            ctx_inc_reg       <= 2'd0;
             pick_reg          <= 1'b0;
             resid_read0_reg   <= 1'b0;
             resid_read1_reg   <= 1'b0;
-            forward0_reg      <= 1'b0;
-            forward1_reg      <= 1'b0;
+            prev_regular_reg  <= 1'b0;
+            prev_ctx_idx_reg  <= {`LV_CTX_IDX_W{1'b0}};
             forward_state_reg <= {`LV_CTX_STATE_W{1'b0}};
         end else if (advance) begin
             op_mode_reg <= overrun_taken ? `LV_OP_NONE : (bin0 ? op_mode_next1 : op_mode_next0);
-            ctx_idx_reg <= bin0 ? ctx_next1 : ctx_next0;
+            ctx_base_reg <= bin0 ? base_next1 : base_next0;
+            ctx_inc_reg <= bin0 ? inc_next1 : inc_next0;
             pick_reg <= bin0;
             resid_read0_reg <= resid_selected0;
             resid_read1_reg <= resid_selected1;
-            forward0_reg <= op_regular && (ctx_next0 == ctx_idx_reg);
-            forward1_reg <= op_regular && (ctx_next1 == ctx_idx_reg);
+            prev_regular_reg <= op_regular;
+            prev_ctx_idx_reg <= ctx_idx;
             forward_state_reg <= ctx_state_next;
         end
     end
@@ -210,6 +226,21 @@ module lv_cabac #(
                 `LV_OP_BYP2:                          bins_count = 2'd2;
                 default:                              bins_count = 2'd0;
             endcase
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Window overrun
+    // ------------------------------------------------------------------------
+    // The flag is sticky, so it is taken a cycle late, which keeps the port
+    // off the parser's context path.
+    reg bw_overrun_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bw_overrun_reg <= 1'b0;
+        end else begin
+            bw_overrun_reg <= bw_overrun;
         end
     end
 
@@ -252,23 +283,27 @@ module lv_cabac #(
     // Units
     // ------------------------------------------------------------------------
     lv_cabac_engine u_engine (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .slice_start   (engine_start),
-        .fetch_enable  (fetch_enable),
-        .op_valid      (advance),
-        .op_mode       (op_mode_reg),
-        .ctx_state     (ctx_state),
-        .op_ready      (engine_ready),
-        .bin0          (bin0),
-        .bin1          (bin1),
-        .ctx_state_next(ctx_state_next),
-        .raw_bits      (raw_bits),
-        .overrun       (engine_overrun),
-        .bw_valid      (bw_valid),
-        .bw_bits       (bw_bits),
-        .bw_rbsp_left  (bw_rbsp_left),
-        .bw_consume    (bw_consume)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .slice_start      (engine_start),
+        .fetch_enable     (fetch_enable),
+        .op_valid         (advance),
+        .op_mode          (op_mode_reg),
+        .ctx_state0       (ram_state0),
+        .ctx_state1       (ram_state1),
+        .ctx_state_forward(forward_state_reg),
+        .ctx_pick         (pick_reg),
+        .ctx_forward      (forward),
+        .op_ready         (engine_ready),
+        .bin0             (bin0),
+        .bin1             (bin1),
+        .ctx_state_next   (ctx_state_next),
+        .raw_bits         (raw_bits),
+        .overrun          (engine_overrun),
+        .bw_valid         (bw_valid),
+        .bw_bits          (bw_bits),
+        .bw_rbsp_left     (bw_rbsp_left),
+        .bw_consume       (bw_consume)
     );
 
     lv_cabac_ctx_store u_ctx (
@@ -279,8 +314,10 @@ module lv_cabac #(
         .init_qp     (init_qp),
         .init_busy   (init_busy),
         .rd_en       (advance),
-        .mb0_idx     (mb_ctx0),
-        .mb1_idx     (mb_ctx1),
+        .mb0_base    (mb_base0),
+        .mb1_base    (mb_base1),
+        .mb0_inc     (mb_inc0),
+        .mb1_inc     (mb_inc1),
         .mb0_state   (mb_state0),
         .mb1_state   (mb_state1),
         .resid0_idx  (resid_ctx0),
@@ -288,7 +325,7 @@ module lv_cabac #(
         .resid0_state(resid_state0),
         .resid1_state(resid_state1),
         .wr_en       (advance && op_regular),
-        .wr_idx      (ctx_idx_reg),
+        .wr_idx      (ctx_idx),
         .wr_state    (ctx_state_next)
     );
 
@@ -318,7 +355,7 @@ module lv_cabac #(
         .raw_bits           (raw_bits),
         .engine_overrun     (engine_overrun),
         .overrun_taken      (overrun_taken),
-        .bw_overrun         (bw_overrun),
+        .bw_overrun         (bw_overrun_reg),
         .engine_start       (engine_start),
         .fetch_enable       (fetch_enable),
         .init_start         (init_start),
@@ -327,8 +364,10 @@ module lv_cabac #(
         .init_busy          (init_busy),
         .op_mode_if0        (mb_op_mode0),
         .op_mode_if1        (mb_op_mode1),
-        .ctx_if0            (mb_ctx0),
-        .ctx_if1            (mb_ctx1),
+        .ctx_base_if0       (mb_base0),
+        .ctx_base_if1       (mb_base1),
+        .ctx_inc_if0        (mb_inc0),
+        .ctx_inc_if1        (mb_inc1),
         .resid_start_if0    (resid_start0),
         .resid_start_if1    (resid_start1),
         .resid_selected_if0 (resid_selected0),
@@ -338,6 +377,7 @@ module lv_cabac #(
         .resid_done_if1     (resid_done1),
         .resid_error_if0    (resid_error0),
         .resid_error_if1    (resid_error1),
+        .resid_error_pending(resid_error_pending),
         .mb_cbp_luma        (mb_cbp_luma),
         .mb_cbp_chroma      (mb_cbp_chroma),
         .mb_i16             (mb_i16),
@@ -395,6 +435,7 @@ module lv_cabac #(
         .done_if1        (resid_done1),
         .error_if0       (resid_error0),
         .error_if1       (resid_error1),
+        .error_pending   (resid_error_pending),
         .op_mode_if0     (resid_op_mode0),
         .op_mode_if1     (resid_op_mode1),
         .ctx_if0         (resid_ctx0),

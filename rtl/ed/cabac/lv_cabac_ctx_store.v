@@ -11,9 +11,12 @@ module lv_cabac_ctx_store (
     input  wire [                5:0] init_qp,
     output wire                       init_busy,
     input  wire                       rd_en,
-    // MB layer contexts, for a next bin of 0 and of 1
-    input  wire [  `LV_CTX_IDX_W-1:0] mb0_idx,
-    input  wire [  `LV_CTX_IDX_W-1:0] mb1_idx,
+    // MB layer contexts, for a next bin of 0 and of 1, as a base and an
+    // increment of up to three
+    input  wire [  `LV_CTX_IDX_W-1:0] mb0_base,
+    input  wire [  `LV_CTX_IDX_W-1:0] mb1_base,
+    input  wire [                1:0] mb0_inc,
+    input  wire [                1:0] mb1_inc,
     output reg  [`LV_CTX_STATE_W-1:0] mb0_state,
     output reg  [`LV_CTX_STATE_W-1:0] mb1_state,
     // Residual contexts, likewise
@@ -158,10 +161,20 @@ module lv_cabac_ctx_store (
     wire [6:0] resid_rd0_data[0:BANKS-1];
     wire [6:0] resid_rd1_data[0:BANKS-1];
 
+    // The four contexts from a base on lie in four different banks, so each
+    // bank reads the base's word or the one after it, and the increment only
+    // picks the bank after the read.
+    wire [7:0] mb0_word = mb0_base[9:2];
+    wire [7:0] mb1_word = mb1_base[9:2];
+    wire [7:0] mb0_word_after = mb0_word + 8'd1;
+    wire [7:0] mb1_word_after = mb1_word + 8'd1;
+    wire [3:0] mb0_after = 4'b0111 >> (2'd3 - mb0_base[1:0]);
+    wire [3:0] mb1_after = 4'b0111 >> (2'd3 - mb1_base[1:0]);
+
     always @(posedge clk) begin
         if (rd_en) begin
-            mb0_bank_reg    <= mb0_idx[1:0];
-            mb1_bank_reg    <= mb1_idx[1:0];
+            mb0_bank_reg    <= mb0_base[1:0] + mb0_inc;
+            mb1_bank_reg    <= mb1_base[1:0] + mb1_inc;
             resid0_bank_reg <= resid0_idx[1:0];
             resid1_bank_reg <= resid1_idx[1:0];
         end
@@ -199,10 +212,10 @@ module lv_cabac_ctx_store (
                 .wr_addr (mb_word(bank_wr_addr)),
                 .wr_data (bank_wr_data),
                 .rd0_en  (rd_en),
-                .rd0_addr(mb_word(mb0_idx[9:2])),
+                .rd0_addr(mb_word(mb0_after[bank] ? mb0_word_after : mb0_word)),
                 .rd0_data(mb_rd0_data[bank]),
                 .rd1_en  (rd_en),
-                .rd1_addr(mb_word(mb1_idx[9:2])),
+                .rd1_addr(mb_word(mb1_after[bank] ? mb1_word_after : mb1_word)),
                 .rd1_data(mb_rd1_data[bank])
             );
         end

@@ -10,7 +10,13 @@ module lv_cabac_engine (
     input  wire                       fetch_enable,
     input  wire                       op_valid,
     input  wire [       `LV_OP_W-1:0] op_mode,
-    input  wire [`LV_CTX_STATE_W-1:0] ctx_state,
+    // Context state: either RAM read, or the state forwarded from the last
+    // bin, picked by registered selects
+    input  wire [`LV_CTX_STATE_W-1:0] ctx_state0,
+    input  wire [`LV_CTX_STATE_W-1:0] ctx_state1,
+    input  wire [`LV_CTX_STATE_W-1:0] ctx_state_forward,
+    input  wire                       ctx_pick,
+    input  wire                       ctx_forward,
     output wire                       op_ready,
     output reg                        bin0,
     output reg                        bin1,
@@ -224,26 +230,75 @@ module lv_cabac_engine (
     assign raw_bits = buffer_reg[63:32];
 
     // ------------------------------------------------------------------------
-    // Decoding
+    // Regular bin, one lane per candidate context
     // ------------------------------------------------------------------------
-    wire [ 5:0] state_index = ctx_state[5:0];
-    wire        state_mps = ctx_state[6];
-    wire [31:0] lps_row = range_lps_row(state_index);
-    reg  [ 7:0] range_lps;
-    always @* begin
-        case (range_reg[7:6])
-            2'd0:    range_lps = lps_row[7:0];
-            2'd1:    range_lps = lps_row[15:8];
-            2'd2:    range_lps = lps_row[23:16];
-            default: range_lps = lps_row[31:24];
-        endcase
-    end
-    wire [8:0] range_mps = range_reg - {1'b0, range_lps};
-    wire take_lps = (offset_reg >= range_mps);
+    // The offset is always below the range, and the LPS is taken when its
+    // range reaches the gap between them. The gap comes from registers, so
+    // the bin waits for the table and one compare only.
+    wire [8:0] range_gap = range_reg - offset_reg;
 
-    wire [8:0] decision_range = take_lps ? {1'b0, range_lps} : range_mps;
-    wire [8:0] decision_offset = take_lps ? (offset_reg - range_mps) : offset_reg;
-    wire [3:0] decision_shift = leading_zeros9(decision_range);
+    // Each candidate state is decoded in full, and the registered selects pick
+    // a lane at the end, so the pick is not in front of the range table. The
+    // range is at least 256 on every regular bin, so the MPS path shifts by
+    // one bit at most.
+    localparam LANES = 3;
+
+    wire [`LV_CTX_STATE_W-1:0] lane_state      [0:LANES-1];
+    wire                       lane_bin        [0:LANES-1];
+    wire [                8:0] lane_range_next [0:LANES-1];
+    wire [                8:0] lane_offset_next[0:LANES-1];
+    wire [                3:0] lane_shift      [0:LANES-1];
+    wire                       lane_take       [0:LANES-1];
+
+    assign lane_state[0] = ctx_state0;
+    assign lane_state[1] = ctx_state1;
+    assign lane_state[2] = ctx_state_forward;
+
+    genvar lane;
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            wire [ 5:0] index = lane_state[lane][5:0];
+            wire        mps = lane_state[lane][6];
+            wire [31:0] row = range_lps_row(index);
+            reg  [ 7:0] lps;
+            always @* begin
+                case (range_reg[7:6])
+                    2'd0:    lps = row[7:0];
+                    2'd1:    lps = row[15:8];
+                    2'd2:    lps = row[23:16];
+                    default: lps = row[31:24];
+                endcase
+            end
+            wire [ 8:0] range_mps = range_reg - {1'b0, lps};
+            wire        take_lps = ({1'b0, lps} >= range_gap);
+            wire [ 8:0] offset_less = {1'b0, lps} - range_gap;
+            wire [ 3:0] lps_shift = leading_zeros9({1'b0, lps});
+            wire        mps_shift = !range_mps[8];
+
+            // Renormalized range and offset, with the next bits of the buffer
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [14:0] lps_offset_wide = {offset_less[8:0], buffer_reg[63:58]} << lps_shift;
+            /* verilator lint_on UNUSEDSIGNAL */
+            wire [ 8:0] lps_range = {1'b0, lps} << lps_shift;
+            wire [ 8:0] mps_range = mps_shift ? {range_mps[7:0], 1'b0} : range_mps;
+            wire [ 8:0] mps_offset = mps_shift ? {offset_reg[7:0], buffer_reg[63]} : offset_reg;
+
+            assign lane_take[lane] = take_lps;
+            assign lane_bin[lane] = take_lps ? !mps : mps;
+            assign lane_range_next[lane] = take_lps ? lps_range : mps_range;
+            assign lane_offset_next[lane] = take_lps ? lps_offset_wide[14:6] : mps_offset;
+            assign lane_shift[lane] = take_lps ? lps_shift : {3'b000, mps_shift};
+        end
+    endgenerate
+
+    wire [1:0] lane_pick = ctx_forward ? 2'd2 : {1'b0, ctx_pick};
+
+    wire [`LV_CTX_STATE_W-1:0] ctx_state = lane_state[lane_pick];
+    wire [5:0] state_index = ctx_state[5:0];
+    wire state_mps = ctx_state[6];
+    wire take_lps = lane_take[lane_pick];
+    wire regular_bin = lane_bin[lane_pick];
+    wire [3:0] decision_shift = lane_shift[lane_pick];
 
     // Bypass, up to two bins
     wire [9:0] bypass_first = {offset_reg, buffer_reg[63]};
@@ -264,21 +319,17 @@ module lv_cabac_engine (
 
     reg [8:0] range_next;
     reg [8:0] offset_next;
-    reg [5:0] used_bits;
     always @* begin
         range_next     = range_reg;
         offset_next    = offset_reg;
-        used_bits      = 6'd0;
         bin0           = 1'b0;
         bin1           = 1'b0;
         ctx_state_next = ctx_state;
         case (op_mode)
             `LV_OP_REG: begin
-                bin0 = take_lps ? !state_mps : state_mps;
-                range_next = decision_range << decision_shift;
-                offset_next = (decision_offset << decision_shift) |
-                    ({3'b000, buffer_reg[63:58]} >> (4'd6 - decision_shift));
-                used_bits = {2'b00, decision_shift};
+                bin0        = regular_bin;
+                range_next  = lane_range_next[lane_pick];
+                offset_next = lane_offset_next[lane_pick];
                 if (take_lps) begin
                     ctx_state_next = {
                         (state_index == 6'd0) ? !state_mps : state_mps, next_lps_state(state_index)
@@ -292,13 +343,11 @@ module lv_cabac_engine (
             `LV_OP_BYP1: begin
                 bin0        = bypass_bin0;
                 offset_next = bypass_offset0;
-                used_bits   = 6'd1;
             end
             `LV_OP_BYP2: begin
                 bin0        = bypass_bin0;
                 bin1        = bypass_bin1;
                 offset_next = bypass_offset1;
-                used_bits   = 6'd2;
             end
             `LV_OP_TERM: begin
                 bin0 = terminate_bin;
@@ -307,7 +356,6 @@ module lv_cabac_engine (
                 end else if (!terminate_range[8]) begin
                     range_next  = {terminate_range[7:0], 1'b0};
                     offset_next = {offset_reg[7:0], buffer_reg[63]};
-                    used_bits   = 6'd1;
                 end else begin
                     range_next = terminate_range;
                 end
@@ -315,16 +363,12 @@ module lv_cabac_engine (
             `LV_OP_INIT: begin
                 range_next  = 9'd510;
                 offset_next = buffer_reg[63:55];
-                used_bits   = 6'd9;
             end
             `LV_OP_RAW32: begin
-                used_bits = 6'd32;
             end
             `LV_OP_ALIGN: begin
-                used_bits = {3'b000, 3'd0 - bit_phase_reg};
             end
             default: begin
-                used_bits = 6'd0;
             end
         endcase
     end
@@ -344,9 +388,6 @@ module lv_cabac_engine (
 
     assign bw_consume = refill ? take_bits : 6'd0;
 
-    wire [5:0] consumed = op_valid ? used_bits : 6'd0;
-    wire short_bits = ({1'b0, consumed} > fill_reg);
-    wire [6:0] fill_after = short_bits ? 7'd0 : fill_reg - {1'b0, consumed};
     wire [31:0] take_mask = ~(32'hFFFF_FFFF >> take_bits);
 
     // The window is placed behind the valid bits first, and the bits used
@@ -367,7 +408,26 @@ module lv_cabac_engine (
             default:      early_bits = 6'd0;
         endcase
     end
-    wire [ 5:0] early_consumed = op_valid ? early_bits : 6'd0;
+    wire [5:0] early_consumed = op_valid ? early_bits : 6'd0;
+
+    // Fill count after the bits used, for every shift of a regular bin
+    wire [6:0] fill_added = refill ? {1'b0, take_bits} : 7'd0;
+    wire early_short = ({1'b0, early_consumed} > fill_reg);
+    wire [ 6:0] early_fill = early_short ? fill_added :
+        (fill_reg - {1'b0, early_consumed} + fill_added);
+    wire [6:0] late_fill[0:15];
+    wire late_short[0:15];
+    genvar shift;
+    generate
+        for (shift = 0; shift < 16; shift = shift + 1) begin : g_fill
+            localparam [6:0] SHIFT_BITS = shift;
+            assign late_short[shift] = (shift != 0) && (fill_reg <= SHIFT_BITS - 7'd1);
+            assign late_fill[shift] = late_short[shift] ? fill_added :
+                (fill_reg - SHIFT_BITS + fill_added);
+        end
+    endgenerate
+    wire short_bits = late_shift ? late_short[decision_shift] : early_short;
+    wire [6:0] fill_next = late_shift ? late_fill[decision_shift] : early_fill;
     // The low third only holds bits that fall off the buffer.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [95:0] merged_early = merged << early_consumed;
@@ -387,16 +447,14 @@ module lv_cabac_engine (
             window_done_reg <= 1'b0;
         end else begin
             if (op_valid) begin
-                range_reg     <= range_next;
-                offset_reg    <= offset_next;
-                bit_phase_reg <= bit_phase_reg + consumed[2:0];
+                range_reg <= range_next;
+                offset_reg <= offset_next;
+                bit_phase_reg <= bit_phase_reg + (late_shift ? decision_shift[2:0] : early_consumed[2:0]);
             end
             buffer_reg <= buffer_next;
+            fill_reg   <= fill_next;
             if (refill) begin
-                fill_reg        <= fill_after + {1'b0, take_bits};
                 window_done_reg <= take_last;
-            end else begin
-                fill_reg <= fill_after;
             end
         end
     end

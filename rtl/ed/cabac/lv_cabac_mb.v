@@ -43,8 +43,10 @@ module lv_cabac_mb #(
     // Next operation for a first bin of 0 and of 1
     output wire [     `LV_OP_W-1:0] op_mode_if0,
     output wire [     `LV_OP_W-1:0] op_mode_if1,
-    output wire [`LV_CTX_IDX_W-1:0] ctx_if0,
-    output wire [`LV_CTX_IDX_W-1:0] ctx_if1,
+    output wire [`LV_CTX_IDX_W-1:0] ctx_base_if0,
+    output wire [`LV_CTX_IDX_W-1:0] ctx_base_if1,
+    output wire [              1:0] ctx_inc_if0,
+    output wire [              1:0] ctx_inc_if1,
     // Residual parser
     output wire                     resid_start_if0,
     output wire                     resid_start_if1,
@@ -55,6 +57,7 @@ module lv_cabac_mb #(
     input  wire                     resid_done_if1,
     input  wire                     resid_error_if0,
     input  wire                     resid_error_if1,
+    input  wire                     resid_error_pending,
     output wire [              3:0] mb_cbp_luma,
     output wire [              1:0] mb_cbp_chroma,
     output wire                     mb_i16,
@@ -347,7 +350,8 @@ module lv_cabac_mb #(
     wire                     push_end_spec      [0:1];
     wire                     push_drop_spec     [0:1];
     wire [     `LV_OP_W-1:0] op_mode_spec       [0:1];
-    wire [`LV_CTX_IDX_W-1:0] ctx_spec           [0:1];
+    wire [`LV_CTX_IDX_W-1:0] ctx_base_spec      [0:1];
+    wire [              1:0] ctx_inc_spec       [0:1];
     wire                     resid_selected_spec[0:1];
     wire                     avail_left_spec    [0:1];
     wire                     suffix_error_spec  [0:1];
@@ -473,6 +477,7 @@ module lv_cabac_mb #(
             reg [2:0] subs_in_part;
             reg suffix_bin;
             reg suffix_done;
+            reg suffix_exit;
             reg [5:0] magnitude;
             reg signed [7:0] qp_sum;
             reg [5:0] qpd_value;
@@ -487,7 +492,8 @@ module lv_cabac_mb #(
             reg out_push_end;
             reg out_push_drop;
             wire [`LV_OP_W-1:0] op_mode_next;
-            wire [`LV_CTX_IDX_W-1:0] ctx_next;
+            wire [`LV_CTX_IDX_W-1:0] ctx_base;
+            wire [1:0] ctx_inc;
             reg [7:0] umask;
             reg [7:0] rmask;
             reg comp_done;
@@ -571,6 +577,7 @@ module lv_cabac_mb #(
                 subs_in_part = 3'd1;
                 suffix_bin = 1'b0;
                 suffix_done = 1'b0;
+                suffix_exit = 1'b0;
                 magnitude = 6'd0;
                 qp_sum = 8'sd0;
                 qpd_value = 6'd0;
@@ -1002,7 +1009,7 @@ module lv_cabac_mb #(
                                 end
                             end
                             if (suffix_done) begin
-                                state_next = S_MVD_SIGN;
+                                suffix_exit = 1'b1;
                                 if (mvd_value_next > MVD_MAX) begin
                                     suffix_error_next = 1'b1;
                                 end
@@ -1348,10 +1355,15 @@ module lv_cabac_mb #(
                 .fixed_left_next (fixed_left_next),
                 .prev_qpd_nz_next(prev_qpd_nz_next),
                 .op_mode_next    (op_mode_next),
-                .ctx_next        (ctx_next)
+                .ctx_base        (ctx_base),
+                .ctx_inc         (ctx_inc)
             );
 
-            assign state_spec[spec] = state_next;
+            // The suffix's way out depends on the second bypass bin, so it is
+            // kept out of the next context. The bin after a suffix is always
+            // bypass, and its context is never used.
+            assign state_spec[spec] = (suffix_exit && (state_next == S_MVD_SUF)) ? S_MVD_SIGN :
+                state_next;
             assign bin_idx_spec[spec] = bin_idx_next;
             assign value_spec[spec] = value_next;
             assign mb_addr_spec[spec] = mb_addr_next;
@@ -1412,7 +1424,8 @@ module lv_cabac_mb #(
             assign push_end_spec[spec] = out_push_end;
             assign push_drop_spec[spec] = out_push_drop;
             assign op_mode_spec[spec] = op_mode_next;
-            assign ctx_spec[spec] = ctx_next;
+            assign ctx_base_spec[spec] = ctx_base;
+            assign ctx_inc_spec[spec] = ctx_inc;
             assign resid_selected_spec[spec] = (state_next == S_RESID);
         end
     endgenerate
@@ -1423,8 +1436,10 @@ module lv_cabac_mb #(
     assign resid_selected_if1 = resid_selected_spec[1];
     assign op_mode_if0 = op_mode_spec[0];
     assign op_mode_if1 = op_mode_spec[1];
-    assign ctx_if0 = ctx_spec[0];
-    assign ctx_if1 = ctx_spec[1];
+    assign ctx_base_if0 = ctx_base_spec[0];
+    assign ctx_base_if1 = ctx_base_spec[1];
+    assign ctx_inc_if0 = ctx_inc_spec[0];
+    assign ctx_inc_if1 = ctx_inc_spec[1];
     // An overrun of the arithmetic decoder is known only as late as the bin,
     // so it is applied after the pick and not inside both next-state copies.
     generate
@@ -1444,7 +1459,7 @@ module lv_cabac_mb #(
     endgenerate
 
     assign overrun_taken = engine_overrun && (state_reg != S_IDLE) && (state_reg != S_ERR) &&
-        (state_reg != S_DONE) && !error_reg && !suffix_error_reg;
+        (state_reg != S_DONE) && !error_reg && !suffix_error_reg && !resid_error_pending;
 
     assign push_valid = push_valid_spec[bin0] && !overrun_taken;
     assign push_data = push_data_spec[bin0];

@@ -27,7 +27,10 @@ module lv_cabac_mb_ctx (
     input  wire [              4:0] fixed_left_next,
     input  wire                     prev_qpd_nz_next,
     output reg  [     `LV_OP_W-1:0] op_mode_next,
-    output reg  [`LV_CTX_IDX_W-1:0] ctx_next
+    // Context of the next bin, as a base and a small increment from the
+    // neighbors, which the context store adds after its read
+    output reg  [`LV_CTX_IDX_W-1:0] ctx_base,
+    output reg  [              1:0] ctx_inc
 );
 
     localparam S_ENG_INIT = `LV_MBS_ENG_INIT;
@@ -80,6 +83,10 @@ module lv_cabac_mb_ctx (
     reg [5:0] mvd_left;
     reg [5:0] mvd_above;
     reg [6:0] mvd_sum;
+    // The vector increment is at most two.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [9:0] mvd_increment;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg cond_left;
     reg cond_above;
     reg [9:0] i_base;
@@ -87,21 +94,23 @@ module lv_cabac_mb_ctx (
     integer list_next;
 
     always @* begin
-        op_mode_next = `LV_OP_NONE;
-        ctx_next     = 10'd0;
-        next_loc     = part_loc(part_next, subs_next, pos_next[1:0], sub_next);
-        loc_x        = next_loc[7:6];
-        loc_y        = next_loc[5:4];
-        loc_x_left   = loc_x - 2'd1;
-        loc_y_above  = loc_y - 2'd1;
-        list_next    = {31'd0, pos_next[2]};
-        mvd_left     = 6'd0;
-        mvd_above    = 6'd0;
-        mvd_sum      = 7'd0;
-        cond_left    = 1'b0;
-        cond_above   = 1'b0;
-        b8           = bin_idx_next[1:0];
-        i_base       = is_islice ? 10'd5 : (is_bslice ? 10'd32 : 10'd17);
+        op_mode_next  = `LV_OP_NONE;
+        ctx_base      = 10'd0;
+        ctx_inc       = 2'd0;
+        mvd_increment = 10'd0;
+        next_loc      = part_loc(part_next, subs_next, pos_next[1:0], sub_next);
+        loc_x         = next_loc[7:6];
+        loc_y         = next_loc[5:4];
+        loc_x_left    = loc_x - 2'd1;
+        loc_y_above   = loc_y - 2'd1;
+        list_next     = {31'd0, pos_next[2]};
+        mvd_left      = 6'd0;
+        mvd_above     = 6'd0;
+        mvd_sum       = 7'd0;
+        cond_left     = 1'b0;
+        cond_above    = 1'b0;
+        b8            = bin_idx_next[1:0];
+        i_base        = is_islice ? 10'd5 : (is_bslice ? 10'd32 : 10'd17);
 
         case (state_next)
             S_ENG_INIT, S_PCM_INIT: op_mode_next = `LV_OP_INIT;
@@ -117,76 +126,86 @@ module lv_cabac_mb_ctx (
                 op_mode_next = `LV_OP_REG;
                 cond_left = avail_left && !left_entry[NB_SKIP];
                 cond_above = avail_above && !above_entry[NB_SKIP];
-                ctx_next = (is_bslice ? 10'd24 : 10'd11) + {9'd0, cond_left} + {9'd0, cond_above};
+                ctx_base = is_bslice ? 10'd24 : 10'd11;
+                ctx_inc = {1'b0, cond_left} + {1'b0, cond_above};
             end
             S_MBTYPE: begin
                 op_mode_next = `LV_OP_REG;
                 if (is_islice) begin
                     cond_left  = avail_left && !left_entry[NB_INXN];
                     cond_above = avail_above && !above_entry[NB_INXN];
-                    ctx_next   = 10'd3 + {9'd0, cond_left} + {9'd0, cond_above};
+                    ctx_base   = 10'd3;
+                    ctx_inc    = {1'b0, cond_left} + {1'b0, cond_above};
                 end else if (!is_bslice) begin
                     case (bin_idx_next)
-                        6'd0:    ctx_next = 10'd14;
-                        6'd1:    ctx_next = 10'd15;
-                        default: ctx_next = value_bit ? 10'd17 : 10'd16;
+                        6'd0:    ctx_base = 10'd14;
+                        6'd1:    ctx_base = 10'd15;
+                        default: ctx_base = value_bit ? 10'd17 : 10'd16;
                     endcase
                 end else begin
                     cond_left  = avail_left && !left_entry[NB_SKIP] && !left_entry[NB_BDIR];
                     cond_above = avail_above && !above_entry[NB_SKIP] && !above_entry[NB_BDIR];
                     case (bin_idx_next)
-                        6'd0:    ctx_next = 10'd27 + {9'd0, cond_left} + {9'd0, cond_above};
-                        6'd1:    ctx_next = 10'd30;
-                        6'd2:    ctx_next = value_bit ? 10'd31 : 10'd32;
-                        default: ctx_next = 10'd32;
+                        6'd0: begin
+                            ctx_base = 10'd27;
+                            ctx_inc  = {1'b0, cond_left} + {1'b0, cond_above};
+                        end
+                        6'd1:    ctx_base = 10'd30;
+                        6'd2:    ctx_base = value_bit ? 10'd31 : 10'd32;
+                        default: ctx_base = 10'd32;
                     endcase
                 end
             end
             S_ISUF: begin
                 op_mode_next = `LV_OP_REG;
-                ctx_next     = is_bslice ? 10'd32 : 10'd17;
+                ctx_base     = is_bslice ? 10'd32 : 10'd17;
             end
             S_I16: begin
                 op_mode_next = `LV_OP_REG;
                 case (bin_idx_next)
-                    6'd0:    ctx_next = i_base + 10'd1;
-                    6'd1:    ctx_next = i_base + 10'd2;
-                    6'd2:    ctx_next = i_base + 10'd2 + {9'd0, is_islice};
-                    6'd3:    ctx_next = i_base + 10'd3 + {9'd0, is_islice};
-                    default: ctx_next = i_base + 10'd3 + {8'd0, is_islice, 1'b0};
+                    6'd0:    ctx_base = i_base + 10'd1;
+                    6'd1:    ctx_base = i_base + 10'd2;
+                    6'd2:    ctx_base = i_base + 10'd2 + {9'd0, is_islice};
+                    6'd3:    ctx_base = i_base + 10'd3 + {9'd0, is_islice};
+                    default: ctx_base = i_base + 10'd3 + {8'd0, is_islice, 1'b0};
                 endcase
             end
             S_T8_PRE, S_T8_POST: begin
                 op_mode_next = `LV_OP_REG;
                 cond_left    = avail_left && left_entry[NB_T8];
                 cond_above   = avail_above && above_entry[NB_T8];
-                ctx_next     = 10'd399 + {9'd0, cond_left} + {9'd0, cond_above};
+                ctx_base     = 10'd399;
+                ctx_inc      = {1'b0, cond_left} + {1'b0, cond_above};
             end
             S_PRED_FLAG: begin
                 op_mode_next = `LV_OP_REG;
-                ctx_next     = 10'd68;
+                ctx_base     = 10'd68;
             end
             S_REM: begin
                 op_mode_next = `LV_OP_REG;
-                ctx_next     = 10'd69;
+                ctx_base     = 10'd69;
             end
             S_CHROMA: begin
                 op_mode_next = `LV_OP_REG;
                 cond_left = avail_left && left_entry[NB_CNZ];
                 cond_above = avail_above && above_entry[NB_CNZ];
-                ctx_next     = (bin_idx_next == 6'd0) ?
-                    (10'd64 + {9'd0, cond_left} + {9'd0, cond_above}) : 10'd67;
+                if (bin_idx_next == 6'd0) begin
+                    ctx_base = 10'd64;
+                    ctx_inc  = {1'b0, cond_left} + {1'b0, cond_above};
+                end else begin
+                    ctx_base = 10'd67;
+                end
             end
             S_SUB: begin
                 op_mode_next = `LV_OP_REG;
                 if (!is_bslice) begin
-                    ctx_next = 10'd21 + {4'd0, bin_idx_next};
+                    ctx_base = 10'd21 + {4'd0, bin_idx_next};
                 end else begin
                     case (bin_idx_next)
-                        6'd0:    ctx_next = 10'd36;
-                        6'd1:    ctx_next = 10'd37;
-                        6'd2:    ctx_next = value_bit ? 10'd38 : 10'd39;
-                        default: ctx_next = 10'd39;
+                        6'd0:    ctx_base = 10'd36;
+                        6'd1:    ctx_base = 10'd37;
+                        6'd2:    ctx_base = value_bit ? 10'd38 : 10'd39;
+                        default: ctx_base = 10'd39;
                     endcase
                 end
             end
@@ -203,9 +222,12 @@ module lv_cabac_mb_ctx (
                     cond_above = avail_above && above_entry[NB_REF+2*list_next+{31'd0, loc_x[1]}];
                 end
                 case (bin_idx_next)
-                    6'd0:    ctx_next = 10'd54 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
-                    6'd1:    ctx_next = 10'd58;
-                    default: ctx_next = 10'd59;
+                    6'd0: begin
+                        ctx_base = 10'd54;
+                        ctx_inc  = {cond_above, cond_left};
+                    end
+                    6'd1:    ctx_base = 10'd58;
+                    default: ctx_base = 10'd59;
                 endcase
             end
             S_MVD: begin
@@ -225,13 +247,15 @@ module lv_cabac_mb_ctx (
                 mvd_sum = {1'b0, mvd_left} + {1'b0, mvd_above};
                 case (bin_idx_next)
                     6'd0: begin
-                        ctx_next = (comp_next ? 10'd47 : 10'd40) +
+                        ctx_base = comp_next ? 10'd47 : 10'd40;
+                        mvd_increment =
                             ((mvd_sum < 7'd3) ? 10'd0 : ((mvd_sum > 7'd32) ? 10'd2 : 10'd1));
+                        ctx_inc = mvd_increment[1:0];
                     end
-                    6'd1:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd3;
-                    6'd2:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd4;
-                    6'd3:    ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd5;
-                    default: ctx_next = (comp_next ? 10'd47 : 10'd40) + 10'd6;
+                    6'd1:    ctx_base = (comp_next ? 10'd47 : 10'd40) + 10'd3;
+                    6'd2:    ctx_base = (comp_next ? 10'd47 : 10'd40) + 10'd4;
+                    6'd3:    ctx_base = (comp_next ? 10'd47 : 10'd40) + 10'd5;
+                    default: ctx_base = (comp_next ? 10'd47 : 10'd40) + 10'd6;
                 endcase
             end
             S_CBP: begin
@@ -247,23 +271,29 @@ module lv_cabac_mb_ctx (
                     end else begin
                         cond_above = avail_above && !above_entry[NB_CBPL+{1'b1, b8[0]}];
                     end
-                    ctx_next = 10'd73 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
+                    ctx_base = 10'd73;
+                    ctx_inc  = {cond_above, cond_left};
                 end else if (bin_idx_next == 6'd4) begin
                     cond_left  = avail_left && (left_entry[NB_CBPC+:2] != 2'd0);
                     cond_above = avail_above && (above_entry[NB_CBPC+:2] != 2'd0);
-                    ctx_next   = 10'd77 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
+                    ctx_base   = 10'd77;
+                    ctx_inc    = {cond_above, cond_left};
                 end else begin
                     cond_left  = avail_left && (left_entry[NB_CBPC+:2] == 2'd2);
                     cond_above = avail_above && (above_entry[NB_CBPC+:2] == 2'd2);
-                    ctx_next   = 10'd81 + {9'd0, cond_left} + {8'd0, cond_above, 1'b0};
+                    ctx_base   = 10'd81;
+                    ctx_inc    = {cond_above, cond_left};
                 end
             end
             S_QPD: begin
                 op_mode_next = `LV_OP_REG;
                 case (bin_idx_next)
-                    6'd0:    ctx_next = 10'd60 + {9'd0, prev_qpd_nz_next};
-                    6'd1:    ctx_next = 10'd62;
-                    default: ctx_next = 10'd63;
+                    6'd0: begin
+                        ctx_base = 10'd60;
+                        ctx_inc  = {1'b0, prev_qpd_nz_next};
+                    end
+                    6'd1:    ctx_base = 10'd62;
+                    default: ctx_base = 10'd63;
                 endcase
             end
             default: begin

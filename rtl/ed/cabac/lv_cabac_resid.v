@@ -35,6 +35,7 @@ module lv_cabac_resid (
     output wire                     done_if1,
     output wire                     error_if0,
     output wire                     error_if1,
+    output wire                     error_pending,
     output wire [     `LV_OP_W-1:0] op_mode_if0,
     output wire [     `LV_OP_W-1:0] op_mode_if1,
     output wire [`LV_CTX_IDX_W-1:0] ctx_if0,
@@ -388,6 +389,8 @@ module lv_cabac_resid (
     wire                     error_spec                                      [0:1];
     wire [     `LV_OP_W-1:0] op_mode_spec                                    [0:1];
     wire [`LV_CTX_IDX_W-1:0] ctx_spec                                        [0:1];
+    wire                     suffix_error_spec                               [0:1];
+    reg                      suffix_error_reg;
 
     genvar spec;
     generate
@@ -429,6 +432,8 @@ module lv_cabac_resid (
             reg     [             15:0] level_abs;
             reg                         suffix_bin;
             reg                         suffix_done;
+            reg                         suffix_exit;
+            reg                         suffix_error;
             reg                         block_end;
             integer                     n;
 
@@ -465,6 +470,8 @@ module lv_cabac_resid (
                 level_abs           = abs_value_reg[15:0] + 16'd1;
                 suffix_bin          = 1'b0;
                 suffix_done         = 1'b0;
+                suffix_exit         = 1'b0;
+                suffix_error        = 1'b0;
                 block_end           = 1'b0;
 
                 if (active_reg && advance && enable) begin
@@ -539,7 +546,7 @@ module lv_cabac_resid (
                                         if (suffix_bin) begin
                                             abs_value_next = abs_value_next + (17'd1 << k_next);
                                             if (k_next == SUFFIX_K_MAX) begin
-                                                error = 1'b1;
+                                                suffix_error = 1'b1;
                                             end
                                             k_next = k_next + 5'd1;
                                         end else begin
@@ -557,9 +564,9 @@ module lv_cabac_resid (
                                 end
                             end
                             if (suffix_done) begin
-                                phase_next = PH_SIGN;
+                                suffix_exit = 1'b1;
                                 if (abs_value_next > LEVEL_MAX) begin
-                                    error = 1'b1;
+                                    suffix_error = 1'b1;
                                 end
                             end
                         end
@@ -751,7 +758,12 @@ module lv_cabac_resid (
 
             assign active_spec[spec] = active_next;
             assign seq_spec[spec] = seq_next;
-            assign phase_spec[spec] = phase_next;
+            // The suffix's way out and its range checks depend on the second
+            // bypass bin, so they are kept out of the next context and the
+            // errors. The bin after a suffix is always bypass.
+            assign phase_spec[spec] = (suffix_exit && (phase_next == PH_SUFFIX)) ? PH_SIGN :
+                phase_next;
+            assign suffix_error_spec[spec] = suffix_error;
             assign coef_spec[spec] = coef_next;
             assign count_spec[spec] = count_next;
             assign abs_bin_spec[spec] = abs_bin_next;
@@ -776,7 +788,7 @@ module lv_cabac_resid (
             assign entry_data_spec[spec] = out_entry_data;
             assign entry_zero_high_spec[spec] = out_entry_zero_high;
             assign done_spec[spec] = done;
-            assign error_spec[spec] = error;
+            assign error_spec[spec] = error || suffix_error_reg;
             assign op_mode_spec[spec] = op_mode_next;
             assign ctx_spec[spec] = ctx_next;
         end
@@ -803,6 +815,17 @@ module lv_cabac_resid (
     // ------------------------------------------------------------------------
     // State update
     // ------------------------------------------------------------------------
+    // A bad level suffix is raised as an error on the bin after it.
+    assign error_pending = suffix_error_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            suffix_error_reg <= 1'b0;
+        end else if (advance) begin
+            suffix_error_reg <= suffix_error_spec[bin0] && !cancel;
+        end
+    end
+
     always @(posedge clk) begin
         if (stack_push_spec[bin0] && advance && enable) begin
             stack_mem[count_reg[5:0]] <= stack_push_pos_spec[bin0];

@@ -153,6 +153,7 @@ module lv_cavlc #(
     reg  [             6:0] error_span;
     reg  [             1:0] err_next;
     reg  [             5:0] fsm_consume;
+    reg                     fsm_moves;
     reg                     use_eg;
     reg                     advance_mb;
 
@@ -185,9 +186,25 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     // Neighbor counts and residual decoder
     // ------------------------------------------------------------------------
-    wire left_avail = (mb_x_reg != {`LV_MBX_W{1'b0}}) && (addr_reg > first_mb_reg);
+    // Availability is registered a cycle after the address moves, which keeps
+    // the address compares off the coeff_token path. The first residual block
+    // of an MB is decoded several cycles after its address is set.
+    wire left_avail_now = (mb_x_reg != {`LV_MBX_W{1'b0}}) && (addr_reg > first_mb_reg);
     wire [`LV_MBADDR_W:0] above_addr = {1'b0, addr_reg} - {9'd0, width_reg};
-    wire above_avail = !above_addr[`LV_MBADDR_W] && (above_addr[`LV_MBADDR_W-1:0] >= first_mb_reg);
+    wire above_avail_now = !above_addr[`LV_MBADDR_W] &&
+        (above_addr[`LV_MBADDR_W-1:0] >= first_mb_reg);
+    reg left_avail;
+    reg above_avail;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            left_avail  <= 1'b0;
+            above_avail <= 1'b0;
+        end else begin
+            left_avail  <= left_avail_now;
+            above_avail <= above_avail_now;
+        end
+    end
 
     wire [4:0] resid_slot;
     wire [2:0] nc_table;
@@ -728,6 +745,9 @@ module lv_cavlc #(
             end
             default: ;
         endcase
+        // A whole Exp-Golomb code, or the zeros of a long one, is never empty,
+        // so a valid code always moves the window.
+        fsm_moves = use_eg ? !eg_invalid : (fsm_consume != 6'd0);
         if (use_eg && eg_invalid) begin
             fsm_consume = 6'd0;
         end else if (use_eg) begin
@@ -744,6 +764,7 @@ module lv_cavlc #(
             state_next    = S_ERR;
             err_next      = ERR_NONE;
             fsm_consume   = 6'd0;
+            fsm_moves     = 1'b0;
             use_eg        = 1'b0;
             fsm_cmd_valid = 1'b0;
             nbr_read      = 1'b0;
@@ -813,7 +834,7 @@ module lv_cavlc #(
             if (state_reg != state_next) begin
                 state_reg <= state_next;
                 count_reg <= 7'd0;
-            end else if ((fsm_push && (state_reg != S_PCM_DATA)) || (fsm_consume != 6'd0) ||
+            end else if ((fsm_push && (state_reg != S_PCM_DATA)) || fsm_moves ||
                          (state_reg == S_REF) ||
                          (state_reg == S_MVD)) begin
                 count_reg <= count_reg + 7'd1;

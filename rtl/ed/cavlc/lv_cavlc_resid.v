@@ -34,7 +34,7 @@ module lv_cavlc_resid (
     output reg  [ 2:0] t1_signs,
     output reg         level_wr_en,
     output reg  [ 3:0] level_wr_index,
-    output reg  [16:0] level_wr_code,
+    output wire [16:0] level_wr_code,
     output reg  [ 1:0] level_bank,
     output reg  [ 1:0] level_group,
     output reg         run_clear,
@@ -201,33 +201,45 @@ module lv_cavlc_resid (
     wire [4:0] long_size = prefix_reg - 5'd3;
     wire [15:0] long_suffix = bits[63:48] >> (5'd16 - long_size);
     wire first_level = (index_reg == {2'd0, ones_reg}) && (ones_reg != 2'd3);
-    wire [4:0] escape = (suffix_len_reg == 3'd0) ? 5'd15 : 5'd0;
 
-    reg [16:0] level_code;
-
-    always @(*) begin
-        if (state_reg == R_SUFFIX) begin
-            level_code = ({13'd0, 4'd15} << suffix_len_reg) + {1'b0, long_suffix} +
-                {12'd0, escape} + (17'd1 << long_size) - 17'd4096;
-        end else if (prefix == 6'd15) begin
-            level_code = ({13'd0, 4'd15} << suffix_len_reg) + {5'd0, short_suffix} +
-                {12'd0, escape};
-        end else if ((prefix == 6'd14) && (suffix_len_reg == 3'd0)) begin
-            level_code = 17'd14 + {5'd0, short_suffix};
-        end else begin
-            // The suffix fills exactly the bits below the shifted prefix
-            level_code = ({13'd0, prefix[3:0]} << suffix_len_reg) | {5'd0, short_suffix};
+    function [16:0] level_code_of;
+        input escape_part;
+        input [5:0] prefix_bits;
+        input [2:0] suffix_len;
+        input [11:0] short_bits;
+        input [15:0] long_bits;
+        input [4:0] long_bits_size;
+        input first;
+        reg [4:0] escape_add;
+        begin
+            escape_add = (suffix_len == 3'd0) ? 5'd15 : 5'd0;
+            if (escape_part) begin
+                level_code_of = ({13'd0, 4'd15} << suffix_len) + {1'b0, long_bits} +
+                    {12'd0, escape_add} + (17'd1 << long_bits_size) - 17'd4096;
+            end else if (prefix_bits == 6'd15) begin
+                level_code_of = ({13'd0, 4'd15} << suffix_len) + {5'd0, short_bits} +
+                    {12'd0, escape_add};
+            end else if ((prefix_bits == 6'd14) && (suffix_len == 3'd0)) begin
+                level_code_of = 17'd14 + {5'd0, short_bits};
+            end else begin
+                // The suffix fills exactly the bits below the shifted prefix
+                level_code_of = ({13'd0, prefix_bits[3:0]} << suffix_len) | {5'd0, short_bits};
+            end
+            if (first) begin
+                level_code_of = level_code_of + 17'd2;
+            end
         end
-        if (first_level) begin
-            level_code = level_code + 17'd2;
-        end
-    end
+    endfunction
 
+    // Only the escape code is summed in the decode cycle, for its range check
+    wire [16:0] escape_code = level_code_of(
+        1'b1, prefix, suffix_len_reg, short_suffix, long_suffix, long_size, first_level
+    );
 
     // Levels stay within 16 bits: -32,768 to 32,767. Only an escape with a
     // prefix of 16 or more can leave that range.
     wire level_bad = (state_reg == R_SUFFIX) &&
-        ((level_code > 17'd65535) || (!level_code[0] && (level_code > 17'd65532)));
+        ((escape_code > 17'd65535) || (!escape_code[0] && (escape_code > 17'd65532)));
     // suffixLength update from the prefix rather than the level: with a
     // suffixLength above 0, |level| > 3 << (suffixLength - 1) holds exactly
     // when the prefix is 3 or more, or for a first level (+2) with prefix 2
@@ -422,28 +434,60 @@ module lv_cavlc_resid (
     // Level writes, one cycle late to keep the level arithmetic off the banks
     // ------------------------------------------------------------------------
     // The emitter reads a bank's levels two cycles after its block command at
-    // the earliest, so the late write always lands first.
+    // the earliest, so the late write always lands first. The operands are
+    // registered and summed in the write cycle, which keeps the window's
+    // prefix search and the sum in separate cycles.
+    reg        level_escape_reg;
+    reg [ 5:0] level_prefix_reg;
+    reg [ 2:0] level_suffix_len_reg;
+    reg [11:0] level_short_reg;
+    reg [15:0] level_long_reg;
+    reg [ 4:0] level_long_size_reg;
+    reg        level_first_reg;
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            t1_wr_en       <= 1'b0;
-            t1_count       <= 2'd0;
-            t1_signs       <= 3'd0;
-            level_wr_en    <= 1'b0;
-            level_wr_index <= 4'd0;
-            level_wr_code  <= 17'd0;
-            level_bank     <= 2'd0;
-            level_group    <= 2'd0;
+            t1_wr_en             <= 1'b0;
+            t1_count             <= 2'd0;
+            t1_signs             <= 3'd0;
+            level_wr_en          <= 1'b0;
+            level_wr_index       <= 4'd0;
+            level_escape_reg     <= 1'b0;
+            level_prefix_reg     <= 6'd0;
+            level_suffix_len_reg <= 3'd0;
+            level_short_reg      <= 12'd0;
+            level_long_reg       <= 16'd0;
+            level_long_size_reg  <= 5'd0;
+            level_first_reg      <= 1'b0;
+            level_bank           <= 2'd0;
+            level_group          <= 2'd0;
         end else begin
-            t1_wr_en       <= t1_wr_now;
-            t1_count       <= token_ones;
-            t1_signs       <= {sign_bits[0], sign_bits[1], sign_bits[2]};
-            level_wr_en    <= level_wr_now;
-            level_wr_index <= index_reg;
-            level_wr_code  <= level_code;
-            level_bank     <= bank_reg;
-            level_group    <= group;
+            t1_wr_en             <= t1_wr_now;
+            t1_count             <= token_ones;
+            t1_signs             <= {sign_bits[0], sign_bits[1], sign_bits[2]};
+            level_wr_en          <= level_wr_now;
+            level_wr_index       <= index_reg;
+            level_escape_reg     <= (state_reg == R_SUFFIX);
+            level_prefix_reg     <= prefix;
+            level_suffix_len_reg <= suffix_len_reg;
+            level_short_reg      <= short_suffix;
+            level_long_reg       <= long_suffix;
+            level_long_size_reg  <= long_size;
+            level_first_reg      <= first_level;
+            level_bank           <= bank_reg;
+            level_group          <= group;
         end
     end
+
+    assign level_wr_code = level_code_of(
+        level_escape_reg,
+        level_prefix_reg,
+        level_suffix_len_reg,
+        level_short_reg,
+        level_long_reg,
+        level_long_size_reg,
+        level_first_reg
+    );
 
     // ------------------------------------------------------------------------
     // Block end
