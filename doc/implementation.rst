@@ -110,9 +110,9 @@ TNS is the sum of the negative netlist slacks.
    Unit             Cells     Registers Area      Macros Slack     Estimate  TNS          Commit
                                         (um2)            (ps)      (ps)      (ps)
    ================ ========= ========= ========= ====== ========= ========= ============ ========
-   lv_ed            138,053   25,498    26,828    34     -167.0    +78       -17,266      3e4bb2d
-   lv_cabac         62,718    11,662    12,641    16     -66.3     +58       -588         3e4bb2d
-   lv_cavlc         35,818    8,138     7,346     8      -111.4    +60       -2,168       a8cd06d
+   lv_ed            136,788   25,534    26,619    34     -193.6    +23       -3,235       ba45c08
+   lv_cabac         64,081    11,675    12,800    16     -44.7     +11       -339         ba45c08
+   lv_cavlc         37,527    8,159     7,394     8      -3.6      +31       -14          ba45c08
    lv_engine        488,188   99,242    113,204   168    -1756.9   -1134     -2,825,079   5f89f4d
    lv_inter         78,770    14,774    11,652    2      +107.9    +28       0            19e1b78
    lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            a8cd06d
@@ -128,10 +128,11 @@ TNS is the sum of the negative netlist slacks.
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
 Five of the fifteen units meet the clock in the netlist timing. The worst
-paths of ``lv_engine`` are those of ``lv_mvd`` (section 5.4). ``lv_cabac`` and ``lv_ed`` met it in earlier runs of the same design
-(+54.0 ps for ``lv_cabac`` on the parser before the last two CABAC commits),
-and their worst paths move between runs, which shows that their margin is a
-few tens of picoseconds either way.
+paths of ``lv_engine`` are those of ``lv_mvd`` (section 5.4). The three
+entropy decoder units were changed for timing at commit ba45c08 (section 5.1),
+and their figures before and after are given there. A run of one design can
+place its worst path in a unit that the change did not touch, as the
+``lv_ed`` run did (section 5.4).
 
 The edge build (``lv_vdec_edge``) was synthesized once by ``make synth-edge``
 with two threads, at commit a8cd06d. Its results are given in the table below.
@@ -196,7 +197,48 @@ The remaining long paths of the parser were cut as listed below.
                                    used are shifted out of both, with a short shifter for the
                                    regular bin
    Second bypass bin               Compared against one, two and three ranges at once
+   Regular bin range and compare   Each candidate context (both RAM reads and the forwarded state)
+                                   is decoded in an engine lane of its own, and the registered
+                                   selects pick a lane after the compare. The LPS is taken when its
+                                   range reaches the gap between range and offset, which comes from
+                                   registers, so the bin waits for the table and one compare
+   Bit count after a regular bin   Formed for every shift, and the decoded shift picks one
+   Forwarding compare              Made between the registered index and the one of the bin before,
+                                   not between both successor indexes and the current one
+   MB layer context increment      The MB parser gives a base and an increment of up to three from
+                                   the neighbors. Each small bank reads the base's word or the one
+                                   after it, and the increment only picks the bank after the read
+   Suffix exit to the next context The way out of a vector or level suffix depends on the second
+                                   bypass bin, and is kept out of the next context, because the bin
+                                   after a suffix is always bypass. The level suffix range errors are
+                                   raised on that bin
+   Window overrun flag             Registered at the CABAC parser input (the flag is sticky)
+   CAVLC neighbor availability     Registered a cycle after the MB address, which is set several
+                                   cycles before the first coeff_token of the MB
+   CAVLC level code                The operands are registered and summed in the cycle of the bank
+                                   write, one cycle after the decode as before
+   CAVLC element step              Taken from the Exp-Golomb validity rather than from a compare of
+                                   the consumed length, which is never zero for a valid code
    =============================== ===============================================================
+
+The table below gives the slack of the three entropy decoder units before and
+after these changes, from ``make synth-unit-NAME``. The runs before were made
+at commit 18645aa and gave the figures of the earlier runs exactly. None of
+the three meets the clock yet, and their remaining paths are listed in section
+5.4. The ``cabac`` test gives the same bins per cycle before and after (1.016
+on the I slices of the QP 18 stream).
+
+.. table:: Entropy decoder slack before and after (make synth-unit-NAME)
+
+   ============ ========== ========== ================================================
+   Unit         Before     After      Worst path after
+                (ps)       (ps)
+   ============ ========== ========== ================================================
+   lv_ed        -167.0     -193.6     Reference list sort (-193.6), then the MB
+                                      parser to the bank select register (-111.2)
+   lv_cabac     -66.3      -44.7      Residual parser to the large context banks
+   lv_cavlc     -111.4     -3.6       Port ``bw_bits`` to the element count
+   ============ ========== ========== ================================================
 
 5.2 Port paths
 --------------
@@ -204,11 +246,13 @@ The remaining long paths of the parser were cut as listed below.
 The record writer registers the ring release position and the ring size
 decode, and the inverse quantizer takes its coefficient beat through a
 register slice, so that neither path starts at a port. The CAVLC paths from
-``bw_bits`` were not registered, because the window is consumed in the cycle
-it is decoded, and a register there would halve the symbol rate. In
+``bw_bits`` are not registered, because the window is consumed in the cycle
+it is decoded, and a register there would halve the symbol rate. The level
+code and the neighbor availability were taken off them instead (section 5.1),
+which leaves the element count at -3.6 ps in the ``lv_cavlc`` run. In
 ``lv_ed``, ``bw_bits`` comes straight from the window register of ``lv_bsr``,
-so these paths have the whole period there, and ``lv_ed`` shows no CAVLC path
-from the window among its failing endpoints.
+so these paths have the whole period there. The CABAC parser registers the
+window's overrun flag, and its other window ports feed only the bit buffer.
 
 5.3 Deblocking storage and pipeline
 -----------------------------------
@@ -252,11 +296,12 @@ delay of section 2.
    Unit          Start                              End                                Slack
                                                                                        (ps)
    ============= ================================== ================================== ========
-   lv_ed         ``u_cabac.u_mb.value_reg``         ``u_cabac.u_ctx`` MB bank read     -167.0
-                                                    data
-   lv_ed         ``u_cavlc.addr_reg``               ``u_cavlc.u_emit.run_reg``         -108.9
-   lv_cabac      ``resid_read1_reg``                ``u_engine.fill_reg``              -66.3
-   lv_cavlc      port ``bw_bits``                   ``u_resid.level_wr_code``          -111.4
+   lv_ed         ``u_ref_list.long_reg``            ``u_ref_list.less_reg``            -193.6
+   lv_ed         ``u_cabac.u_mb.bin_idx_reg``       ``u_cabac.u_ctx.mb1_bank_reg``     -111.2
+   lv_ed         ``u_cabac.u_engine.range_reg``     ``u_cabac.u_mb.suffix_error_reg``  -94.8
+   lv_ed         ``u_cavlc.u_resid.prefix_reg``     ``u_bsr.win_valid_reg``            -94.2
+   lv_cabac      ``u_resid.seq_reg``                ``u_ctx`` large bank read data     -44.7
+   lv_cavlc      port ``bw_bits``                   ``count_reg``                      -3.6
    lv_ref_fetch  port ``pic_width_mbs``             ``u_layout.luma_units_reg``        -132.4
    lv_mvd        port ``ref_base``                  ``u_col.araddr_reg``               -182.3
    lv_mvd        ``nb_c_reg``                       ``cur_block_reg``                  -154.7
@@ -266,14 +311,19 @@ delay of section 2.
    lv_regs       port ``perf_bins``                 ``perf_bins_reg``                  -117.1
    ============= ================================== ================================== ========
 
-The first four rows are entropy decoder paths. The first ``lv_ed`` path runs
-from the MB parser's registers through its next state and MB layer context to
-the small context banks. The ``lv_cabac`` path is the arithmetic decoder
-itself, from the pick of the context state through the regular bin to the bit
-count. The second ``lv_ed`` path lies inside the CAVLC record emitter and
-meets the clock in the ``lv_cavlc`` run (+23.5 ps on its worst emitter path).
-The other rows are in other units. All of them but ``lv_mvd`` start at a port
-and need a register at the unit input.
+The first six rows are entropy decoder paths. The first ``lv_ed`` path is the
+rank sort of the reference lists in the slice header parser, which no change
+touched and which met the clock in the earlier runs. The second runs from the
+MB parser's state through its neighbor increment to the registered bank
+select, and the third from the arithmetic decoder through the second bypass
+bin and the vector suffix sums to the suffix error flag. The fourth runs from
+the CAVLC level prefix through the consumed length into the window of
+``lv_bsr``. The ``lv_cabac`` path is the residual parser's next block and its
+coded block flag context into the large banks, whose increment is not yet
+added after the read as the MB parser's is. The ``lv_cavlc`` path is the
+element count after the state change, from the window port. The other rows
+are in other units. All of them but ``lv_mvd`` start at a port and need a
+register at the unit input.
 
 6 Layout
 ========
