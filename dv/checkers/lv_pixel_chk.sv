@@ -179,11 +179,15 @@ module lv_deblock_chk (
     input wire                       m_tile_half,
     input wire                       m_tile_last,
     input wire [                3:0] state_reg,
-    input wire                       s2_valid_reg,
-    input wire                       out_busy_reg
+    input wire [                1:0] cur_slot_reg,
+    input wire [                1:0] lines_we,
+    input wire                       rec_we,
+    input wire                       out_busy,
+    input wire [                1:0] out_busy_slot
 );
-    localparam F_OPS = 4'd4;
-    localparam F_DRAIN = 4'd5;
+    localparam F_IDLE = 4'd0;
+    localparam F_OPS = 4'd3;
+    localparam F_DRAIN = 4'd4;
 
     reg [1:0] expect_quad_reg;
 
@@ -226,9 +230,17 @@ module lv_deblock_chk (
 
     // Filter writes only while operations run
     a_filter_window: assert property (@(posedge clk) disable iff (!rst_n)
-        s2_valid_reg |-> (state_reg == F_OPS || state_reg == F_DRAIN));
+        (|lines_we) |-> (state_reg == F_OPS || state_reg == F_DRAIN));
     a_tile_from_job: assert property (@(posedge clk) disable iff (!rst_n)
-        m_tile_valid |-> out_busy_reg);
+        m_tile_valid |-> out_busy);
+
+    // An output job holds one of the two slots before the current one, so
+    // the input slot and the current slot are never read out
+    a_job_slot: assert property (@(posedge clk) disable iff (!rst_n)
+        (out_busy && state_reg != F_IDLE) |-> ((out_busy_slot == cur_slot_reg - 2'd1) ||
+        (out_busy_slot == cur_slot_reg - 2'd2) || (out_busy_slot == cur_slot_reg)));
+    a_input_slot_free: assert property (@(posedge clk) disable iff (!rst_n)
+        (rec_we && out_busy) |-> (out_busy_slot != cur_slot_reg + 2'd1));
 
     c_tile_last: cover property (@(posedge clk) disable iff (!rst_n)
         m_tile_valid && m_tile_ready && m_tile_last);

@@ -2,9 +2,12 @@
 // lv_ram_tp.v : one-read one-write RAM wrapper, one-cycle read
 // ============================================================================
 module lv_ram_tp #(
-    parameter WIDTH  = 64,
-    parameter DEPTH  = 256,
-    parameter ADDR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH)
+    parameter WIDTH = 64,
+    parameter DEPTH = 256,
+    parameter ADDR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH),
+    // verilator lint_off UNUSEDPARAM
+    parameter MIN_MACRO_BITS = 4096
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -18,10 +21,10 @@ module lv_ram_tp #(
     // A read of the address written in the same cycle returns the old word,
     // as the register-file macros do.
 
-    // Arrays over 4,096 bits become tiles of register-file macros when
+    // Arrays over MIN_MACRO_BITS become tiles of register-file macros when
     // LV_RAM_MACROS is defined, which synthesis does. Smaller ones stay flops.
 `ifdef LV_RAM_MACROS
-    localparam USE_MACROS = (WIDTH * DEPTH > 4096);
+    localparam USE_MACROS = (WIDTH * DEPTH > MIN_MACRO_BITS);
 `else
     localparam USE_MACROS = 0;
 `endif

@@ -4,9 +4,10 @@
 `timescale 1ns / 1ps
 
 module tb_ram_tp_case #(
-    parameter WIDTH  = 64,
-    parameter DEPTH  = 256,
-    parameter CYCLES = 4000
+    parameter WIDTH          = 64,
+    parameter DEPTH          = 256,
+    parameter MIN_MACRO_BITS = 4096,
+    parameter CYCLES         = 4000
 ) (
     input  wire clk,
     output reg  done,
@@ -26,8 +27,9 @@ module tb_ram_tp_case #(
     reg               expect_valid;
 
     lv_ram_tp #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH         (WIDTH),
+        .DEPTH         (DEPTH),
+        .MIN_MACRO_BITS(MIN_MACRO_BITS)
     ) u_ram (
         .clk    (clk),
         .wr_en  (wr_en),
@@ -193,7 +195,7 @@ module tb_ram_map;
     reg clk = 1'b0;
     always #1 clk = ~clk;
 
-    localparam CASES = 7;
+    localparam CASES = 8;
     wire    [CASES-1:0] done;
     integer             errors [0:CASES-1];
 
@@ -205,6 +207,8 @@ module tb_ram_map;
     tb_ram_tp_case #(.WIDTH(16), .DEPTH(64)) u_tp_flops (.clk(clk), .done(done[4]), .errors(errors[4]));
     tb_ram_sp_case #(.WIDTH(100), .DEPTH(300)) u_sp_rows (.clk(clk), .done(done[5]), .errors(errors[5]));
     tb_ram_sp_case #(.WIDTH(64), .DEPTH(128)) u_sp_one (.clk(clk), .done(done[6]), .errors(errors[6]));
+    tb_ram_tp_case #(.WIDTH(128), .DEPTH(16), .MIN_MACRO_BITS(0)) u_tp_block (.clk(clk),
+        .done(done[7]), .errors(errors[7]));
 
     integer total;
     integer index;
@@ -221,6 +225,9 @@ module tb_ram_map;
 `ifdef LV_RAM_MACROS
         if ($bits(u_tp_line.u_ram.g_macro.rd_row_reg) == 0) begin
             $error("RAM mapping: no macros in the large array");
+        end
+        if ($bits(u_tp_block.u_ram.g_macro.rd_row_reg) == 0) begin
+            $error("RAM mapping: no macros in the forced block array");
         end
 `endif
         $display("TEST PASSED checks=%0d", CASES);

@@ -309,10 +309,17 @@ module tb_deblock;
             $error("tile beat offered after the last picture");
             errors = errors + 1;
         end
+                // The engine spends at most 96 cycles on an MB
         for (int p = 0; p < n_pics; p++) begin
-            if (pic_timed[p] != 0)
+            if (pic_timed[p] != 0) begin
                 $display("cycles per MB, %0dx%0d MBs without flow control: %0.2f", pic_w[p],
                          pic_h[p], real'(end_cycle[p] - start_cycle[p] + 1) / (pic_w[p] * pic_h[p]));
+                if (end_cycle[p] - start_cycle[p] + 1 > 96 * pic_w[p] * pic_h[p]) begin
+                    $error("picture %0d took over 96 cycles per MB", p);
+                    errors = errors + 1;
+                end
+                checks = checks + 1;
+            end
         end
         begin
             integer busy;

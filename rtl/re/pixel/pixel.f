@@ -10,6 +10,10 @@ lv_intra_pred8.v
 lv_intra.v
 lv_deblock_bs.v
 lv_deblock_filter.v
+lv_deblock_edge.v
+lv_deblock_lines.v
+lv_deblock_store.v
+lv_deblock_out.v
 lv_deblock.v
 lv_buf_layout.v
 lv_rc_rice_step.v
