@@ -57,7 +57,9 @@ failing port path of a unit is a case for the two units together (section 5).
 The RAM wrappers ``lv_ram_tp`` and ``lv_ram_sp`` hold a plain array in
 simulation. When ``LV_RAM_MACROS`` is defined, which the synthesis script does,
 an array of more than 4,096 bits is built as a grid of ASAP7 macros. Arrays
-of 4,096 bits or fewer stay flops. The macro is chosen by depth as shown in
+of 4,096 bits or fewer stay flops, unless the instance lowers this limit with
+the ``lv_ram_tp`` parameter ``MIN_MACRO_BITS``, as the deblocking block store
+does with 0 for its 128 x 16 arrays. The macro is chosen by depth as shown in
 the table below. The width is split into columns of the macro width, with the
 top column padded, and the depth into rows of the macro depth. Row enables
 come from the upper address bits, and a row register, loaded on each read,
@@ -81,17 +83,18 @@ macros are in ``syn/models``. A register-file read of the word written on the
 same edge returns the old word, and a one-port write leaves the read data as
 it was, which is the behaviour of the wrappers. ``make synth-ram`` runs
 ``syn/check/tb_ram_map.sv`` in the simulator with the macros on. It compares
-seven wrapper geometries (the 1024 x 480 deblocking line, padded columns,
-several rows, a flop array and two one-port cases) against a plain array
-under random reads and writes, same-address pairs included. The check was run
-and passed. A model changed to return the new word on a same-address read
+eight wrapper geometries (the 1024 x 480 deblocking line, padded columns,
+several rows, a flop array, the 128 x 16 deblocking block array with macros
+forced, and two one-port cases) against a plain array under random reads and
+writes, same-address pairs included. The check was run and passed with the
+eight geometries. A model changed to return the new word on a same-address read
 made it fail with 1,012 mismatches.
 
 The CABAC context banks use ``lv_ram_2r``, a flop array with one write port
 and two registered read ports, because the register-file macros have one read
 port. Every other wrapper in the design is ``lv_ram_tp``. Arrays written
-outside the wrappers are built from flops whatever their size, and several
-such arrays of up to 2,560 bits are in ``lv_deblock`` (section 5.3).
+outside the wrappers are built from flops whatever their size. The sample
+storage of ``lv_deblock`` is in wrappers (section 5.3).
 
 4 Synthesis Results
 ===================
@@ -117,7 +120,7 @@ TNS is the sum of the negative netlist slacks.
    lv_inter         78,770    14,774    11,652    2      +107.9    +28       0            19e1b78
    lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            a8cd06d
    lv_iqit          73,442    14,373    10,438    0      +34.0     +7        0            1ffa947
-   lv_deblock       76,374    19,561    34,589    84     +234.3    +166      0            5f89f4d
+      lv_deblock       29,715    5,389     29,272    108    +233.7    +135      0            2fbe7ed
    lv_ref_fetch     113,207   23,227    21,282    20     -132.4    +59       -894         19e1b78
    lv_mvd           60,986    12,609    15,078    23     -182.3    +7        -19,782      c448467
    lv_rec_rd        32,211    4,903     6,433     8      -248.5    +3        -8,687       19e1b78
@@ -257,13 +260,33 @@ window's overrun flag, and its other window ports feed only the bit buffer.
 5.3 Deblocking storage and pipeline
 -----------------------------------
 
+The deblocking unit holds its MBs as 4x4 blocks of 128 bits in four slots.
+A slot contains the 20 luma blocks of block rows -1 to 3 and the 12 chroma
+blocks of rows -1 to 1 of both planes. The slots rotate through four roles:
+input (written from the reconstruction stream, one block a beat), current
+(filtered), left (its last block column is the p side of the current MB's left
+edge) and output (read out into tiles and the line buffer). No MB is copied
+between roles. Within a slot the blocks are split by the parity of block row
+plus block column into two 128 x 16 arrays, so the two blocks of every edge
+are in different arrays and are read in the same cycle. The eight arrays are
+``lv_ram_tp`` instances with macros forced, three fakeregfile_32x46 each.
+
+An operation reads its p and q block, forms the four lines of eight samples by
+a fixed transpose (block rows for a vertical edge, block columns for a
+horizontal one) and writes both blocks back five cycles after issue, if the
+edge is filtered. Each filter sample is therefore chosen from two read ports
+in two orientations, where it was chosen from one leg per operation before.
 The filter takes two stages, and the edge information for the boundary
-strength is gathered a stage ahead. Each of the 32 samples of an operation is
-read from one place per operation, so the read is wired as one leg per
-operation, and only the samples a filter can change (p2 to q2 of luma, p0 and
-q0 of chroma) are written back, also wired per operation. The working MB
-itself is still held in flop arrays. The table below gives the area before and
-after for the units whose storage or size changed.
+strength is gathered ahead of it. The block row above the MB is written from
+the line buffer in the first four operation cycles, which read no block of
+that row, so an MB still takes 48 operation cycles. The deblocking testbench
+measures 61.6 cycles per MB on a 480 x 2 MB picture and 66.4 on an 8 x 4 MB
+picture without flow control (make test-deblock), and fails a picture above
+96. The smaller picture waits at each row end for the output of its last two
+MBs.
+
+The table below gives the area before and after for the units whose storage
+or size changed.
 
 .. table:: Area of the changed units (make synth-unit-NAME)
 
@@ -272,13 +295,17 @@ after for the units whose storage or size changed.
                 before    after     before    after     before    after
                                     (um2)     (um2)
    ============ ========= ========= ========= ========= ========= =========
-   lv_deblock   161,479   76,374    44,215    34,589    4b3e64f   5f89f4d
+      lv_deblock   161,479   76,374    44,215    34,589    4b3e64f   5f89f4d
+   lv_deblock   76,374    29,715    34,589    29,272    5f89f4d   2fbe7ed
+
    lv_iqit      72,975    73,442    10,354    10,438    88a022e   1ffa947
    lv_cabac     40,435    62,718    9,685     12,641    7368ade   3e4bb2d
    ============ ========= ========= ========= ========= ========= =========
 
-The sample arrays of ``lv_deblock`` (about 1,900 bytes) were not moved into the
-RAM wrappers, and the storage of ``lv_iqit`` was not changed. ``lv_cabac``
+Of the latest ``lv_deblock`` area, 23,116 um2 are the 84 line-buffer macros,
+which did not change, and 1,978 um2 the 24 macros of the block store. The
+logic and registers went from 11,473 to 4,178 um2, and the registers from
+19,561 to 5,389. The storage of ``lv_iqit`` was not changed. ``lv_cabac``
 grew by the second copy of both parsers' next-state logic and the second read
 port of the context banks.
 

@@ -1013,3 +1013,120 @@ below, with ``DW`` equal to 256 in the full build and 128 in the edge build.
 ``HAS_L2``, ``AXI_DW``, ``MAX_WIDTH_MBS`` and ``MAX_HEIGHT_MBS`` with the values
 of the build table in the architecture, so the proofs can instantiate it at 4
 by 3 MBs.
+
+6 Pixel units
+=============
+
+6.1 Deblocking (lv_deblock)
+---------------------------
+
+``lv_deblock`` takes the reconstruction and motion information streams of
+section 3 and sends the tile stream of section 3.5. It is built from the units
+below, one module a file. ``lv_deblock`` itself holds the input MB's
+parameters, the line buffers, the parameters of the current and left MBs and
+the sequence of each MB: line-buffer read, 48 filter operations, drain, then
+output jobs.
+
+.. table:: Deblocking units
+
+   ==================== ========================================================
+   Module               Function
+   ==================== ========================================================
+   lv_deblock_store     Four MB slots of 4x4 blocks, two arrays each
+   lv_deblock_edge      Boundary strength and thresholds of each operation
+   lv_deblock_bs        Boundary strength of one block pair
+   lv_deblock_lines     Block reads, transposes and write-backs of the operations
+   lv_deblock_filter    Two-stage filter of one line of eight samples
+   lv_deblock_out       Tile output of finished slots and of the bottom row
+   ==================== ========================================================
+
+A slot holds blocks by row ``r`` (0 for block row -1 of the MB) and column
+``c``. Block ``(r, c)`` is in the array of parity ``(r + c) mod 2``. The
+address within the array is ``2r + c/2`` for luma, and ``10 + 3k + r`` for
+chroma plane ``k`` (0 for Cb). A block word holds sample ``j`` of the block in
+raster order at bits ``8j+7:8j``. Operations are numbered as below and issue
+one a cycle. Each reads its p and q block two cycles after issue and writes
+them back five cycles after issue. Two operations that touch the same block
+are at least four apart.
+
+.. table:: Filter operations
+
+   ========= ============================================================
+   Numbers   Operations, edge index major, then segment
+   ========= ============================================================
+   0-15      Luma vertical edges 0-3, rows of block row 0-3
+   16-23     Chroma vertical edges 0 and 4, {edge, plane, segment}
+   24-39     Luma horizontal edges 0-3, columns of block column 0-3
+   40-47     Chroma horizontal edges 0 and 4, {edge, plane, segment}
+   ========= ============================================================
+
+The store ports are listed in the table below. The filter side reads and writes
+one block of each parity a cycle, and the output side reads one word of both
+arrays of a slot. Reads return a cycle later and hold until the next read.
+
+.. table:: lv_deblock_store ports
+
+   ============== ===== ==== ===================================================
+   Port           Dir   Bits Meaning
+   ============== ===== ==== ===================================================
+   in_we          in    1    Write a reconstructed block
+   in_slot        in    2    Input slot
+   in_parity      in    1    Array of the block
+   in_addr        in    4    Word of the block
+   in_data        in    128  Block
+   work_we        in    2    Write, one bit per parity
+   work_wr_slot   in    4    Slot per parity
+   work_wr_addr   in    8    Word per parity
+   work_wr_data   in    256  Block per parity
+   work_rd_en     in    2    Read, one bit per parity
+   work_rd_slot   in    4    Slot per parity
+   work_rd_addr   in    8    Word per parity
+   work_rd_data   out   256  Block per parity
+   out_rd_en      in    1    Read both arrays of a slot
+   out_slot       in    2    Slot
+   out_addr       in    4    Word
+   out_rd_data    out   256  Blocks of parity 0 and 1
+   ============== ===== ==== ===================================================
+
+No array may see two writes or two reads in one cycle. The roles keep them
+apart: an output job holds one of the two slots before the current one, the
+input slot is the one after it, and a left block is read only when the MB has
+a left neighbour. The checker of ``lv_deblock`` asserts the slot rules.
+
+``lv_deblock_out`` runs one job at a time. A job reads the block rows of one
+slot in pairs of words, luma rows -1 to 2 and chroma rows -1 and 0 as tiles and
+luma row 3 and chroma row 1 into the line buffer, and takes about 40 cycles
+without back-pressure. The bottom job reads the line buffer column by column
+after the last MB of a picture. Its ports are given in the table below.
+
+.. table:: lv_deblock_out ports
+
+   ============== ===== ==== ===================================================
+   Port           Dir   Bits Meaning
+   ============== ===== ==== ===================================================
+   job_start      in    1    Start a job; taken only while busy is low
+   job_slot       in    2    Slot of the finished MB
+   job_x, job_y   in    9    MB column and row
+   bottom_start   in    1    Start the bottom job
+   busy           out   1    A job runs
+   busy_slot      out   2    Slot of the running job
+   busy_x         out   9    Column of the running job
+   store_*        --    --   Output side of the store
+   line_wr_*      out   --   Line-buffer write of the job's column
+   line_rd_en     out   1    Line-buffer read of the bottom job, at the address
+                             ``lv_deblock`` set in the cycle before
+   line_rd_data   in    1024 Line-buffer word
+   m_tile_*       --    --   Tile stream (section 3.5)
+   ============== ===== ==== ===================================================
+
+A line-buffer word holds luma blocks 0 to 3, then Cb blocks 0 and 1 and Cr
+blocks 0 and 1, of the bottom block row of one MB column. An MB does not start
+while its column's line is still to be written by a job, which happens only in
+pictures one or two MBs wide.
+
+``lv_deblock_edge`` takes the operation number at issue with the parameters of
+the current, left and upper MBs, and gives the filter parameters four cycles
+later: three strength bits and five tc0 bits per line, alpha, beta, the chroma
+flag and whether the edge is filtered. ``lv_deblock_lines`` takes the same
+operation number and gives the four lines in the same cycle. The filters'
+results return to it a cycle later for the write-back.
