@@ -23,12 +23,7 @@ module lv_iqit_chk (
     input wire [ `LV_PRED_BLK_W-1:0] m_res_blk,
     input wire                       m_res_zero,
     input wire                       m_res_pcm,
-    input wire                       m_res_mb_last,
-    input wire                       from_idct8,
-    input wire [ `LV_PRED_BLK_W-1:0] idct8_blk,
-    input wire [ 16*`LV_RES_W+6:0]   queue_data,
-    input wire                       queue_valid,
-    input wire [                3:0] queue_count
+        input wire                       m_res_mb_last
 );
     reg [4:0] expect_blk_reg;
 
@@ -55,23 +50,17 @@ module lv_iqit_chk (
         m_res_valid |-> (m_res_blk == expect_blk_reg));
     a_res_mb_last: assert property (@(posedge clk) disable iff (!rst_n)
         m_res_valid |-> (m_res_mb_last == (m_res_blk == 5'd23)));
-    a_idct8_blk: assert property (@(posedge clk) disable iff (!rst_n)
-        (m_res_valid && from_idct8) |-> (idct8_blk == m_res_blk));
-    a_queue_blk: assert property (@(posedge clk) disable iff (!rst_n)
-        (m_res_valid && !from_idct8) |-> (queue_data[16*`LV_RES_W+:5] == m_res_blk));
-    a_idct8_luma: assert property (@(posedge clk) disable iff (!rst_n)
-        (m_res_valid && from_idct8) |-> !m_res_blk[4]);
+    
 
     // Payload rules
     a_zero_data: assert property (@(posedge clk) disable iff (!rst_n)
         (m_res_valid && m_res_zero) |-> (m_res_data == {16 * `LV_RES_W{1'b0}}));
     a_pcm_not_zero: assert property (@(posedge clk) disable iff (!rst_n)
         (m_res_valid && m_res_pcm) |-> !m_res_zero);
-    a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
-        queue_count <= 4'd8);
+    
 
     c_pcm: cover property (@(posedge clk) disable iff (!rst_n) m_res_valid && m_res_pcm);
-    c_t8x8: cover property (@(posedge clk) disable iff (!rst_n) m_res_valid && from_idct8);
+    
     c_zero: cover property (@(posedge clk) disable iff (!rst_n) m_res_valid && m_res_zero);
     c_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
         m_res_valid && !m_res_ready);
@@ -103,8 +92,17 @@ module lv_intra_chk (
     input wire [      `LV_MBI_W-1:0] m_rec_mbi,
     input wire                       mbi_out_valid,
     input wire [                4:0] blk_reg,
-    input wire                       use_stream
+    input wire                       use_stream,
+    input wire [                3:0] state_reg,
+    input wire [     `LV_KIND_W-1:0] kind_reg,
+    input wire                       t8x8_reg,
+    input wire                       out_ready
 );
+    localparam M_PRED = 4'd7;
+    localparam M_RECON = 4'd8;
+    localparam M_FILT8 = 4'd10;
+    localparam M_PRED8 = 4'd11;
+
     reg [4:0] expect_blk_reg;
 
     always @(posedge clk) begin
@@ -148,6 +146,29 @@ module lv_intra_chk (
     a_rec_mbi_held: assert property (@(posedge clk) disable iff (!rst_n)
         (m_rec_valid && m_rec_ready && !m_rec_mb_last) |=>
         (!m_rec_valid || $stable(m_rec_mbi)));
+
+    // Own cycles of each 4x4 block: those spent predicting and reconstructing
+    // it, less the cycles that wait for a residual block or for room in the
+    // output queue
+    reg  [3:0] block_own_reg;
+    wire       block_state = (state_reg == M_PRED) || (state_reg == M_RECON) ||
+        (state_reg == M_FILT8) || (state_reg == M_PRED8);
+    wire       block_wait = (state_reg == M_RECON) && (!s_res_valid || !out_ready);
+    wire       block_done = (state_reg == M_RECON) && s_res_valid && out_ready;
+    wire       i4x4_luma = (kind_reg == `LV_KIND_I_NXN) && !t8x8_reg && !blk_reg[4];
+
+    always @(posedge clk) begin
+        if (!rst_n || block_done) begin
+            block_own_reg <= 4'd0;
+        end else if (block_state && !block_wait && block_own_reg != 4'd15) begin
+            block_own_reg <= block_own_reg + 4'd1;
+        end
+    end
+
+    // An I4x4 MB takes at most four own cycles a 4x4 block
+    a_i4x4_block_cycles: assert property (@(posedge clk) disable iff (!rst_n)
+        (block_done && i4x4_luma) |-> (block_own_reg < 4'd4));
+    c_i4x4_block: cover property (@(posedge clk) disable iff (!rst_n) block_done && i4x4_luma);
 
     c_inter: cover property (@(posedge clk) disable iff (!rst_n) s_pred_valid && s_pred_ready);
     c_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
@@ -246,6 +267,29 @@ module lv_deblock_chk (
         m_tile_valid && m_tile_ready && m_tile_last);
     c_tile_backpressure: cover property (@(posedge clk) disable iff (!rst_n)
         m_tile_valid && !m_tile_ready);
+endmodule
+
+module lv_iqit_order_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       m_res_valid,
+    input wire [ `LV_PRED_BLK_W-1:0] m_res_blk,
+    input wire                       from_idct8,
+    input wire [ `LV_PRED_BLK_W-1:0] idct8_blk,
+    input wire [ 16*`LV_RES_W+6:0]   queue_data,
+    input wire [                3:0] queue_count
+);
+    // Each block comes from the transform its MB uses
+    a_idct8_blk: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && from_idct8) |-> (idct8_blk == m_res_blk));
+    a_queue_blk: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && !from_idct8) |-> (queue_data[16*`LV_RES_W+:5] == m_res_blk));
+    a_idct8_luma: assert property (@(posedge clk) disable iff (!rst_n)
+        (m_res_valid && from_idct8) |-> !m_res_blk[4]);
+    a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count <= 4'd8);
+
+    c_t8x8: cover property (@(posedge clk) disable iff (!rst_n) m_res_valid && from_idct8);
 endmodule
 
 // ----------------------------------------------------------------------------
@@ -347,6 +391,7 @@ endmodule
 // Bindings
 // ----------------------------------------------------------------------------
 bind lv_iqit lv_iqit_chk u_lv_iqit_chk (.*);
+bind lv_iqit_order lv_iqit_order_chk u_lv_iqit_order_chk (.*);
 bind lv_intra lv_intra_chk u_lv_intra_chk (.*);
 bind lv_deblock lv_deblock_chk u_lv_deblock_chk (.*);
 bind lv_writeback lv_writeback_chk u_lv_writeback_chk (.*);

@@ -140,69 +140,68 @@ module lv_intra #(
     // ------------------------------------------------------------------------
     // Neighbor samples and information
     // ------------------------------------------------------------------------
-    reg        [       7:0] top_luma_reg                                          [ 0:15];
-    reg        [       7:0] tr_luma_reg                                           [  0:7];
-    reg        [       7:0] top_chroma_reg                                        [ 0:15];
-    reg        [       7:0] tl_luma_reg;
-    reg        [       7:0] tl_cb_reg;
-    reg        [       7:0] tl_cr_reg;
-    reg        [INFO_W-1:0] top_info_reg;
-    reg        [      15:0] tr_slice_reg;
-    reg                     tr_inter_reg;
-    reg        [      15:0] tl_slice_reg;
-    reg                     tl_inter_reg;
-    reg        [       7:0] left_luma_reg                                         [ 0:15];
-    reg        [       7:0] left_chroma_reg                                       [ 0:15];
-    reg        [INFO_W-1:0] left_info_reg;
-    reg        [INFO_W-1:0] info_lb_wr_right;
+    reg  [       7:0] top_luma_reg                                          [ 0:15];
+    reg  [       7:0] tr_luma_reg                                           [  0:7];
+    reg  [       7:0] top_chroma_reg                                        [ 0:15];
+    reg  [       7:0] tl_luma_reg;
+    reg  [       7:0] tl_cb_reg;
+    reg  [       7:0] tl_cr_reg;
+    reg  [INFO_W-1:0] top_info_reg;
+    reg  [      15:0] tr_slice_reg;
+    reg               tr_inter_reg;
+    reg  [      15:0] tl_slice_reg;
+    reg               tl_inter_reg;
+    reg  [       7:0] left_luma_reg                                         [ 0:15];
+    reg  [       7:0] left_chroma_reg                                       [ 0:15];
+    reg  [INFO_W-1:0] left_info_reg;
+    reg  [INFO_W-1:0] info_lb_wr_right;
 
     // Info word: {modes of the bottom or right blocks, inter, NxN, slice}
-    wire       [      15:0] top_slice = top_info_reg[15:0];
-    wire                    top_nxn = top_info_reg[16];
-    wire                    top_inter = top_info_reg[17];
-    wire       [      15:0] top_modes = top_info_reg[33:18];
-    wire       [      15:0] left_slice = left_info_reg[15:0];
-    wire                    left_nxn = left_info_reg[16];
-    wire                    left_inter = left_info_reg[17];
-    wire       [      15:0] left_modes = left_info_reg[33:18];
+    wire [      15:0] top_slice = top_info_reg[15:0];
+    wire              top_nxn = top_info_reg[16];
+    wire              top_inter = top_info_reg[17];
+    wire [      15:0] top_modes = top_info_reg[33:18];
+    wire [      15:0] left_slice = left_info_reg[15:0];
+    wire              left_nxn = left_info_reg[16];
+    wire              left_inter = left_info_reg[17];
+    wire [      15:0] left_modes = left_info_reg[33:18];
 
     // Availability by slice, then for sample use under constrained intra
-    reg                     avail_left_reg;
-    reg                     avail_top_reg;
-    reg                     avail_tr_reg;
-    reg                     avail_tl_reg;
-    wire                    use_left = avail_left_reg && !(cip_reg && left_inter);
-    wire                    use_top = avail_top_reg && !(cip_reg && top_inter);
-    wire                    use_tr = avail_tr_reg && !(cip_reg && tr_inter_reg);
-    wire                    use_tl = avail_tl_reg && !(cip_reg && tl_inter_reg);
+    reg               avail_left_reg;
+    reg               avail_top_reg;
+    reg               avail_tr_reg;
+    reg               avail_tl_reg;
+    wire              use_left = avail_left_reg && !(cip_reg && left_inter);
+    wire              use_top = avail_top_reg && !(cip_reg && top_inter);
+    wire              use_tr = avail_tr_reg && !(cip_reg && tr_inter_reg);
+    wire              use_tl = avail_tl_reg && !(cip_reg && tl_inter_reg);
 
     // ------------------------------------------------------------------------
     // Reconstructed MB
     // ------------------------------------------------------------------------
-    reg        [       7:0] rec_luma_reg                                          [0:255];
-    reg        [       7:0] rec_chroma_reg                                        [0:127];
-    reg        [       3:0] cur_modes_reg                                         [ 0:15];
+    reg  [       7:0] rec_luma_reg                                          [0:255];
+    reg  [       7:0] rec_chroma_reg                                        [0:127];
+    reg  [       3:0] cur_modes_reg                                         [ 0:15];
 
     // ------------------------------------------------------------------------
-    // Plane and DC parameters per MB
+    // Neighbor samples for prediction
     // ------------------------------------------------------------------------
-    reg signed [      15:0] plane_h_reg                                           [  0:2];
-    reg signed [      15:0] plane_v_reg                                           [  0:2];
-    reg signed [      12:0] plane_b_reg                                           [  0:2];
-    reg signed [      12:0] plane_c_reg                                           [  0:2];
-    reg signed [      19:0] plane_a_reg                                           [  0:2];
-    reg        [       7:0] dc16_reg;
-
     // Unavailable neighbors read as 128, so that a mode a broken stream names
     // against missing neighbors still predicts defined samples
-    wire       [       7:0] top_luma                                              [ 0:15];
-    wire       [       7:0] tr_luma                                               [  0:7];
-    wire       [       7:0] left_luma                                             [ 0:15];
-    wire       [       7:0] top_chroma                                            [ 0:15];
-    wire       [       7:0] left_chroma                                           [ 0:15];
-    wire       [       7:0] tl_luma = use_tl ? tl_luma_reg : 8'd128;
-    wire       [       7:0] tl_cb = use_tl ? tl_cb_reg : 8'd128;
-    wire       [       7:0] tl_cr = use_tl ? tl_cr_reg : 8'd128;
+    wire [       7:0] top_luma                                              [ 0:15];
+    wire [       7:0] tr_luma                                               [  0:7];
+    wire [       7:0] left_luma                                             [ 0:15];
+    wire [       7:0] top_chroma                                            [ 0:15];
+    wire [       7:0] left_chroma                                           [ 0:15];
+    wire [       7:0] tl_luma = use_tl ? tl_luma_reg : 8'd128;
+    wire [       7:0] tl_cb = use_tl ? tl_cb_reg : 8'd128;
+    wire [       7:0] tl_cr = use_tl ? tl_cr_reg : 8'd128;
+
+    wire [     127:0] top_luma_bus;
+    wire [     127:0] left_luma_bus;
+    wire [     127:0] top_chroma_bus;
+    wire [     127:0] left_chroma_bus;
+    wire [      63:0] tr_luma_bus;
 
     generate
         for (g = 0; g < 16; g = g + 1) begin : g_masked
@@ -210,271 +209,98 @@ module lv_intra #(
             assign left_luma[g]   = use_left ? left_luma_reg[g] : 8'd128;
             assign top_chroma[g]  = use_top ? top_chroma_reg[g] : 8'd128;
             assign left_chroma[g] = use_left ? left_chroma_reg[g] : 8'd128;
+            assign top_luma_bus[8*g+:8]    = top_luma[g];
+            assign left_luma_bus[8*g+:8]   = left_luma[g];
+            assign top_chroma_bus[8*g+:8]  = top_chroma[g];
+            assign left_chroma_bus[8*g+:8] = left_chroma[g];
         end
         for (g = 0; g < 8; g = g + 1) begin : g_masked_tr
             assign tr_luma[g] = use_tr ? tr_luma_reg[g] : 8'd128;
+            assign tr_luma_bus[8*g+:8] = tr_luma[g];
         end
     endgenerate
 
-    // Luma edges as signed samples for the gradient sums
-    wire signed [9:0] luma_top_s [-1:15];
-    wire signed [9:0] luma_left_s[-1:15];
-    wire signed [9:0] cb_top_s   [ -1:7];
-    wire signed [9:0] cb_left_s  [ -1:7];
-    wire signed [9:0] cr_top_s   [ -1:7];
-    wire signed [9:0] cr_left_s  [ -1:7];
+    // ------------------------------------------------------------------------
+    // Plane and DC parameters per MB
+    // ------------------------------------------------------------------------
+    wire [59:0] plane_a;
+    wire [38:0] plane_b;
+    wire [38:0] plane_c;
+    wire [ 7:0] dc16;
 
-    assign luma_top_s[-1]  = {2'b00, tl_luma};
-    assign luma_left_s[-1] = {2'b00, tl_luma};
-    assign cb_top_s[-1]    = {2'b00, tl_cb};
-    assign cb_left_s[-1]   = {2'b00, tl_cb};
-    assign cr_top_s[-1]    = {2'b00, tl_cr};
-    assign cr_left_s[-1]   = {2'b00, tl_cr};
-
-    generate
-        for (g = 0; g < 16; g = g + 1) begin : g_luma_edge
-            assign luma_top_s[g]  = {2'b00, top_luma[g]};
-            assign luma_left_s[g] = {2'b00, left_luma[g]};
-        end
-        for (g = 0; g < 8; g = g + 1) begin : g_chroma_edge
-            assign cb_top_s[g]  = {2'b00, top_chroma[g]};
-            assign cr_top_s[g]  = {2'b00, top_chroma[8+g]};
-            assign cb_left_s[g] = {2'b00, left_chroma[g]};
-            assign cr_left_s[g] = {2'b00, left_chroma[8+g]};
-        end
-    endgenerate
-
-    function signed [15:0] weighted;
-        input signed [9:0] high;
-        input signed [9:0] low;
-        input [3:0] weight;
-        reg signed [15:0] diff;
-        begin
-            diff     = {{6{high[9]}}, high} - {{6{low[9]}}, low};
-            weighted = diff * $signed({12'd0, weight});
-        end
-    endfunction
-
-    reg signed [15:0] luma_h;
-    reg signed [15:0] luma_v;
-    reg signed [15:0] cb_h;
-    reg signed [15:0] cb_v;
-    reg signed [15:0] cr_h;
-    reg signed [15:0] cr_v;
-    reg        [12:0] sum_top16;
-    reg        [12:0] sum_left16;
-
-    always @(*) begin
-        luma_h = 16'sd0;
-        luma_v = 16'sd0;
-        for (k = 1; k <= 8; k = k + 1) begin
-            luma_h = luma_h + weighted(luma_top_s[7+k], luma_top_s[7-k], k[3:0]);
-            luma_v = luma_v + weighted(luma_left_s[7+k], luma_left_s[7-k], k[3:0]);
-        end
-        cb_h = 16'sd0;
-        cb_v = 16'sd0;
-        cr_h = 16'sd0;
-        cr_v = 16'sd0;
-        for (k = 1; k <= 4; k = k + 1) begin
-            cb_h = cb_h + weighted(cb_top_s[3+k], cb_top_s[3-k], k[3:0]);
-            cb_v = cb_v + weighted(cb_left_s[3+k], cb_left_s[3-k], k[3:0]);
-            cr_h = cr_h + weighted(cr_top_s[3+k], cr_top_s[3-k], k[3:0]);
-            cr_v = cr_v + weighted(cr_left_s[3+k], cr_left_s[3-k], k[3:0]);
-        end
-        sum_top16  = 13'd0;
-        sum_left16 = 13'd0;
-        for (k = 0; k < 16; k = k + 1) begin
-            sum_top16  = sum_top16 + {5'd0, top_luma[k]};
-            sum_left16 = sum_left16 + {5'd0, left_luma[k]};
-        end
-    end
-
-    // Rounded averages drop their fraction bits
-    // verilator lint_off UNUSEDSIGNAL
-    wire [12:0] dc16_both = {1'b0, sum_top16[11:0]} + {1'b0, sum_left16[11:0]} + 13'd16;
-    wire [12:0] dc16_top = sum_top16 + 13'd8;
-    wire [12:0] dc16_left = sum_left16 + 13'd8;
-    // verilator lint_on UNUSEDSIGNAL
-
-    // b and c: luma (5x + 32) >> 6, chroma (34x + 32) >> 6
-    // verilator lint_off UNUSEDSIGNAL
-    function signed [12:0] slope;
-        input signed [15:0] value;
-        input chroma;
-        reg signed [21:0] scaled;
-        begin
-            if (chroma) begin
-                scaled = ({{6{value[15]}}, value} <<< 5) + ({{6{value[15]}}, value} <<< 1) + 22'sd32;
-            end else begin
-                scaled = ({{6{value[15]}}, value} <<< 2) + {{6{value[15]}}, value} + 22'sd32;
-            end
-            slope = scaled[18:6];
-        end
-    endfunction
-    // verilator lint_on UNUSEDSIGNAL
-
-    always @(posedge clk) begin
-        if (state_reg == M_PREP0) begin
-            plane_h_reg[0] <= luma_h;
-            plane_v_reg[0] <= luma_v;
-            plane_h_reg[1] <= cb_h;
-            plane_v_reg[1] <= cb_v;
-            plane_h_reg[2] <= cr_h;
-            plane_v_reg[2] <= cr_v;
-            if (use_top && use_left) begin
-                dc16_reg <= dc16_both[12:5];
-            end else if (use_top) begin
-                dc16_reg <= dc16_top[11:4];
-            end else if (use_left) begin
-                dc16_reg <= dc16_left[11:4];
-            end else begin
-                dc16_reg <= 8'd128;
-            end
-        end
-        if (state_reg == M_PREP1) begin
-            for (k = 0; k < 3; k = k + 1) begin
-                plane_b_reg[k] <= slope(plane_h_reg[k], k != 0);
-                plane_c_reg[k] <= slope(plane_v_reg[k], k != 0);
-            end
-        end
-        if (state_reg == M_PREP2) begin
-            // A = 16 (p[-1,N-1] + p[N-1,-1]) - (N/2-1)(b + c) + 16
-            plane_a_reg[0] <= ({12'd0, top_luma[15]} + {12'd0, left_luma[15]}) * 16 -
-                7 * ({{7{plane_b_reg[0][12]}}, plane_b_reg[0]} +
-                {{7{plane_c_reg[0][12]}}, plane_c_reg[0]}) + 20'sd16;
-            plane_a_reg[1] <= ({12'd0, top_chroma[7]} + {12'd0, left_chroma[7]}) * 16 -
-                3 * ({{7{plane_b_reg[1][12]}}, plane_b_reg[1]} +
-                {{7{plane_c_reg[1][12]}}, plane_c_reg[1]}) + 20'sd16;
-            plane_a_reg[2] <= ({12'd0, top_chroma[15]} + {12'd0, left_chroma[15]}) * 16 -
-                3 * ({{7{plane_b_reg[2][12]}}, plane_b_reg[2]} +
-                {{7{plane_c_reg[2][12]}}, plane_c_reg[2]}) + 20'sd16;
-        end
-    end
+    lv_intra_plane u_plane (
+        .clk            (clk),
+        .top_luma_bus   (top_luma_bus),
+        .left_luma_bus  (left_luma_bus),
+        .top_chroma_bus (top_chroma_bus),
+        .left_chroma_bus(left_chroma_bus),
+        .tl_luma        (tl_luma),
+        .tl_cb          (tl_cb),
+        .tl_cr          (tl_cr),
+        .use_top        (use_top),
+        .use_left       (use_left),
+        .prep           ({state_reg == M_PREP2, state_reg == M_PREP1, state_reg == M_PREP0}),
+        .plane_a        (plane_a),
+        .plane_b        (plane_b),
+        .plane_c        (plane_c),
+        .dc16_reg       (dc16)
+    );
 
     // ------------------------------------------------------------------------
     // Block position
     // ------------------------------------------------------------------------
-    wire       is_chroma_blk = blk_reg[4];
-    wire [1:0] bx = is_chroma_blk ? {1'b0, blk_reg[0]} : {blk_reg[2], blk_reg[0]};
-    wire [1:0] by = is_chroma_blk ? {1'b0, blk_reg[1]} : {blk_reg[3], blk_reg[1]};
-    wire       comp = blk_reg[2];
-
-    function [3:0] blk_index;
-        input [1:0] x;
-        input [1:0] y;
-        begin
-            blk_index = {y[1], x[1], y[0], x[0]};
-        end
-    endfunction
-
-    // Top-right inside the MB is decoded already for these blocks
-    localparam [15:0] TR_INSIDE = 16'b0101_0111_0100_0100;
+    wire            is_chroma_blk = blk_reg[4];
+    wire [     1:0] bx = is_chroma_blk ? {1'b0, blk_reg[0]} : {blk_reg[2], blk_reg[0]};
+    wire [     1:0] by = is_chroma_blk ? {1'b0, blk_reg[1]} : {blk_reg[3], blk_reg[1]};
+    wire            comp = blk_reg[2];
 
     // ------------------------------------------------------------------------
     // Intra 4x4 edge and mode
     // ------------------------------------------------------------------------
-    reg [7:0] top4       [0:3];
-    reg [7:0] tr4        [0:3];
-    reg [7:0] left4      [0:3];
-    reg [7:0] corner4;
-    reg       top4_ok;
-    reg       left4_ok;
-    reg       tr4_ok;
-    reg       corner4_ok;
-
-    always @(*) begin
-        for (k = 0; k < 4; k = k + 1) begin
-            if (by == 2'd0) begin
-                top4[k] = top_luma[{bx, k[1:0]}];
-                tr4[k]  = (bx == 2'd3) ? tr_luma[k] : top_luma[{bx+2'd1, k[1:0]}];
-            end else begin
-                top4[k] = rec_luma_reg[{by-2'd1, 2'd3, bx, k[1:0]}];
-                tr4[k]  = rec_luma_reg[{by-2'd1, 2'd3, bx+2'd1, k[1:0]}];
-            end
-            if (bx == 2'd0) begin
-                left4[k] = left_luma[{by, k[1:0]}];
-            end else begin
-                left4[k] = rec_luma_reg[{by, k[1:0], bx-2'd1, 2'd3}];
-            end
-        end
-        if (by == 2'd0) begin
-            corner4 = (bx == 2'd0) ? tl_luma : top_luma[{bx-2'd1, 2'd3}];
-        end else begin
-            corner4 = (bx == 2'd0) ? left_luma[{by - 2'd1, 2'd3}] :
-                rec_luma_reg[{by - 2'd1, 2'd3, bx - 2'd1, 2'd3}];
-        end
-        top4_ok = (by != 2'd0) || use_top;
-        left4_ok = (bx != 2'd0) || use_left;
-        corner4_ok = (by == 2'd0) ? ((bx == 2'd0) ? use_tl : use_top) :
-            ((bx == 2'd0) ? use_left : 1'b1);
-        if (by == 2'd0) begin
-            tr4_ok = (bx == 2'd3) ? use_tr : use_top;
-        end else begin
-            tr4_ok = TR_INSIDE[blk_reg[3:0]];
-        end
-    end
-
-    reg [13*8-1:0] edge4;
-
-    always @(*) begin
-        for (k = 0; k < 4; k = k + 1) begin
-            edge4[8*(3-k)+:8] = left4_ok ? left4[k] : 8'd128;
-            edge4[8*(5+k)+:8] = top4_ok ? top4[k] : 8'd128;
-            edge4[8*(9+k)+:8] = tr4_ok ? tr4[k] : top4_ok ? top4[3] : 8'd128;
-        end
-        edge4[8*4+:8] = corner4_ok ? corner4 : 8'd128;
-    end
-
-    // Predicted mode from the left (A) and top (B) neighbors; an 8x8 block
-    // uses the neighbors of its top-left 4x4 block and its own syntax entry
-    wire       is_i8 = is_nxn && t8x8_reg;
-    wire [3:0] syntax_index = is_i8 ? {2'b00, blk_reg[3:2]} : blk_reg[3:0];
-    reg  [3:0] mode_a;
-    reg  [3:0] mode_b;
-    reg        dc_forced;
-    reg  [3:0] mode_pred;
-    reg  [3:0] mode4;
-
-    always @(*) begin
-        dc_forced = 1'b0;
-        if (bx != 2'd0) begin
-            mode_a = cur_modes_reg[blk_index(bx-2'd1, by)];
-        end else if (!avail_left_reg || (left_inter && cip_reg)) begin
-            mode_a    = 4'd2;
-            dc_forced = 1'b1;
-        end else if (!left_nxn) begin
-            mode_a = 4'd2;
-        end else begin
-            mode_a = left_modes[4*by+:4];
-        end
-        if (by != 2'd0) begin
-            mode_b = cur_modes_reg[blk_index(bx, by-2'd1)];
-        end else if (!avail_top_reg || (top_inter && cip_reg)) begin
-            mode_b    = 4'd2;
-            dc_forced = 1'b1;
-        end else if (!top_nxn) begin
-            mode_b = 4'd2;
-        end else begin
-            mode_b = top_modes[4*bx+:4];
-        end
-        mode_pred = dc_forced ? 4'd2 : (mode_a < mode_b) ? mode_a : mode_b;
-        if (modes_syntax_reg[4*syntax_index+3]) begin
-            mode4 = mode_pred;
-        end else if ({1'b0, modes_syntax_reg[4*syntax_index+:3]} < mode_pred) begin
-            mode4 = {1'b0, modes_syntax_reg[4*syntax_index+:3]};
-        end else begin
-            mode4 = {1'b0, modes_syntax_reg[4*syntax_index+:3]} + 4'd1;
-        end
-    end
-
+    // An 8x8 block uses the neighbors of its top-left 4x4 block and its own
+    // syntax entry.
+    wire            is_i8 = is_nxn && t8x8_reg;
+    wire [     3:0] mode4;
     wire [16*8-1:0] pred4;
+    wire [  2047:0] rec_luma_bus;
+    wire [    63:0] cur_modes_bus;
 
-    lv_intra_pred4 u_pred4 (
-        .edge_samples  (edge4),
-        .top_available (top4_ok),
-        .left_available(left4_ok),
-        .mode          (mode4),
-        .pred          (pred4)
+    generate
+        for (g = 0; g < 256; g = g + 1) begin : g_rec_bus
+            assign rec_luma_bus[8*g+:8] = rec_luma_reg[g];
+        end
+        for (g = 0; g < 16; g = g + 1) begin : g_modes_bus
+            assign cur_modes_bus[4*g+:4] = cur_modes_reg[g];
+        end
+    endgenerate
+
+    lv_intra_edge4 u_edge4 (
+        .blk_reg         (blk_reg[3:0]),
+        .bx              (bx),
+        .by              (by),
+        .is_i8           (is_i8),
+        .rec_luma_bus    (rec_luma_bus),
+        .top_luma_bus    (top_luma_bus),
+        .tr_luma_bus     (tr_luma_bus),
+        .left_luma_bus   (left_luma_bus),
+        .tl_luma         (tl_luma),
+        .use_top         (use_top),
+        .use_left        (use_left),
+        .use_tr          (use_tr),
+        .use_tl          (use_tl),
+        .avail_left_reg  (avail_left_reg),
+        .avail_top_reg   (avail_top_reg),
+        .cip_reg         (cip_reg),
+        .left_inter      (left_inter),
+        .top_inter       (top_inter),
+        .left_nxn        (left_nxn),
+        .top_nxn         (top_nxn),
+        .left_modes      (left_modes),
+        .top_modes       (top_modes),
+        .cur_modes_bus   (cur_modes_bus),
+        .modes_syntax_reg(modes_syntax_reg),
+        .mode4           (mode4),
+        .pred4           (pred4)
     );
 
     // ------------------------------------------------------------------------
@@ -593,74 +419,27 @@ module lv_intra #(
     // ------------------------------------------------------------------------
     // 16x16 luma and chroma prediction of the current block
     // ------------------------------------------------------------------------
-    reg [7:0] chroma_top4[0:3];
-    reg [7:0] chroma_left4[0:3];
-    reg [9:0] chroma_sum_top;
-    reg [9:0] chroma_sum_left;
-    reg [7:0] chroma_dc;
-    reg [16*8-1:0] pred_mb;
+    wire [16*8-1:0] pred_mb;
 
-    reg signed [19:0] plane_value;
-    reg [1:0] plane_sel;
-    reg [3:0] plane_x;
-    reg [3:0] plane_y;
-    // verilator lint_off UNUSEDSIGNAL
-    wire [9:0] chroma_round_top = chroma_sum_top + 10'd2;
-    wire [9:0] chroma_round_left = chroma_sum_left + 10'd2;
-    wire [10:0] chroma_round_both = {1'b0, chroma_sum_top} + {1'b0, chroma_sum_left} + 11'd4;
-    // verilator lint_on UNUSEDSIGNAL
-
-    always @(*) begin
-        chroma_sum_top  = 10'd0;
-        chroma_sum_left = 10'd0;
-        for (k = 0; k < 4; k = k + 1) begin
-            chroma_top4[k]  = top_chroma[{comp, bx[0], k[1:0]}];
-            chroma_left4[k] = left_chroma[{comp, by[0], k[1:0]}];
-            chroma_sum_top  = chroma_sum_top + {2'b00, chroma_top4[k]};
-            chroma_sum_left = chroma_sum_left + {2'b00, chroma_left4[k]};
-        end
-    end
-
-    always @(*) begin
-        // Chroma DC: the corner blocks use both edges, the others prefer one
-        if ((bx[0] == by[0]) && use_top && use_left) begin
-            chroma_dc = chroma_round_both[10:3];
-        end else if ((bx[0] && !by[0]) || (bx[0] == by[0])) begin
-            chroma_dc = use_top ? chroma_round_top[9:2] :
-                use_left ? chroma_round_left[9:2] : 8'd128;
-        end else begin
-            chroma_dc = use_left ? chroma_round_left[9:2] :
-                use_top ? chroma_round_top[9:2] : 8'd128;
-        end
-
-        plane_sel = is_chroma_blk ? (comp ? 2'd2 : 2'd1) : 2'd0;
-        for (k = 0; k < 16; k = k + 1) begin
-            plane_x = {bx, k[1:0]};
-            plane_y = {by, k[3:2]};
-            plane_value = plane_a_reg[plane_sel] + plane_b_reg[plane_sel] *
-                $signed({1'b0, plane_x}) + plane_c_reg[plane_sel] * $signed({1'b0, plane_y});
-            plane_value = plane_value >>> 5;
-            if (is_chroma_blk) begin
-                case (chroma_mode_reg)
-                    2'd0: pred_mb[8*k+:8] = chroma_dc;
-                    2'd1: pred_mb[8*k+:8] = chroma_left4[k/4];
-                    2'd2: pred_mb[8*k+:8] = chroma_top4[k%4];
-                    default:
-                    pred_mb[8*k+:8] = plane_value[19] ? 8'd0 :
-                        (plane_value > 20'sd255) ? 8'd255 : plane_value[7:0];
-                endcase
-            end else begin
-                case (i16_mode_reg)
-                    2'd0: pred_mb[8*k+:8] = top_luma[{bx, k[1:0]}];
-                    2'd1: pred_mb[8*k+:8] = left_luma[{by, k[3:2]}];
-                    2'd2: pred_mb[8*k+:8] = dc16_reg;
-                    default:
-                    pred_mb[8*k+:8] = plane_value[19] ? 8'd0 :
-                        (plane_value > 20'sd255) ? 8'd255 : plane_value[7:0];
-                endcase
-            end
-        end
-    end
+    lv_intra_pred16 u_pred16 (
+        .is_chroma_blk  (is_chroma_blk),
+        .bx             (bx),
+        .by             (by),
+        .comp           (comp),
+        .i16_mode       (i16_mode_reg),
+        .chroma_mode    (chroma_mode_reg),
+        .top_luma_bus   (top_luma_bus),
+        .left_luma_bus  (left_luma_bus),
+        .top_chroma_bus (top_chroma_bus),
+        .left_chroma_bus(left_chroma_bus),
+        .use_top        (use_top),
+        .use_left       (use_left),
+        .plane_a        (plane_a),
+        .plane_b        (plane_b),
+        .plane_c        (plane_c),
+        .dc16           (dc16),
+        .pred_mb        (pred_mb)
+    );
 
     // ------------------------------------------------------------------------
     // Prediction register and reconstruction

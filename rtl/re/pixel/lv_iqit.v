@@ -33,7 +33,7 @@ module lv_iqit (
     output wire                       m_res_pcm,
     output wire                       m_res_mb_last
 );
-    genvar g;
+
     integer k;
 
     // ------------------------------------------------------------------------
@@ -521,134 +521,32 @@ module lv_iqit (
         .out_tag   (dq_tag)
     );
 
-    wire        [          2:0] dq_beat = dq_tag[2:0];
-    wire        [          2:0] dq_kind = dq_tag[5:3];
-    wire        [          4:0] dq_blk = dq_tag[10:6];
-    wire                        dq_last = dq_tag[11];
-    wire        [          1:0] dq_dc = dq_tag[13:12];
-    wire        [          3:0] dq_div6 = dq_tag[17:14];
+    wire [             2:0] dq_beat = dq_tag[2:0];
+    wire [             2:0] dq_kind = dq_tag[5:3];
+    wire [             4:0] dq_blk = dq_tag[10:6];
+    wire                    dq_last = dq_tag[11];
+    wire [             1:0] dq_dc = dq_tag[13:12];
+    wire [             3:0] dq_div6 = dq_tag[17:14];
 
     // ------------------------------------------------------------------------
-    // Luma DC: Hadamard of the scaled levels, then the rounding shift
+    // Luma and chroma DC transforms
     // ------------------------------------------------------------------------
-    // Scaling before the Hadamard is exact because both are linear, so one
-    // multiplier set serves AC and DC.
-    reg         [         29:0] dcl_low_reg             [ 0:7];
-    reg signed  [         33:0] dcl_sum_reg             [0:15];
-    reg                         dcl_sum_valid_reg;
-    reg         [          3:0] dcl_div6_reg;
-    reg         [`LV_RES_W-1:0] dc_luma_reg             [0:15];
-    wire signed [         33:0] dcl_in                  [0:15];
-    wire signed [         33:0] dcl_row                 [0:15];
-    wire signed [         33:0] dcl_next                [0:15];
+    wire [16*`LV_RES_W-1:0] dc_luma;
+    wire [ 8*`LV_RES_W-1:0] dc_chroma;
 
-    generate
-        for (g = 0; g < 16; g = g + 1) begin : g_dcl_in
-            // Raster position ZZ4[g] takes scan position g
-            wire [29:0] value = (g < 8) ? dcl_low_reg[g%8] : dq_values[30*(g%8)+:30];
-            assign dcl_in[ZZ4[4*g+:4]] = {{4{value[29]}}, value};
-        end
-        for (g = 0; g < 4; g = g + 1) begin : g_dcl_row
-            assign dcl_row[4*g+0] = dcl_in[4*g] + dcl_in[4*g+1] + dcl_in[4*g+2] + dcl_in[4*g+3];
-            assign dcl_row[4*g+1] = dcl_in[4*g] + dcl_in[4*g+1] - dcl_in[4*g+2] - dcl_in[4*g+3];
-            assign dcl_row[4*g+2] = dcl_in[4*g] - dcl_in[4*g+1] - dcl_in[4*g+2] + dcl_in[4*g+3];
-            assign dcl_row[4*g+3] = dcl_in[4*g] - dcl_in[4*g+1] + dcl_in[4*g+2] - dcl_in[4*g+3];
-        end
-        for (g = 0; g < 4; g = g + 1) begin : g_dcl_col
-            assign dcl_next[g] = dcl_row[g] + dcl_row[4+g] + dcl_row[8+g] + dcl_row[12+g];
-            assign dcl_next[4+g] = dcl_row[g] + dcl_row[4+g] - dcl_row[8+g] - dcl_row[12+g];
-            assign dcl_next[8+g] = dcl_row[g] - dcl_row[4+g] - dcl_row[8+g] + dcl_row[12+g];
-            assign dcl_next[12+g] = dcl_row[g] - dcl_row[4+g] + dcl_row[8+g] - dcl_row[12+g];
-        end
-    endgenerate
-
-    wire dcl_beat0 = advance && dq_valid && dq_kind == KIND_DCL && !dq_last;
-    wire dcl_beat1 = advance && dq_valid && dq_kind == KIND_DCL && dq_last;
-
-    always @(posedge clk) begin
-        if (dcl_beat0) begin
-            for (k = 0; k < 8; k = k + 1) begin
-                dcl_low_reg[k] <= dq_values[30*k+:30];
-            end
-        end
-        if (dcl_beat1) begin
-            for (k = 0; k < 16; k = k + 1) begin
-                dcl_sum_reg[k] <= dcl_next[k];
-            end
-            dcl_div6_reg <= dq_div6;
-        end
-    end
-
-    generate
-        for (g = 0; g < 16; g = g + 1) begin : g_dcl_out
-            wire [3:0] right = (dcl_div6_reg >= 4'd6) ? 4'd0 : 4'd6 - dcl_div6_reg;
-            wire [3:0] left = (dcl_div6_reg >= 4'd6) ? dcl_div6_reg - 4'd6 : 4'd0;
-            wire signed [33:0] half = (right == 4'd0) ? 34'sd0 : (34'sd1 <<< (right - 4'd1));
-            // verilator lint_off UNUSEDSIGNAL
-            wire signed [33:0] scaled = (dcl_sum_reg[g] + half) >>> right <<< left;
-            // verilator lint_on UNUSEDSIGNAL
-            always @(posedge clk) begin
-                if (advance && dcl_sum_valid_reg) begin
-                    dc_luma_reg[g] <= scaled[`LV_RES_W-1:0];
-                end
-            end
-        end
-    endgenerate
-
-    // ------------------------------------------------------------------------
-    // Chroma DC: 2x2 transform then (f << qP/6) >> 5
-    // ------------------------------------------------------------------------
-    reg signed  [         31:0] dcc_sum_reg                                           [0:3];
-    reg                         dcc_sum_valid_reg;
-    reg                         dcc_cr_reg;
-    reg         [          3:0] dcc_div6_reg;
-    reg         [`LV_RES_W-1:0] dc_chroma_reg                                         [0:7];
-    wire        [`LV_RES_W-1:0] dcc_value                                             [0:3];
-
-    wire signed [         31:0] c0 = {{2{dq_values[29]}}, dq_values[29:0]};
-    wire signed [         31:0] c1 = {{2{dq_values[59]}}, dq_values[59:30]};
-    wire signed [         31:0] c2 = {{2{dq_values[89]}}, dq_values[89:60]};
-    wire signed [         31:0] c3 = {{2{dq_values[119]}}, dq_values[119:90]};
-    wire                        dcc_beat = advance && dq_valid && dq_kind == KIND_DCC;
-
-    always @(posedge clk) begin
-        if (dcc_beat) begin
-            dcc_sum_reg[0] <= c0 + c1 + c2 + c3;
-            dcc_sum_reg[1] <= c0 - c1 + c2 - c3;
-            dcc_sum_reg[2] <= c0 + c1 - c2 - c3;
-            dcc_sum_reg[3] <= c0 - c1 - c2 + c3;
-            dcc_cr_reg     <= dq_blk[2];
-            dcc_div6_reg   <= dq_div6;
-        end
-    end
-
-    generate
-        for (g = 0; g < 4; g = g + 1) begin : g_dcc_out
-            // verilator lint_off UNUSEDSIGNAL
-            wire signed [39:0] wide = {{8{dcc_sum_reg[g][31]}}, dcc_sum_reg[g]};
-            wire signed [39:0] scaled = (wide <<< dcc_div6_reg) >>> 5;
-            // verilator lint_on UNUSEDSIGNAL
-            assign dcc_value[g] = scaled[`LV_RES_W-1:0];
-        end
-    endgenerate
-
-    always @(posedge clk) begin
-        if (advance && dcc_sum_valid_reg) begin
-            for (k = 0; k < 4; k = k + 1) begin
-                dc_chroma_reg[{dcc_cr_reg, k[1:0]}] <= dcc_value[k];
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            dcl_sum_valid_reg <= 1'b0;
-            dcc_sum_valid_reg <= 1'b0;
-        end else if (advance) begin
-            dcl_sum_valid_reg <= dcl_beat1;
-            dcc_sum_valid_reg <= dcc_beat;
-        end
-    end
+    lv_iqit_dc u_dc (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .advance  (advance),
+        .dq_valid (dq_valid),
+        .dq_kind  (dq_kind),
+        .dq_last  (dq_last),
+        .dq_cr    (dq_blk[2]),
+        .dq_div6  (dq_div6),
+        .dq_values(dq_values),
+        .dc_luma  (dc_luma),
+        .dc_chroma(dc_chroma)
+    );
 
     // ------------------------------------------------------------------------
     // 4x4 gather
@@ -660,8 +558,8 @@ module lv_iqit (
 
     always @(*) begin
         case (dq_dc)
-            DC_LUMA:   block_dc = dc_luma_reg[luma_raster];
-            DC_CHROMA: block_dc = dc_chroma_reg[{dq_blk[2], dq_blk[1:0]}];
+            DC_LUMA:   block_dc = dc_luma[`LV_RES_W*luma_raster+:`LV_RES_W];
+            DC_CHROMA: block_dc = dc_chroma[`LV_RES_W*{dq_blk[2], dq_blk[1:0]}+:`LV_RES_W];
             default:   block_dc = {`LV_RES_W{1'b0}};
         endcase
         block_coefs = {16 * 16{1'b0}};
@@ -753,82 +651,39 @@ module lv_iqit (
     );
 
     // ------------------------------------------------------------------------
-    // 4x4 output queue and pipeline advance
+    // Pipeline advance and output order
     // ------------------------------------------------------------------------
-    localparam Q_W = 16 * `LV_RES_W + 7;
-
-    wire           queue_valid;
-    wire           queue_ready;
-    wire [Q_W-1:0] queue_data;
-    wire [    3:0] queue_count;
-
     // The front (walker to gather) also waits for the 8x8 engine. The 4x4
     // transform keeps moving on a queue slot alone, because the output order
     // may need a chroma block of the previous MB that is still inside it
     // before the 8x8 engine can give up its results.
     assign advance = queue_in_ready && !(g8_launch && !idct8_can_launch);
 
-    lv_fifo #(
-        .WIDTH(Q_W),
-        .DEPTH(8)
-    ) u_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(queue_in_ready && idct4_valid),
-        .s_ready(queue_in_ready),
-        .s_data ({idct4_tag, idct4_residuals}),
-        .m_valid(queue_valid),
-        .m_ready(queue_ready),
-        .m_data (queue_data),
-        .count  (queue_count)
-    );
-
-    // ------------------------------------------------------------------------
-    // Output in decoding order
-    // ------------------------------------------------------------------------
-    wire       order_valid;
-    wire       order_t8x8;
-    wire       order_take;
-    wire [2:0] order_count;
-    reg  [4:0] out_blk_reg;
-
-    lv_fifo #(
-        .WIDTH(1),
-        .DEPTH(4)
-    ) u_order (
+    lv_iqit_order u_order (
         .clk(clk),
         .rst_n(rst_n),
-        .s_valid(mbi_take),
-        .s_ready(order_ready),
-        .s_data (s_mbi_data[`LV_MBI_T8X8] && (mbi_kind != `LV_KIND_I_16X16) &&
-                 (mbi_kind != `LV_KIND_I_PCM)),
-        .m_valid(order_valid),
-        .m_ready(order_take),
-        .m_data(order_t8x8),
-        .count(order_count)
+        .mb_valid(mbi_take),
+        .mb_ready(order_ready),
+        .mb_t8x8      (s_mbi_data[`LV_MBI_T8X8] && (mbi_kind != `LV_KIND_I_16X16) &&
+                       (mbi_kind != `LV_KIND_I_PCM)),
+        .idct4_valid(idct4_valid),
+        .idct4_ready(queue_in_ready),
+        .idct4_data({idct4_tag, idct4_residuals}),
+        .idct8_valid(idct8_valid),
+        .idct8_ready(idct8_ready),
+        .idct8_data(idct8_data),
+        .idct8_blk(idct8_blk),
+        .idct8_zero(idct8_zero),
+        .m_res_valid(m_res_valid),
+        .m_res_ready(m_res_ready),
+        .m_res_data(m_res_data),
+        .m_res_blk(m_res_blk),
+        .m_res_zero(m_res_zero),
+        .m_res_pcm(m_res_pcm),
+        .m_res_mb_last(m_res_mb_last)
     );
 
-    wire from_idct8 = order_t8x8 && !out_blk_reg[4];
-    assign m_res_valid   = order_valid && (from_idct8 ? idct8_valid : queue_valid);
-    assign m_res_data    = from_idct8 ? idct8_data : queue_data[16*`LV_RES_W-1:0];
-    assign m_res_blk     = out_blk_reg;
-    assign m_res_zero    = from_idct8 ? idct8_zero : queue_data[16*`LV_RES_W+5];
-    assign m_res_pcm     = !from_idct8 && queue_data[16*`LV_RES_W+6];
-    assign m_res_mb_last = (out_blk_reg == 5'd23);
-    assign idct8_ready   = order_valid && from_idct8 && m_res_ready;
-    assign queue_ready   = order_valid && !from_idct8 && m_res_ready;
-    assign order_take    = m_res_valid && m_res_ready && m_res_mb_last;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            out_blk_reg <= 5'd0;
-        end else if (m_res_valid && m_res_ready) begin
-            out_blk_reg <= m_res_mb_last ? 5'd0 : out_blk_reg + 5'd1;
-        end
-    end
-
     // verilator lint_off UNUSEDSIGNAL
-    wire unused = &{1'b0, queue_count, order_count, dq_mode, idct8_blk, coef_beat,
-        dq_raw, s_mbi_data, queue_data[16*`LV_RES_W+:5]};
+    wire unused = &{1'b0, dq_mode, coef_beat, dq_raw, s_mbi_data};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

@@ -3,10 +3,15 @@ lv_iqit_dequant.v
 lv_iqit_idct4.v
 lv_iqit_idct8_1d.v
 lv_iqit_idct8.v
+lv_iqit_dc.v
+lv_iqit_order.v
 lv_iqit.v
 lv_intra_pred4.v
 lv_intra_filter8.v
 lv_intra_pred8.v
+lv_intra_plane.v
+lv_intra_edge4.v
+lv_intra_pred16.v
 lv_intra.v
 lv_deblock_bs.v
 lv_deblock_filter.v
