@@ -1130,3 +1130,109 @@ later: three strength bits and five tc0 bits per line, alpha, beta, the chroma
 flag and whether the edge is filtered. ``lv_deblock_lines`` takes the same
 operation number and gives the four lines in the same cycle. The filters'
 results return to it a cycle later for the write-back.
+
+6.2 Intra prediction (lv_intra)
+-------------------------------
+
+``lv_intra`` takes the MB information, residual and prediction streams of
+section 3 and sends the reconstruction stream of section 3.7. It holds the
+line buffers, the neighbor samples and modes of the current MB, the
+reconstructed MB, and the sequence of each MB: line-buffer reads, three cycles
+of plane and DC parameters, then prediction and reconstruction of the 24
+blocks in decoding order. A 4x4 block takes one cycle of prediction and one of
+reconstruction, and an 8x8 block two more cycles for its filtered edge. The
+predictors are the modules below.
+
+.. table:: Intra prediction units
+
+   ==================== ========================================================
+   Module               Function
+   ==================== ========================================================
+   lv_intra_plane       Plane parameters of the three planes and the 16x16 DC
+   lv_intra_pred16      16x16 luma and chroma prediction of one 4x4 block
+   lv_intra_edge4       Edge samples, predicted mode and prediction of a 4x4
+                        block
+   lv_intra_pred4       4x4 prediction from thirteen edge samples
+   lv_intra_filter8     Reference filter of an 8x8 block
+   lv_intra_pred8       8x8 prediction from the filtered edge
+   ==================== ========================================================
+
+Neighbor samples pass between the modules as buses of 8-bit samples, sample
+``i`` at bits ``8i+7:8i``, with unavailable samples already replaced by 128.
+``lv_intra_plane`` computes its sums, slopes and offsets on the three
+``prep`` strobes, one a cycle, and holds them for the MB. Its ports and those
+of ``lv_intra_edge4`` are given in the table below.
+
+.. table:: lv_intra_plane and lv_intra_edge4 ports
+
+   ===================== ===== ==== ==============================================
+   Port                  Dir   Bits Meaning
+   ===================== ===== ==== ==============================================
+   top_luma_bus          in    128  Row above the MB
+   left_luma_bus         in    128  Column left of the MB
+   top_chroma_bus        in    128  Cb then Cr row above
+   left_chroma_bus       in    128  Cb then Cr column to the left
+   tr_luma_bus           in    64   Row above and right (edge4)
+   tl_luma, tl_cb, tl_cr in    8    Corner samples
+   prep                  in    3    Step strobes (plane)
+   plane_a, _b, _c       out   60,  Luma, Cb and Cr parameters, 20 or 13 bits
+                                    39   each (plane)
+   dc16_reg              out   8    16x16 DC (plane)
+   rec_luma_bus          in    2048 Reconstructed luma of the MB (edge4)
+   cur_modes_bus         in    64   4x4 modes of the MB so far (edge4)
+   modes_syntax_reg      in    64   Coded mode syntax of the MB (edge4)
+   mode4                 out   4    Mode of the block (edge4)
+   pred4                 out   128  Prediction of the block (edge4)
+   ===================== ===== ==== ==============================================
+
+6.3 Inverse transform (lv_iqit)
+-------------------------------
+
+``lv_iqit`` takes the coefficient stream of section 3.2 and sends the
+residual stream of section 3.7. A walker over the 24 blocks of an MB issues
+one item a cycle into the scaling pipeline: a coded beat, an uncoded block or
+a DC beat. The scaled beats are gathered into 4x4 and 8x8 blocks for the
+transforms, and the results leave in decoding order. The modules are listed
+in the table below.
+
+.. table:: Inverse transform units
+
+   ==================== ========================================================
+   Module               Function
+   ==================== ========================================================
+   lv_iqit_dequant      Scaling of eight levels a cycle
+   lv_iqit_dc           Luma DC Hadamard and chroma DC 2x2 transforms
+   lv_iqit_idct4        4x4 inverse transform, or PCM bypass
+   lv_iqit_idct8        8x8 inverse transform engine
+   lv_iqit_idct8_1d     One 8-point pass
+   lv_iqit_order        4x4 result queue and output in decoding order
+   ==================== ========================================================
+
+``lv_iqit_dc`` takes the scaled beats of the DC kinds and holds the DC of
+every block of the MB, luma in raster order, then Cb and Cr, 16 bits each.
+A block that uses a DC reads it when its last beat leaves the scaling
+pipeline. The walker leaves one cycle after the chroma DC beats, so that the
+chroma DC has landed before the first chroma block reads it.
+
+``lv_iqit_order`` takes one entry per MB, whether its luma comes from the 8x8
+engine, and the results of both transforms. Its ports are given in the table
+below.
+
+.. table:: lv_iqit_order ports
+
+   ============== ===== ==== ===================================================
+   Port           Dir   Bits Meaning
+   ============== ===== ==== ===================================================
+   mb_valid       in    1    Entry of one MB
+   mb_ready       out   1    Room for the entry (four MBs)
+   mb_t8x8        in    1    The MB's luma uses the 8x8 transform
+   idct4_valid    in    1    4x4 result
+   idct4_ready    out   1    Room in the eight-block queue
+   idct4_data     in    263  {pcm, zero, block, residuals}
+   idct8_valid    in    1    8x8 engine result
+   idct8_ready    out   1    Taken
+   idct8_data     in    256  Residuals of one 4x4 quarter
+   idct8_blk      in    5    Block number
+   idct8_zero     in    1    All residuals are zero
+   m_res_*        --    --   Residual stream (section 3.7)
+   ============== ===== ==== ===================================================
