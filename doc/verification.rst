@@ -97,7 +97,7 @@ interface specification.
      - Passes, 206,744 checks
    * - deblock
      - lv_deblock
-     - Random MB pairs with every boundary strength, QP, chroma QP offset, alpha and beta offsets and disable_deblocking_filter_idc 1 and 2, at the maximum width, against a model of the standard's filter. The 4-row shift of both planes is checked.
+     - Random MB pairs with every boundary strength, QP, chroma QP offset, alpha and beta offsets and disable_deblocking_filter_idc 1 and 2, at the maximum width, against a model of the standard's filter. The 4-row shift of both planes is checked, and a picture run without flow control fails above 96 cycles per MB.
      - make test-deblock
      - Passes
    * - rc
