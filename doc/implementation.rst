@@ -280,7 +280,7 @@ The filter takes two stages, and the edge information for the boundary
 strength is gathered ahead of it. The block row above the MB is written from
 the line buffer in the first four operation cycles, which read no block of
 that row, so an MB still takes 48 operation cycles. The deblocking testbench
-measures 61.6 cycles per MB on a 480 x 2 MB picture and 66.4 on an 8 x 4 MB
+measures 61.6 cycles per MB on a 480 x 2 MB picture and 63.9 on an 8 x 4 MB
 picture without flow control (make test-deblock), and fails a picture above
 96. The smaller picture waits at each row end for the output of its last two
 MBs.

@@ -1095,8 +1095,9 @@ a left neighbour. The checker of ``lv_deblock`` asserts the slot rules.
 
 ``lv_deblock_out`` runs one job at a time. A job reads the block rows of one
 slot in pairs of words, luma rows -1 to 2 and chroma rows -1 and 0 as tiles and
-luma row 3 and chroma row 1 into the line buffer, and takes about 40 cycles
-without back-pressure. The bottom job reads the line buffer column by column
+luma row 3 and chroma row 1 into the line buffer, and takes about 22 cycles
+without back-pressure. The two halves of its line register are alternate tile
+buffers, so one block row is read while the tile before it is sent. The bottom job reads the line buffer column by column
 after the last MB of a picture. Its ports are given in the table below.
 
 .. table:: lv_deblock_out ports
