@@ -118,9 +118,9 @@ TNS is the sum of the negative netlist slacks.
    lv_cavlc         37,527    8,159     7,394     8      -3.6      +31       -14          ba45c08
    lv_engine        488,188   99,242    113,204   168    -1756.9   -1134     -2,825,079   5f89f4d
    lv_inter         78,770    14,774    11,652    2      +107.9    +28       0            19e1b78
-   lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            f432130
-   lv_iqit          73,442    14,373    10,438    0      +34.0     +7        0            f432130
-   lv_deblock       29,547    5,403     29,284    108    +228.8    +284      0            24b5e59
+   lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            1e7f06f
+   lv_iqit          73,442    14,373    10,438    0      +34.0     +7        0            1e7f06f
+   lv_deblock       29,547    5,403     29,284    108    +228.8    +284      0            bd07722
    lv_ref_fetch     113,207   23,227    21,282    20     -132.4    +59       -894         19e1b78
    lv_mvd           60,986    12,609    15,078    23     -182.3    +7        -19,782      c448467
    lv_rec_rd        32,211    4,903     6,433     8      -248.5    +3        -8,687       19e1b78
@@ -296,7 +296,7 @@ or size changed.
                                     (um2)     (um2)
    ============ ========= ========= ========= ========= ========= =========
    lv_deblock   161,479   76,374    44,215    34,589    4b3e64f   5f89f4d
-   lv_deblock   76,374    29,547    34,589    29,284    5f89f4d   24b5e59
+   lv_deblock   76,374    29,547    34,589    29,284    5f89f4d   bd07722
 
    lv_iqit      72,975    73,442    10,354    10,438    88a022e   1ffa947
    lv_cabac     40,435    62,718    9,685     12,641    7368ade   3e4bb2d
@@ -306,9 +306,9 @@ Of the latest ``lv_deblock`` area, 23,116 um2 are the 84 line-buffer macros,
 which did not change, and 1,978 um2 the 24 macros of the block store. The
 cells outside the macros went from 11,473 to 4,190 um2, and the register count
 from 19,561 to 5,403. The block store alone, before the output reads were
-overlapped, gave 29,715 cells and 29,272 um2 at 3557a44. The storage of
+overlapped, gave 29,715 cells and 29,272 um2 at 58da924. The storage of
 ``lv_iqit`` was not changed. ``lv_intra`` and ``lv_iqit`` were split into
-submodules at f432130 (Lobby-VDEC Unit Interfaces, sections 6.2 and 6.3), and
+submodules at 1e7f06f (Lobby-VDEC Unit Interfaces, sections 6.2 and 6.3), and
 each gave the same cells, area and slack as before the split. ``lv_cabac``
 grew by the second copy of both parsers' next-state logic and the second read
 port of the context banks.
