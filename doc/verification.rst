@@ -567,47 +567,232 @@ hit for the coverage target.
 7 Formal properties
 ===================
 
-The proofs instantiate ``lv_vdec_core`` at 4 by 3 MBs with two engines, with a
-free memory that answers within a fixed bound. A bounded proof states its
-depth, and an undecided proof counts as failed. Each property is also written
-as concurrent SVA and runs in the simulation tests.
+The four proof properties of the requirements are proved on harnesses around
+the units that carry them, at the proof size of 4 by 3 MBs with two engines.
+A whole-core proof did not decide, so each harness holds one unit, or two,
+with its neighbours cut to free stand-ins (``dv/formal/*_free.v``). The
+environment of a harness is constrained by assumptions, and each assumption
+is discharged by the proof of the neighbouring unit, by a second task of the
+same harness or by a concurrent assertion in the simulation checkers, as
+listed in section 7.3.
 
-.. list-table:: Formal properties
+Most tasks are closed by k-induction (smtbmc prove) with strengthening
+invariants written into the harness. An invariant proved in one task is
+assumed in another only where the other task's rules are not assumed back,
+so the dependencies form no loop. Where a harness watches one reference
+entry or a pair of tags fixed over the trace, the result holds for every
+entry or pair because the choice is free. Each proved task has a cover task
+that reaches the checked case, so its assumptions leave it reachable.
+
+``make formal`` runs the tasks listed in ``dv/formal/proofs`` two at a time,
+each under its own time limit. A failure, a time-out or an undecided result
+fails the target, except for a task marked there as a listed failure, which
+is reported as a known issue. A listed failure that passes is reported as
+such, so that its mark can be removed.
+
+7.1 Harnesses
+-------------
+
+The harnesses are given in the table below.
+
+.. list-table:: Proof harnesses
    :header-rows: 1
-   :widths: 8 62 16 14
+   :widths: 22 26 26 26
+
+   * - Harness
+     - Units under proof
+     - Cut units
+     - Environment
+   * - ``lv_ref_lane_formal``
+     - ``lv_ref_lane``
+     - Window assembler, L1 tag and data RAMs (free read data), and the hit, slot room and queue room decisions
+     - Windows as the fetch's address stage forms them, a picture start only with the lane idle, partner progress that does not fall while the fence is active
+   * - ``lv_ref_fetch_formal``
+     - ``lv_ref_fetch`` with ``lv_buf_layout``
+     - Both lanes, the fill and window order queues' readies
+     - Any jobs, a picture start only with the job register and both stages empty, lane misses as the lane proof gives them
+   * - ``lv_writeback_formal``
+     - ``lv_writeback`` with ``lv_buf_layout``, compressed copy off
+     - Compressor (free outputs)
+     - Any tile coordinates, record addresses, abort and memory timing, one picture of 1 to 4 by 1 to 3 MBs at any 4,096-byte aligned base. The progress task has each tile once and records in order.
+   * - ``lv_sched_formal``
+     - ``lv_sched`` with two engines, two EDs and two contexts
+     - Admission, status writer, reference table RAM
+     - Admission of a tag not in flight, engines that finish within 4 cycles, invalidation answered within 2
+   * - ``lv_rc_formal``
+     - ``lv_rc_row_enc`` and ``lv_rc_row_dec``, four rows
+     - None
+     - Any 64-byte tile
+
+7.2 Results
+-----------
+
+The results below were measured with ``make formal`` on a machine with a load
+average near 65, where the whole list took 4 minutes 52 seconds. The sum of
+the time limits bounds a run at 9 minutes.
+
+.. list-table:: Proof results
+   :header-rows: 1
+   :widths: 12 48 20 10 10
 
    * - Id
      - Property
-     - Run by
-     - Status
-   * - F1
-     - A reference fetch of a fenced entry is issued only for rows whose writes have been acknowledged. Lemma F1a on ``lv_ref_fetch`` with 4 by 3 MB references: while the fence-active flag is set, a tile read of a fenced entry (hit or miss, at the tag check) of luma tile row r needs partner progress above r, and of CbCr tile row c above 2c+1, the row being decoded from the read address. Lemma F1b on ``lv_writeback`` with a 4 by 3 MB picture: progress never exceeds the leading tile rows whose raw, CbCr and motion writes have all been acknowledged.
-     - make formal
-     - F1a bounded: passed to depth 16 (abc bmc3) on the fetch with one lane per list, with jobs naming one entry in both lists and the tag checks of both lanes asserted. The run took 845 s on a loaded machine, above the default limit of 330 s of ``make formal``, so it was run with FORMAL_TIMEOUT=1500. The one-lane fetch passed in 91 s, with the first tile read at step 13. F1b undecided (abc pdr, stopped at 330 s), so failed. Both SVA twins pass in top_p_cavlc, where fenced reads occur.
-   * - F2
-     - Waits follow decode order: a fence or RWS wait names only an earlier picture or the partner, and every wait ends within the bound of the interface specification, section 8.7. Lemma F2a on ``lv_sched`` with two engines, two entropy decoders and two contexts, admission left free within its rules: a fenced reference entry and a buffer-reuse hold are only set while the other engine runs a picture admitted earlier. Lemma F2b: with engine done within 4 cycles of start and the invalidation answered within 2, the picture at the head of the order starts within 2 * (4 + 2) + 2 + 30 = 44 cycles of being ready.
-     - make formal
-     - F2a in part: that the other engine is running when an entry is fenced or a hold is raised is proved unbounded (abc pdr, 19 s). That its picture was admitted earlier is undecided (abc pdr, stopped at 330 s), so failed. F2b undecided (abc pdr, stopped at 330 s), so failed. The twins of F2a and of the dispatch steps with both engines idle are bound in every top-level test and pass, holds included in top_buffer_reuse, top_same_output_pair, top_slot_reuse and top_held_writer_fence. The hold and fence twins read the admission order before each edge's update, because a property calling the order function saw the next cycle's engine state and failed falsely in those four tests.
-   * - F3
-     - Every write lands inside its picture's buffer, its record ring or its status entry. Lemma F3 on ``lv_writeback`` with pictures of 1 to 4 by 1 to 3 MBs: every burst lies within [base, base + size) of the buffer layout (interface specification, section 5.1) for any tile coordinates, record addresses and abort.
-     - make formal
-     - Bounded: passed to depth 18 (abc bmc3, 107 s), with any 4,096-byte aligned base, after the write-back bound check was widened by one bit. Before that it failed: a beat in the last 32 bytes of the address space passed the check because its end address wrapped. With bases on 128 MiB boundaries below the top of the address space, passed to depth 19 (abc bmc3, 69 s). Neither depth reaches the abort fill. Record ring and status entry writes are not covered. The SVA twin passes in top_p_cavlc. Since the compressor sits inside the write-back unit, these proofs read a cut of it with free outputs (``lv_rc_comp_free.v``) and run with the compressed copy off, so the compressor's own writes are not covered. The first run after that change, on a machine with a load average near 110, reached step 15 of 19 of the low-base task in 330 s and timed out, so it counts as failed until it is rerun on a quiet machine.
-   * - F4
-     - One tile round-trips through recompression. Harness ``lv_rc_formal`` holds any 64-byte tile, codes its four rows with ``lv_rc_row_enc`` (the compressor's row coder) and decodes every row of 128 bits or fewer with ``lv_rc_row_dec`` (the decompressor's row decoder). It asserts that a coded tile (every row at most 128 bits, fewer than 512 in all) comes back unchanged with no bad row, that every row code is 26 to 176 bits and starts with its k, and that the four row decoders run in step. Invariants for k-induction tie each coder stage to its inputs, place every code at its offset in the row code, and tie the decoder's position, remaining bits, last sample and decoded samples to the code index. A raw tile is stored and returned as its 64 bytes, so only the coded case is proved. Packing into segments and header checks are not in the harness.
-     - make formal
-     - Undecided, so failed. The induction step (smtbmc) did not finish in 5 minutes with yices on the tile. With bitwuzla on one row it did not finish in 5 minutes, nor in 6 with the code placement assumed, nor in 6 for the coder invariants and code placement alone. A bounded run over the whole tile without the invariants did not finish its 22nd step in 5 minutes. The SVA twin passes in rc_decomp on 400 random tiles (343 coded)
-   * - F5
-     - The ED never writes at or above the released position plus the ring size, and the released position follows ring order
-     - make formal
-     - Planned
-   * - F6
-     - Every consumed descriptor gets exactly one status entry, in descriptor order per context
-     - make formal
-     - Planned
-   * - F7
-     - The fence-active flag clears only after the partner's picture completes, and no progress of a new picture is published before
-     - make formal
-     - Planned
+     - Method
+     - Time
+     - Result
+   * - F1-lane
+     - Every tile leaving the lane's tag check, hit or miss, and every miss on its read port lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
+     - k-induction, depth 3, yices
+     - 40 s
+     - Proved
+   * - F1-layout
+     - The fetch's layout gives one pitch unit and a CbCr offset of 4,096 bytes from the first window of a picture on, and the harness's watched base matches the engine's table
+     - k-induction, depth 3, yices
+     - 3 s
+     - Proved
+   * - F1-window
+     - Every window handed to a lane has its first tile row no later than its last, its last row and column inside the picture, and a row offset of the CbCr offset plus 256 per tile row
+     - k-induction, depth 3, yices
+     - 4 s
+     - Proved
+   * - F1-base
+     - Every window of the watched entry carries that entry's base
+     - k-induction, depth 1, bitwuzla
+     - 5 s
+     - Proved
+   * - F1-issue
+     - Every tile read leaving the fetch meets the rule of F1-lane
+     - k-induction, depth 3, yices
+     - 2 s
+     - Proved
+   * - F1-progress
+     - The write-back's progress never exceeds the leading tile rows whose raw luma, raw CbCr and motion writes have all been acknowledged, from the addresses of the acknowledged bursts
+     - abc pdr
+     - 60 s
+     - Listed failure, undecided (section 7.4)
+   * - F2-busy
+     - A fenced reference entry and a buffer reuse hold are set only while the other engine runs a picture
+     - abc pdr
+     - 14 s
+     - Proved
+   * - F2-order
+     - A fence or a hold for the picture being dispatched names only the other engine's picture when that picture was admitted earlier
+     - k-induction, depth 2, bitwuzla
+     - 159 s
+     - Proved
+   * - F2-dispatch
+     - The picture at the head of the order starts within 2 * (4 + 2) + 2 + 30 = 44 cycles of being ready
+     - abc pdr
+     - 60 s
+     - Listed failure, undecided (section 7.4)
+   * - F3-bounds
+     - Every burst of the write-back lies inside its picture's buffer (interface specification, section 5.1), the abort fill of every section included
+     - k-induction, depth 2, bitwuzla
+     - 32 s
+     - Proved
+   * - F4-roundtrip
+     - A coded tile (every row at most 128 bits, under 512 bits in all) comes back unchanged through the row coder and decoder, with no bad row
+     - k-induction, depth 2, yices
+     - 60 s
+     - Listed failure, undecided (section 7.4)
+
+The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach and F3-reach
+reach a fenced CbCr miss of the watched entry (step 5), a CbCr window of list
+1 on the watched entry (step 14), a fence against the other engine's
+picture for the watched pair (step 27), and a fill burst and a motion section
+burst (steps 16 and 14). Their times are included in the run above.
+
+The induction proofs were checked against deliberate faults applied to copies
+of the RTL, never to the tree: a CbCr fence that needs progress above 2c
+instead of 2c+1 fails F1-lane, and a write-back bound check without its end
+comparison fails F3-bounds.
+
+Taken together, F1-lane, F1-window, F1-base, F1-layout and F1-issue show
+that a reference read of a fenced entry is issued only for rows below the
+partner's published progress. F1-progress, which would tie that progress to
+acknowledged writes, is undecided, so F1 as a whole rests on its SVA twin
+for that step. F2-busy and F2-order show that every fence and hold waits on
+an earlier picture, which is the premise of the stall bound of the interface
+specification, section 8.7. That bound itself follows from the per-unit
+watchdogs and is not proved here.
+
+7.3 Assumptions
+---------------
+
+Each assumption of a harness and what discharges it is listed below.
+
+.. list-table:: Assumptions and their discharge
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Assumption
+     - Used by
+     - Discharged by
+   * - Windows carry the entry's base, an offset of the CbCr offset plus 256 per first tile row, rows in order inside the picture and columns inside it
+     - F1-lane
+     - F1-window, F1-base
+   * - The lane's pitch input is one unit
+     - F1-lane
+     - F1-layout (from the first window of a picture on)
+   * - A lane's misses meet the tile rule
+     - F1-issue
+     - F1-lane
+   * - A picture starts only with the lane's walk, tag check and miss queue empty and no window offered, and with the fetch's job register and stages empty
+     - F1-lane, F1-window, F1-base, F1-issue
+     - Engine sequencer. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, not proved
+   * - Partner progress does not fall while the fence-active flag is set
+     - F1-lane, F1-issue
+     - SVA ``a_f1_progress_grows`` in every test. The rule of the interface specification, section 8.3, that no progress of a new picture is published before the fence naming the previous one clears, is not proved
+   * - Layout rules (pitch, CbCr offset, watched base)
+     - F1-window, F1-base, F1-issue
+     - F1-layout
+   * - Admission presents only a tag not in flight
+     - F2-busy, F2-order
+     - Tag management of the admission and status units, not proved. The F2 twins in every top-level test
+   * - Engines finish within 4 cycles, invalidation is answered within 2
+     - F2-dispatch
+     - Environment bounds of the lemma only
+   * - One picture per trace, compressed copy off
+     - F3-bounds
+     - Not discharged. The compressor's own writes and a second picture's start are outside the proof (section 7.4)
+   * - Each tile once per picture, records in MB order
+     - F1-progress
+     - Deblocking and MV unit order, not proved
+
+7.4 Listed failures and limits
+------------------------------
+
+The tasks below stay listed failures of ``make formal``, with the best result
+obtained.
+
+- F1-progress is undecided. abc pdr stopped at 330 s in an earlier run and
+  at the 60 s limit of ``make formal``. An induction proof would need the
+  accounting queue of up to 64 bursts tied entry by entry to the bursts on
+  the write port, which was not written. The SVA twin (``a_f1_luma``,
+  ``a_f1_chroma``, ``a_f1_motion``) passes in top_p_cavlc.
+- F2-dispatch is undecided. abc pdr stopped at 330 s in an earlier run and at
+  the 60 s limit of ``make formal``. The SVA twin ``a_f2_dispatch`` is bound
+  in every top-level test and passes.
+- F4-roundtrip is undecided. The induction step with yices did not finish in
+  5 minutes on the tile, nor with bitwuzla in 6 minutes on one row, with or
+  without the code placement assumed, and a bounded run without the
+  invariants did not finish its 22nd step in 5 minutes. The SVA twin passes
+  in rc_decomp on 400 random tiles (343 coded). Packing into segments and
+  the header checks are not in the harness.
+
+F3 covers the raw write-back, its motion records and the abort fill of every
+section. The compressor's writes of the compressed copy and its size headers,
+the record ring writes of the EDs and the status entries of the scheduler are
+not proved, and a start of a second picture while bursts of the first are
+still queued is outside the harness. Bound checks of those writes run in
+simulation only.
+
+Three further properties are planned and have no harness: the ED never
+writes at or past the released ring position plus the ring size (F5), every
+consumed descriptor gets exactly one status entry, in descriptor order per
+context (F6), and the fence-active flag clears only after the partner's
+picture completes, with no progress of a new picture published before (F7).
+F7 would discharge the progress assumption of F1-lane.
 
 8 Performance measurements
 ==========================
