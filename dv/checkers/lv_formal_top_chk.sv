@@ -123,3 +123,59 @@ module lv_formal_sched_chk #(
 endmodule
 
 bind lv_sched lv_formal_sched_chk #(.NUM_RE(NUM_RE)) u_lv_formal_sched_chk (.*);
+
+// ============================================================================
+// F3: status entries inside their context's ring
+// ============================================================================
+module lv_formal_status_chk #(
+    parameter NUM_CTX = 32
+) (
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire [      NUM_CTX*`LV_ADDR_W-1:0] ctx_stat_base,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_size,
+    input wire [               `LV_CTX_W-1:0] st_ctx_reg,
+    input wire                                m_stat_awvalid,
+    input wire [              `LV_ADDR_W-1:0] m_stat_awaddr,
+    input wire [           `LV_MEM_LEN_W-1:0] m_stat_awlen
+);
+    localparam CI_W = (NUM_CTX <= 2) ? 1 : $clog2(NUM_CTX);
+
+    wire [CI_W-1:0] ring = st_ctx_reg[CI_W-1:0];
+    wire [`LV_ADDR_W:0] ring_low = {1'b0, ctx_stat_base[ring*`LV_ADDR_W+:`LV_ADDR_W]};
+    wire [`LV_ADDR_W:0] ring_high = ring_low +
+        {{(`LV_ADDR_W - `LV_RING_INDEX_W - 5) {1'b0}},
+         ctx_stat_size[ring*`LV_RING_INDEX_W+:`LV_RING_INDEX_W], 6'd0};
+    wire [`LV_ADDR_W:0] entry_low = {1'b0, m_stat_awaddr};
+    wire [`LV_ADDR_W:0] entry_high = entry_low +
+        {{(`LV_ADDR_W - 7) {1'b0}}, m_stat_awlen + 3'd1, 5'd0};
+
+    a_f3_status: assert property (@(posedge clk) disable iff (!rst_n)
+        m_stat_awvalid |-> entry_low >= ring_low && entry_high <= ring_high);
+endmodule
+
+bind lv_sched_status lv_formal_status_chk #(.NUM_CTX(NUM_CTX)) u_lv_formal_status_chk (.*);
+
+// ============================================================================
+// F3: record bursts inside the ring
+// ============================================================================
+module lv_formal_rec_ring_chk (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [   `LV_ADDR_W-1:0] ring_base,
+    input wire [              4:0] ring_size_log2,
+    input wire                     m_rec_awvalid,
+    input wire [   `LV_ADDR_W-1:0] m_rec_awaddr,
+    input wire [`LV_MEM_LEN_W-1:0] m_rec_awlen
+);
+    wire [`LV_ADDR_W:0] ring_low = {1'b0, ring_base};
+    wire [`LV_ADDR_W:0] ring_high = ring_low + ({{`LV_ADDR_W{1'b0}}, 1'b1} << ring_size_log2);
+    wire [`LV_ADDR_W:0] burst_low = {1'b0, m_rec_awaddr};
+    wire [`LV_ADDR_W:0] burst_high = burst_low +
+        {{(`LV_ADDR_W - 8) {1'b0}}, {1'b0, m_rec_awlen} + 4'd1, 5'd0};
+
+    a_f3_ring: assert property (@(posedge clk) disable iff (!rst_n)
+        m_rec_awvalid |-> burst_low >= ring_low && burst_high <= ring_high);
+endmodule
+
+bind lv_rec_wr lv_formal_rec_ring_chk u_lv_formal_rec_ring_chk (.*);
