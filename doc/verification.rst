@@ -619,6 +619,14 @@ The harnesses are given in the table below.
      - ``lv_sched`` with two engines, two EDs and two contexts
      - Admission, status writer, reference table RAM
      - Admission of a tag not in flight, engines that finish within 4 cycles, invalidation answered within 2
+   * - ``lv_sched_status_formal``
+     - ``lv_sched_status`` with two contexts
+     - None
+     - Any order entries, results and memory timing, ring registers held over the trace with each size a power of two up to 32,768 entries, bits 5:0 of each base clear and each ring inside the address space
+   * - ``lv_rec_wr_formal``
+     - ``lv_rec_wr``
+     - Record buffer RAMs (free read data)
+     - Any record words, picture starts, drops, flushes, released positions and memory timing, the ring held over the trace with a size from 4,096 bytes to 2^28 bytes and a base aligned to it
    * - ``lv_rc_formal``
      - ``lv_rc_row_enc`` and ``lv_rc_row_dec``, four rows
      - None
@@ -690,22 +698,36 @@ the time limits bounds a run at 9 minutes.
      - k-induction, depth 2, bitwuzla
      - 32 s
      - Proved
+   * - F3-status
+     - Every status entry is written inside its context's status ring, at base + 64 * (index mod size) (interface specification, section 3.3)
+     - k-induction, depth 2, yices
+     - 10 s
+     - Proved
+   * - F3-ring
+     - Every record burst of an ED lies inside its record ring
+     - k-induction, depth 2, yices
+     - 11 s
+     - Proved
    * - F4-roundtrip
      - A coded tile (every row at most 128 bits, under 512 bits in all) comes back unchanged through the row coder and decoder, with no bad row
      - k-induction, depth 2, yices
      - 60 s
      - Listed failure, undecided (section 7.4)
 
-The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach and F3-reach
-reach a fenced CbCr miss of the watched entry (step 5), a CbCr window of list
-1 on the watched entry (step 14), a fence against the other engine's
-picture for the watched pair (step 27), and a fill burst and a motion section
-burst (steps 16 and 14). Their times are included in the run above.
+The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach, F3-reach,
+F3-status-reach and F3-ring-reach reach a fenced CbCr miss of the watched
+entry (step 5), a CbCr window of list 1 on the watched entry (step 14), a
+fence against the other engine's picture for the watched pair (step 27), a
+fill burst and a motion section burst (steps 16 and 14), a status entry in
+the last slot of a ring of more than one entry (step 6) and a record burst
+(step 5).
 
 The induction proofs were checked against deliberate faults applied to copies
 of the RTL, never to the tree: a CbCr fence that needs progress above 2c
 instead of 2c+1 fails F1-lane, and a write-back bound check without its end
-comparison fails F3-bounds.
+comparison fails F3-bounds, a status position masked with the ring size
+instead of the size minus one fails F3-status, and record bursts not cut at
+their 256-byte block fail F3-ring.
 
 Taken together, F1-lane, F1-window, F1-base, F1-layout and F1-issue show
 that a reference read of a fenced entry is issued only for rows below the
@@ -755,6 +777,9 @@ Each assumption of a harness and what discharges it is listed below.
    * - One picture per trace, compressed copy off
      - F3-bounds
      - Not discharged. The compressor's own writes and a second picture's start are outside the proof (section 7.4)
+   * - Ring registers constant, sizes and bases as the register checks accept them
+     - F3-status, F3-ring
+     - Register unit's write rules (interface specification, sections 3.1 and 3.3), not proved. SVA ``a_f3_status`` and ``a_f3_ring`` in every test
    * - Each tile once per picture, records in MB order
      - F1-progress
      - Deblocking and MV unit order, not proved
@@ -780,12 +805,11 @@ obtained.
   in rc_decomp on 400 random tiles (343 coded). Packing into segments and
   the header checks are not in the harness.
 
-F3 covers the raw write-back, its motion records and the abort fill of every
-section. The compressor's writes of the compressed copy and its size headers,
-the record ring writes of the EDs and the status entries of the scheduler are
-not proved, and a start of a second picture while bursts of the first are
-still queued is outside the harness. Bound checks of those writes run in
-simulation only.
+F3 covers the raw write-back, its motion records, the abort fill of every
+section, the status entries and the record rings. The compressor's writes of
+the compressed copy and its size headers are not proved, and a start of a
+second picture while bursts of the first are still queued is outside the
+harness. Bound checks of the compressor's writes run in simulation only.
 
 Three further properties are planned and have no harness: the ED never
 writes at or past the released ring position plus the ring size (F5), every
