@@ -650,8 +650,8 @@ the time limits bounds a run at 9 minutes.
      - Result
    * - F1-lane
      - Every tile leaving the lane's tag check, hit or miss, and every miss on its read port lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
-     - k-induction, depth 3, yices
-     - 40 s
+     - k-induction, depth 2, bitwuzla
+     - 33 s
      - Proved
    * - F1-layout
      - The fetch's layout gives one pitch unit and a CbCr offset of 4,096 bytes from the first window of a picture on, and the harness's watched base matches the engine's table

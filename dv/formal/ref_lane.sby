@@ -4,12 +4,12 @@ reach
 
 [options]
 lane: mode prove
-lane: depth 3
+lane: depth 2
 reach: mode cover
 reach: depth 12
 
 [engines]
-lane: smtbmc yices
+lane: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
