@@ -676,7 +676,7 @@ the time limits bounds a run at 9 minutes.
    * - F1-progress
      - The write-back's progress never exceeds the leading tile rows whose raw luma, raw CbCr and motion writes have all been acknowledged, from the addresses of the acknowledged bursts
      - abc pdr
-     - 60 s
+     - 30 s
      - Listed failure, undecided (section 7.4)
    * - F2-busy
      - A fenced reference entry and a buffer reuse hold are set only while the other engine runs a picture
@@ -691,7 +691,7 @@ the time limits bounds a run at 9 minutes.
    * - F2-dispatch
      - The picture at the head of the order starts within 2 * (4 + 2) + 2 + 30 = 44 cycles of being ready
      - abc pdr
-     - 60 s
+     - 30 s
      - Listed failure, undecided (section 7.4)
    * - F3-bounds
      - Every burst of the write-back lies inside its picture's buffer (interface specification, section 5.1), the abort fill of every section included
@@ -711,7 +711,7 @@ the time limits bounds a run at 9 minutes.
    * - F4-roundtrip
      - A coded tile (every row at most 128 bits, under 512 bits in all) comes back unchanged through the row coder and decoder, with no bad row
      - k-induction, depth 2, yices
-     - 60 s
+     - 30 s
      - Listed failure, undecided (section 7.4)
 
 The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach, F3-reach,
@@ -791,12 +791,12 @@ The tasks below stay listed failures of ``make formal``, with the best result
 obtained.
 
 - F1-progress is undecided. abc pdr stopped at 330 s in an earlier run and
-  at the 60 s limit of ``make formal``. An induction proof would need the
+  at the 30 s limit of ``make formal``. An induction proof would need the
   accounting queue of up to 64 bursts tied entry by entry to the bursts on
   the write port, which was not written. The SVA twin (``a_f1_luma``,
   ``a_f1_chroma``, ``a_f1_motion``) passes in top_p_cavlc.
 - F2-dispatch is undecided. abc pdr stopped at 330 s in an earlier run and at
-  the 60 s limit of ``make formal``. The SVA twin ``a_f2_dispatch`` is bound
+  the 30 s limit of ``make formal``. The SVA twin ``a_f2_dispatch`` is bound
   in every top-level test and passes.
 - F4-roundtrip is undecided. The induction step with yices did not finish in
   5 minutes on the tile, nor with bitwuzla in 6 minutes on one row, with or
