@@ -636,8 +636,9 @@ The harnesses are given in the table below.
 -----------
 
 The results below were measured with ``make formal`` on a machine with a load
-average near 65, where the whole list took 4 minutes 52 seconds. The sum of
-the time limits bounds a run at 9 minutes.
+average between 55 and 70. The whole list took 3 minutes 28 seconds, and its
+time limits bound a run at about 9.5 minutes. Times vary by a factor of about
+two with the load.
 
 .. list-table:: Proof results
    :header-rows: 1

@@ -44,9 +44,9 @@ run_one() {
 }
 
 # ----------------------------------------------------------------------------
-# Proof list, at most $jobs at once
+# Proof list, checked whole before any proof starts
 # ----------------------------------------------------------------------------
-ids=()
+ids=(); files=(); tasks=(); limits=(); marks=()
 while read -r id file task limit listed; do
     case "$id" in ''|\#*) continue ;; esac
     if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
@@ -56,13 +56,20 @@ while read -r id file task limit listed; do
         ''|*[!0-9]*) echo "formal: $id has no time limit in dv/formal/proofs"; exit 1 ;;
     esac
     [ -f "$file" ] || { echo "formal: $id names $file, which is missing"; exit 1; }
-    ids+=("$id")
-    rm -f "$out/$id.result"
+    ids+=("$id"); files+=("$file"); tasks+=("$task"); limits+=("$limit"); marks+=("${listed:-}")
+done < proofs
+
+# ----------------------------------------------------------------------------
+# Proofs, at most $jobs at once
+# ----------------------------------------------------------------------------
+for i in "${!ids[@]}"; do
+    rm -f "$out/${ids[$i]}.result"
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
         wait -n
     done
-    run_one "$id" "$file" "$task" "${FORMAL_TIMEOUT:-$limit}" "${listed:-}" &
-done < proofs
+    run_one "${ids[$i]}" "${files[$i]}" "${tasks[$i]}" "${FORMAL_TIMEOUT:-${limits[$i]}}" \
+        "${marks[$i]}" &
+done
 wait
 
 # ----------------------------------------------------------------------------
