@@ -18,7 +18,7 @@ module lv_iqit_dequant #(
     input  wire [                1:0] in_mode,
     input  wire [                2:0] in_beat,
     input  wire [          TAG_W-1:0] in_tag,
-    // Beat out, three cycles later
+    // Beat out, four cycles later
     output reg                        out_valid,
     output wire [           8*30-1:0] out_values,
     output reg  [`LV_COEF_BEAT_W-1:0] out_raw,
@@ -82,6 +82,33 @@ module lv_iqit_dequant #(
     endfunction
 
     // ------------------------------------------------------------------------
+    // Stage 0: input register
+    // ------------------------------------------------------------------------
+    // The weights come from the scaling-list select of the walker, so they are
+    // registered before the multiply. Every item takes the extra cycle, which
+    // keeps the spacing that the DC transforms rely on.
+    reg                       s0_valid_reg;
+    reg [`LV_COEF_BEAT_W-1:0] s0_levels_reg;
+    reg [               63:0] s0_weights_reg;
+    reg [                2:0] s0_mod6_reg;
+    reg [                3:0] s0_div6_reg;
+    reg [                1:0] s0_mode_reg;
+    reg [                2:0] s0_beat_reg;
+    reg [          TAG_W-1:0] s0_tag_reg;
+
+    always @(posedge clk) begin
+        if (advance) begin
+            s0_levels_reg  <= in_levels;
+            s0_weights_reg <= in_weights;
+            s0_mod6_reg    <= in_mod6;
+            s0_div6_reg    <= in_div6;
+            s0_mode_reg    <= in_mode;
+            s0_beat_reg    <= in_beat;
+            s0_tag_reg     <= in_tag;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Stage 1: LevelScale per lane
     // ------------------------------------------------------------------------
     reg                           s1_valid_reg;
@@ -97,15 +124,15 @@ module lv_iqit_dequant #(
 
     generate
         for (g = 0; g < 8; g = g + 1) begin : g_scale
-            wire [5:0] position = {in_beat, g[2:0]};
-            wire [5:0] norm = (in_mode == MODE_8X8) ? norm8(
-                in_mod6, CLASS8[3*position+:3]
-            ) : (in_mode == MODE_DC) ? norm4(
-                in_mod6, 2'd0
+            wire [5:0] position = {s0_beat_reg, g[2:0]};
+            wire [5:0] norm = (s0_mode_reg == MODE_8X8) ? norm8(
+                s0_mod6_reg, CLASS8[3*position+:3]
+            ) : (s0_mode_reg == MODE_DC) ? norm4(
+                s0_mod6_reg, 2'd0
             ) : norm4(
-                in_mod6, CLASS4[2*position[3:0]+:2]
+                s0_mod6_reg, CLASS4[2*position[3:0]+:2]
             );
-            assign scale_next[g] = in_weights[8*g+:8] * norm;
+            assign scale_next[g] = s0_weights_reg[8*g+:8] * norm;
         end
     endgenerate
 
@@ -114,10 +141,10 @@ module lv_iqit_dequant #(
             for (lane = 0; lane < 8; lane = lane + 1) begin
                 s1_scale_reg[lane] <= scale_next[lane];
             end
-            s1_levels_reg <= in_levels;
-            s1_div6_reg   <= in_div6;
-            s1_mode_reg   <= in_mode;
-            s1_tag_reg    <= in_tag;
+            s1_levels_reg <= s0_levels_reg;
+            s1_div6_reg   <= s0_div6_reg;
+            s1_mode_reg   <= s0_mode_reg;
+            s1_tag_reg    <= s0_tag_reg;
         end
     end
 
@@ -197,11 +224,13 @@ module lv_iqit_dequant #(
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
+            s0_valid_reg <= 1'b0;
             s1_valid_reg <= 1'b0;
             s2_valid_reg <= 1'b0;
             out_valid    <= 1'b0;
         end else if (advance) begin
-            s1_valid_reg <= in_valid;
+            s0_valid_reg <= in_valid;
+            s1_valid_reg <= s0_valid_reg;
             s2_valid_reg <= s1_valid_reg;
             out_valid    <= s2_valid_reg;
         end
