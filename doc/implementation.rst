@@ -119,7 +119,7 @@ TNS is the sum of the negative netlist slacks.
    lv_engine        488,188   99,242    113,204   168    -1756.9   -1134     -2,825,079   5f89f4d
    lv_inter         78,770    14,774    11,652    2      +107.9    +28       0            19e1b78
    lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            1e7f06f
-   lv_iqit          73,442    14,373    10,438    0      +34.0     +7        0            1e7f06f
+   lv_iqit          73,821    14,590    10,529    0      +44.0     +2        0            eefec55
    lv_deblock       29,547    5,403     29,284    108    +228.8    +284      0            bd07722
    lv_ref_fetch     113,207   23,227    21,282    20     -132.4    +59       -894         19e1b78
    lv_mvd           60,986    12,609    15,078    23     -182.3    +7        -19,782      c448467
@@ -309,7 +309,12 @@ from 19,561 to 5,403. The block store alone, before the output reads were
 overlapped, gave 29,715 cells and 29,272 um2 at 58da924. The storage of
 ``lv_iqit`` was not changed. ``lv_intra`` and ``lv_iqit`` were split into
 submodules at 1e7f06f (Lobby-VDEC Unit Interfaces, sections 6.2 and 6.3), and
-each gave the same cells, area and slack as before the split. ``lv_cabac``
+each gave the same cells, area and slack as before the split. The scaling
+pipeline of ``lv_iqit`` then took a register stage at its input, because the
+path from the walker's scaling-list select through the weight multiply missed
+the clock by 45.5 ps in the whole edge build (make synth-edge at 18645aa). Its
+worst unit path is now the level multiply, and the stage added 217 registers
+and 91 um2. ``lv_cabac``
 grew by the second copy of both parsers' next-state logic and the second read
 port of the context banks.
 
