@@ -188,6 +188,66 @@ beat in bits ``64i+63:64i``. The fields are given in ``lv_defs.vh`` under
 "Record rings" and specified in the interface specification. Every MB record
 fits in REC_MAX_MB_WORDS words.
 
+2.4 CABAC MB parser
+-------------------
+
+The MB layer parser of the CABAC slice-data parser (``lv_cabac_mb``) holds the
+parser state and picks its next value by the bin the arithmetic decoder
+returns. The state after each value of the bin is formed by one module,
+``lv_cabac_mb_next``, of which the parser holds one copy per value, and the
+record words, which do not depend on the bin, by ``lv_cabac_mb_words``. Both
+modules are combinational. The vector difference magnitudes of the MB, which
+only the contexts of later components read, are written by ``lv_cabac_mb``
+itself on the sign bin of a component, whose value does not change them. The
+ports of ``lv_cabac_mb_next`` are given by
+group in the table below.
+
+.. table:: lv_cabac_mb_next ports
+
+   ==================== ===== =====================================================
+   Group                Dir   Signals
+   ==================== ===== =====================================================
+   BIN                  param Value of the bin this copy takes as decoded
+   Bin and engine       in    ``advance``, ``bin1`` (second bypass bin),
+                              ``raw_bits``, ``bw_overrun``, ``init_busy``,
+                              ``rec_idle``
+   Slice                in    ``sd_start``, ``sd_first_mb``, ``sd_slice_qp`` and
+                              the registered slice parameters
+   Residual parser      in    ``resid_done`` and ``resid_error`` for this value
+                              of the bin
+   Neighbors            in    ``above_now``, ``above_reg``, ``left_reg``,
+                              ``entry_right``, ``avail_left``, ``avail_above``
+   Parser state         in    Every state register of ``lv_cabac_mb``, as
+                              ``NAME_reg``
+   State after the bin  out   The same fields, as ``NAME_after``
+   Writes               out   Line buffer read and write, vector store write,
+                              record word valid, end and drop, residual start,
+                              slice done
+   Next operation       out   ``op_mode_after``, ``ctx_base_after``,
+                              ``ctx_inc_after``, ``resid_selected_after``
+   Next MB position     out   ``avail_left_after``, ``avail_above_after``,
+                              ``col_last_after``, ``row_out_after``,
+                              ``row_next_out_after``, ``bypass_hit_after``
+   ==================== ===== =====================================================
+
+The context of the next bin is ``ctx_base_after`` plus ``ctx_inc_after``. The
+increment (0 to 3) comes from the neighbors, and the context store adds it
+after its read. The record word of ``lv_cabac_mb_words`` is chosen as shown in
+the table below, and is taken only with the valid of the bin's copy.
+
+.. table:: lv_cabac_mb_words output word
+
+   ================ ============ ================================================
+   Parser state     Step         Word
+   ================ ============ ================================================
+   MB record        0            MB header from the MB fields
+   MB record        1            Sub-partitions and reference indexes
+   MB record        2            Prediction modes
+   MB record        3 on         Vector difference pair of the step
+   PCM samples      every        Two 32-bit sample groups, first byte lowest
+   Other            any          Error record of the slice's error code
+   ================ ============ ================================================
+
 3 Reconstruction engine (lv_engine)
 ===================================
 

@@ -5,6 +5,8 @@ lv_cabac_engine.v
 lv_cabac_resid.v
 lv_cabac_mb_ctx.v
 lv_cabac_mb_nbr.v
+lv_cabac_mb_words.v
+lv_cabac_mb_next.v
 lv_cabac_mb.v
 lv_cabac_rec_buf.v
 lv_cabac.v

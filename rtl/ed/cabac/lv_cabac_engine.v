@@ -291,14 +291,19 @@ module lv_cabac_engine (
         end
     endgenerate
 
-    wire [1:0] lane_pick = ctx_forward ? 2'd2 : {1'b0, ctx_pick};
-
-    wire [`LV_CTX_STATE_W-1:0] ctx_state = lane_state[lane_pick];
+    // Lane of the bin taken: the forwarded state, else the pick
+    wire [`LV_CTX_STATE_W-1:0] ctx_state = ctx_forward ? lane_state[2] :
+        (ctx_pick ? lane_state[1] : lane_state[0]);
     wire [5:0] state_index = ctx_state[5:0];
     wire state_mps = ctx_state[6];
-    wire take_lps = lane_take[lane_pick];
-    wire regular_bin = lane_bin[lane_pick];
-    wire [3:0] decision_shift = lane_shift[lane_pick];
+    wire take_lps = ctx_forward ? lane_take[2] : (ctx_pick ? lane_take[1] : lane_take[0]);
+    wire regular_bin = ctx_forward ? lane_bin[2] : (ctx_pick ? lane_bin[1] : lane_bin[0]);
+    wire [3:0] decision_shift = ctx_forward ? lane_shift[2] :
+        (ctx_pick ? lane_shift[1] : lane_shift[0]);
+    wire [8:0] regular_range = ctx_forward ? lane_range_next[2] :
+        (ctx_pick ? lane_range_next[1] : lane_range_next[0]);
+    wire [8:0] regular_offset = ctx_forward ? lane_offset_next[2] :
+        (ctx_pick ? lane_offset_next[1] : lane_offset_next[0]);
 
     // Bypass, up to two bins
     wire [9:0] bypass_first = {offset_reg, buffer_reg[63]};
@@ -328,8 +333,8 @@ module lv_cabac_engine (
         case (op_mode)
             `LV_OP_REG: begin
                 bin0        = regular_bin;
-                range_next  = lane_range_next[lane_pick];
-                offset_next = lane_offset_next[lane_pick];
+                range_next  = regular_range;
+                offset_next = regular_offset;
                 if (take_lps) begin
                     ctx_state_next = {
                         (state_index == 6'd0) ? !state_mps : state_mps, next_lps_state(state_index)
