@@ -113,8 +113,8 @@ TNS is the sum of the negative netlist slacks.
    Unit             Cells     Registers Area      Macros Slack     Estimate  TNS          Commit
                                         (um2)            (ps)      (ps)      (ps)
    ================ ========= ========= ========= ====== ========= ========= ============ ========
-   lv_ed            136,788   25,534    26,619    34     -193.6    +23       -3,235       ba45c08
-   lv_cabac         64,081    11,675    12,800    16     -44.7     +11       -339         ba45c08
+   lv_ed            135,622   25,532    26,499    34     -275.4    +13       -11,971      08559ba
+   lv_cabac         51,199    8,091     10,994    16     -67.6     +19       -615         08559ba
    lv_cavlc         37,527    8,159     7,394     8      -3.6      +31       -14          ba45c08
    lv_engine        488,188   99,242    113,204   168    -1756.9   -1134     -2,825,079   5f89f4d
    lv_inter         78,770    14,774    11,652    2      +107.9    +28       0            19e1b78
@@ -132,10 +132,9 @@ TNS is the sum of the negative netlist slacks.
 
 Five of the fifteen units meet the clock in the netlist timing. The worst
 paths of ``lv_engine`` are those of ``lv_mvd`` (section 5.4). The three
-entropy decoder units were changed for timing at commit ba45c08 (section 5.1),
-and their figures before and after are given there. A run of one design can
-place its worst path in a unit that the change did not touch, as the
-``lv_ed`` run did (section 5.4).
+entropy decoder units were changed for timing at commit ba45c08, and the MB
+parser of ``lv_cabac`` was split into modules at commit 08559ba (section 5.1).
+Their figures at each step are given there.
 
 The edge build (``lv_vdec_edge``) was synthesized once by ``make synth-edge``
 with two threads, at commit a8cd06d. Its results are given in the table below.
@@ -222,26 +221,39 @@ The remaining long paths of the parser were cut as listed below.
                                    write, one cycle after the decode as before
    CAVLC element step              Taken from the Exp-Golomb validity rather than from a compare of
                                    the consumed length, which is never zero for a valid code
+   MB vector magnitudes            Written by the MB parser's own register on the sign bin of a
+                                   component, outside both successor copies, because the sign does
+                                   not change them. The bin no longer selects these 384 bits
+   MB record words                 Formed once from the parser registers, outside both successor
+                                   copies, as they do not depend on the bin
    =============================== ===============================================================
 
-The table below gives the slack of the three entropy decoder units before and
-after these changes, from ``make synth-unit-NAME``. The runs before were made
-at commit 18645aa and gave the figures of the earlier runs exactly. None of
-the three meets the clock yet, and their remaining paths are listed in section
-5.4. The ``cabac`` test gives the same bins per cycle before and after (1.016
-on the I slices of the QP 18 stream).
+The table below gives the slack of the three entropy decoder units before the
+changes (commit 18645aa, which gave the figures of the earlier runs exactly),
+after the path cuts (ba45c08) and after the split of the MB parser (08559ba),
+from ``make synth-unit-NAME``. The split left the MB parser's logic as it was
+but for the two rows at the end of the table above, and it did not touch the
+residual parser or ``lv_cavlc``. The residual parser's path still moved by 23
+ps in the ``lv_cabac`` run, which gives the spread from one run to the next
+on a changed design. None of the three meets the clock, and their remaining
+paths are listed in section 5.4. The ``cabac`` test gives the same bins per
+cycle at every step (1.016 on the I slices of the QP 18 stream).
 
-.. table:: Entropy decoder slack before and after (make synth-unit-NAME)
+.. table:: Entropy decoder slack at each step (make synth-unit-NAME)
 
-   ============ ========== ========== ================================================
-   Unit         Before     After      Worst path after
-                (ps)       (ps)
-   ============ ========== ========== ================================================
-   lv_ed        -167.0     -193.6     Reference list sort (-193.6), then the MB
-                                      parser to the bank select register (-111.2)
-   lv_cabac     -66.3      -44.7      Residual parser to the large context banks
-   lv_cavlc     -111.4     -3.6       Port ``bw_bits`` to the element count
-   ============ ========== ========== ================================================
+   ============ ========= ========= ========= ============================================
+   Unit         18645aa   ba45c08   08559ba   Worst path at the last run
+                (ps)      (ps)      (ps)
+   ============ ========= ========= ========= ============================================
+   lv_ed        -167.0    -193.6    -275.4    MB parser into the residual parser's start
+                                              and the large context banks
+   lv_cabac     -66.3     -44.7     -67.6     Residual parser to the large context banks
+   lv_cavlc     -111.4    -3.6      not run   Port ``bw_bits`` to the element count
+   ============ ========= ========= ========= ============================================
+
+At ba45c08 the worst ``lv_ed`` path was the reference list sort (-193.6 ps),
+followed by the MB parser's neighbor increment to the bank select register
+(-111.2 ps).
 
 5.2 Port paths
 --------------
@@ -332,11 +344,16 @@ delay of section 2.
    Unit          Start                              End                                Slack
                                                                                        (ps)
    ============= ================================== ================================== ========
-   lv_ed         ``u_ref_list.long_reg``            ``u_ref_list.less_reg``            -193.6
-   lv_ed         ``u_cabac.u_mb.bin_idx_reg``       ``u_cabac.u_ctx.mb1_bank_reg``     -111.2
-   lv_ed         ``u_cabac.u_engine.range_reg``     ``u_cabac.u_mb.suffix_error_reg``  -94.8
-   lv_ed         ``u_cavlc.u_resid.prefix_reg``     ``u_bsr.win_valid_reg``            -94.2
-   lv_cabac      ``u_resid.seq_reg``                ``u_ctx`` large bank read data     -44.7
+   lv_ed         ``u_cabac.u_mb.value_reg``         ``u_cabac.u_ctx`` large bank read  -275.4
+                                                    data
+   lv_ed         ``u_cabac.u_resid.seq_reg``        ``u_cabac.u_ctx`` large bank read  -111.8
+                                                    data
+   lv_ed         ``state_reg``                      ``u_bsr.last_block_reg``           -97.7
+   lv_ed         ``u_ref_list.before_reg``          ``u_ref_list.less_reg``            -69.3
+   lv_ed         ``u_cavlc.eg_zeros_reg``           ``u_cavlc.state_reg``              -59.5
+   lv_ed         ``u_cabac.u_mb.bin_idx_reg``       ``u_cabac.u_ctx.mb1_bank_reg``     -56.1
+   lv_ed         ``u_cavlc.u_resid.slot_reg``       ``u_bsr.win_bits_reg``             -44.9
+   lv_cabac      ``u_resid.seq_reg``                ``u_ctx`` large bank read data     -67.6
    lv_cavlc      port ``bw_bits``                   ``count_reg``                      -3.6
    lv_ref_fetch  port ``pic_width_mbs``             ``u_layout.luma_units_reg``        -132.4
    lv_mvd        port ``ref_base``                  ``u_col.araddr_reg``               -182.3
@@ -347,19 +364,20 @@ delay of section 2.
    lv_regs       port ``perf_bins``                 ``perf_bins_reg``                  -117.1
    ============= ================================== ================================== ========
 
-The first six rows are entropy decoder paths. The first ``lv_ed`` path is the
-rank sort of the reference lists in the slice header parser, which no change
-touched and which met the clock in the earlier runs. The second runs from the
-MB parser's state through its neighbor increment to the registered bank
-select, and the third from the arithmetic decoder through the second bypass
-bin and the vector suffix sums to the suffix error flag. The fourth runs from
-the CAVLC level prefix through the consumed length into the window of
-``lv_bsr``. The ``lv_cabac`` path is the residual parser's next block and its
-coded block flag context into the large banks, whose increment is not yet
-added after the read as the MB parser's is. The ``lv_cavlc`` path is the
-element count after the state change, from the window port. The other rows
-are in other units. All of them but ``lv_mvd`` start at a port and need a
-register at the unit input.
+The first nine rows are entropy decoder paths, from the runs at 08559ba and,
+for ``lv_cavlc``, at ba45c08. Both ``lv_ed`` paths into the large context banks
+run through the residual parser's next block and its coded block flag
+context. The first starts in the MB parser's state, which reaches the large
+banks only through the start of the residual parser, and the ``lv_cabac``
+path is the second. The residual
+contexts are still read whole, and their neighbor increment is not added after
+the read as the MB parser's is. The ``lv_ed`` sequencer, the CAVLC
+coeff_token and the CAVLC Exp-Golomb paths end in the window of ``lv_bsr``
+or in the CAVLC state. The reference list sort met the clock in the earlier
+runs and was not changed. The ``lv_cavlc`` path is the element count after
+the state change, from the window port. The other rows are in other units.
+All of them but ``lv_mvd`` start at a port and need a register at the unit
+input.
 
 6 Layout
 ========
