@@ -797,8 +797,12 @@ obtained.
   the write port, which was not written. The SVA twin (``a_f1_luma``,
   ``a_f1_chroma``, ``a_f1_motion``) passes in top_p_cavlc.
 - F2-dispatch is undecided. abc pdr stopped at 330 s in an earlier run and at
-  the 30 s limit of ``make formal``. The SVA twin ``a_f2_dispatch`` is bound
-  in every top-level test and passes.
+  the 30 s limit of ``make formal``. A k-induction run at depth 48 with
+  bitwuzla, outside the task list, with invariants on the engine flags, the
+  scan step, the done and invalidation counters and the count of running
+  synchronous pictures, found a counterexample to induction on that count
+  after 6 minutes, so its invariants are incomplete. The SVA twin
+  ``a_f2_dispatch`` is bound in every top-level test and passes.
 - F4-roundtrip is undecided. The induction step with yices did not finish in
   5 minutes on the tile, nor with bitwuzla in 6 minutes on one row, with or
   without the code placement assumed, and a bounded run without the
