@@ -567,8 +567,9 @@ hit for the coverage target.
 7 Formal properties
 ===================
 
-The four proof properties of the requirements are proved on harnesses around
+The four proof properties of the requirements are checked on harnesses around
 the units that carry them, at the proof size of 4 by 3 MBs with two engines.
+Section 7.2 gives which parts are proved and which are not.
 A whole-core proof did not decide, so each harness holds one unit, or two,
 with its neighbours cut to free stand-ins (``dv/formal/*_free.v``). The
 environment of a harness is constrained by assumptions, and each assumption
@@ -581,8 +582,9 @@ invariants written into the harness. An invariant proved in one task is
 assumed in another only where the other task's rules are not assumed back,
 so the dependencies form no loop. Where a harness watches one reference
 entry or a pair of tags fixed over the trace, the result holds for every
-entry or pair because the choice is free. Each proved task has a cover task
-that reaches the checked case, so its assumptions leave it reachable.
+entry or pair because the choice is free. Each harness proved by induction
+has a cover task that reaches the checked case, so its assumptions leave that
+case reachable. F2-busy has no cover task.
 
 ``make formal`` runs the tasks listed in ``dv/formal/proofs`` two at a time,
 each under its own time limit. A failure, a time-out or an undecided result
