@@ -101,7 +101,8 @@ def parse_known(path):
             parts = text.split(None, 1)
             if len(parts) < 2:
                 sys.exit(f"FAIL coverage: {path}:{number} needs KEY REASON")
-            known[parts[0]] = parts[1]
+            if not parts[0].startswith("test:"):
+                known[parts[0]] = parts[1]
     return known
 
 

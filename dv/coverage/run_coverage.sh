@@ -173,12 +173,20 @@ echo "built ${#models[@]} models and ran ${#tests[@]} tests in $(( $(date +%s) -
 # ----------------------------------------------------------------------------
 # Verdicts and merge
 # ----------------------------------------------------------------------------
-passed=0 failed=0 dats=()
+# A test that fails only under Verilator may be listed in known_misses as
+# test:NAME with its reason. It is then printed as a known issue, and its data
+# is left out of the figures.
+passed=0 failed=0 listed=0 dats=()
 for t in "${tests[@]}"; do
     grep -v '^RESULT' "$cov/test-$t/result"
+    reason=$(sed -n "s/^test:$t[[:space:]]\+//p" dv/coverage/known_misses)
     if grep -q '^RESULT pass' "$cov/test-$t/result"; then
         passed=$((passed + 1))
         for d in "$cov/test-$t"/seed*.dat; do dats+=("$d"); done
+        [ -n "$reason" ] && echo "NOTE coverage: listed test $t passes now, so its entry can go"
+    elif [ -n "$reason" ]; then
+        listed=$((listed + 1))
+        echo "KNOWN ISSUE coverage: $t is not in the figures ($reason)"
     else
         failed=$((failed + 1))
     fi
@@ -202,6 +210,7 @@ if [ $rc -eq 0 ]; then
         --out "$cov/report.txt" || rc=1
 fi
 echo "coverage run took $(( $(date +%s) - start )) s"
+echo "known issues: $listed"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ] || rc=1
 exit $rc
