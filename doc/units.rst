@@ -769,6 +769,37 @@ idle, so none of its writes can be overtaken by a compressor burst.
 The write-back unit keeps up to 64 bursts waiting for their responses, which
 covers 200 cycles of write latency at the tile rate.
 
+3.14 Write-back organization
+----------------------------
+
+The write-back unit (``lv_writeback``) holds the picture state, the buffer
+layout and the compressor, and three units of its own, listed below. The tile
+stream enters through a register slice, and the layout is computed from the
+registered picture size, so no path of the write-back unit starts at a port.
+
+.. table:: Units of the write-back unit
+
+   ================== ==========================================================
+   Unit               Function
+   ================== ==========================================================
+   ``lv_wb_source``   Tile input register, choice between tile beats, motion
+                      record beats and the abort fill, record order, and the
+                      tile beats handed to the compressor
+   ``lv_wb_burst``    Addresses of the beats (one input stage and two address
+                      stages), the bounds check, bursts of up to eight beats
+                      within a 256-byte block, the write port, and the units
+                      of each acknowledged or dropped burst in write order
+   ``lv_wb_progress`` Counts per tile row of raw tiles, compressed tiles and
+                      motion records, progress and ``mb_done``
+   ================== ==========================================================
+
+A beat passes from ``lv_wb_source`` to ``lv_wb_burst`` with a valid and a
+ready. Its fields are the kind (luma, CbCr, motion or other), the section
+(raw, compressed or header), the plane, tile row, column, beat index, the
+last-beat flag of its tile or record, the data and the MB address. Every
+acknowledged or dropped burst reports its kind, tile row and number of units
+to ``lv_wb_progress`` in one cycle.
+
 4 Reference memory path
 =======================
 

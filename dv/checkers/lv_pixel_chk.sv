@@ -324,11 +324,7 @@ module lv_writeback_chk (
     input wire [     `LV_ADDR_W-1:0] base_reg,
     input wire [       `LV_ADDR_W:0] end_reg,
     input wire [      `LV_MBY_W-1:0] height_reg,
-    input wire [                2:0] state_reg,
-    input wire                       acct_valid,
-    input wire                       wlen_valid,
-    input wire [                4:0] wdata_count,
-    input wire [                6:0] acct_count
+    input wire [                2:0] state_reg
 );
     localparam S_IDLE = 3'd0;
     localparam S_LAYOUT = 3'd1;
@@ -362,14 +358,6 @@ module lv_writeback_chk (
     a_aw_inside: assert property (@(posedge clk) disable iff (!rst_n)
         m_wb_awvalid |-> ((m_wb_awaddr >= base_reg) && (burst_end <= end_reg)));
 
-    // Data waits for its length, responses for their entry
-    a_w_has_length: assert property (@(posedge clk) disable iff (!rst_n)
-        m_wb_wvalid |-> wlen_valid);
-    a_b_has_entry: assert property (@(posedge clk) disable iff (!rst_n)
-        m_wb_bready |-> acct_valid);
-    a_queue_bounds: assert property (@(posedge clk) disable iff (!rst_n)
-        (wdata_count <= 5'd16) && (acct_count <= 7'd64));
-
     // Progress only grows within a picture and ends at the full height
     a_progress_monotonic: assert property (@(posedge clk) disable iff (!rst_n)
         (state_reg != S_IDLE && state_reg != S_LAYOUT && $past(state_reg) != S_IDLE) |->
@@ -388,6 +376,61 @@ module lv_writeback_chk (
 endmodule
 
 // ----------------------------------------------------------------------------
+// Write-back bursts
+// ----------------------------------------------------------------------------
+module lv_wb_burst_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       s_beat_valid,
+    input wire       s_beat_ready,
+    input wire       m_wb_wvalid,
+    input wire       m_wb_bready,
+    input wire       count_valid,
+    input wire [1:0] count_kind,
+    input wire [2:0] count_units,
+    input wire       acct_valid,
+    input wire       wlen_valid,
+    input wire [4:0] wdata_count,
+    input wire [6:0] acct_count
+);
+    // Data waits for its length, responses for their entry
+    a_w_has_length: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_wvalid |-> wlen_valid);
+    a_b_has_entry: assert property (@(posedge clk) disable iff (!rst_n)
+        m_wb_bready |-> acct_valid);
+    a_queue_bounds: assert property (@(posedge clk) disable iff (!rst_n)
+        (wdata_count <= 5'd16) && (acct_count <= 7'd64));
+
+    // A burst of a plane or of motion records ends at most four tiles or
+    // records. It may end none, when it closes between the beats of one.
+    // Only the fill's header and compressed bursts go uncounted.
+    a_count_units: assert property (@(posedge clk) disable iff (!rst_n)
+        (count_valid && count_kind != 2'd3) |-> (count_units <= 3'd4));
+
+    c_beat_stall: cover property (@(posedge clk) disable iff (!rst_n)
+        s_beat_valid && !s_beat_ready);
+endmodule
+
+// ----------------------------------------------------------------------------
+// Write-back sources
+// ----------------------------------------------------------------------------
+module lv_wb_source_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire m_comp_valid,
+    input wire m_comp_ready,
+    input wire m_beat_valid,
+    input wire m_beat_ready,
+    input wire tile_valid,
+    input wire tile_ready
+);
+    // A tile beat goes to the compressor only when it is also written raw
+    a_comp_with_beat: assert property (@(posedge clk) disable iff (!rst_n)
+        m_comp_valid |-> (m_comp_ready && m_beat_valid && m_beat_ready && tile_valid &&
+                          tile_ready));
+endmodule
+
+// ----------------------------------------------------------------------------
 // Bindings
 // ----------------------------------------------------------------------------
 bind lv_iqit lv_iqit_chk u_lv_iqit_chk (.*);
@@ -395,3 +438,5 @@ bind lv_iqit_order lv_iqit_order_chk u_lv_iqit_order_chk (.*);
 bind lv_intra lv_intra_chk u_lv_intra_chk (.*);
 bind lv_deblock lv_deblock_chk u_lv_deblock_chk (.*);
 bind lv_writeback lv_writeback_chk u_lv_writeback_chk (.*);
+bind lv_wb_burst lv_wb_burst_chk u_lv_wb_burst_chk (.*);
+bind lv_wb_source lv_wb_source_chk u_lv_wb_source_chk (.*);

@@ -27,4 +27,7 @@ lv_rc_row_dec.v
 lv_rc_comp.v
 lv_rc_tile_dec.v
 lv_rc_decomp.v
+lv_wb_source.v
+lv_wb_burst.v
+lv_wb_progress.v
 lv_writeback.v

@@ -1,0 +1,301 @@
+// ============================================================================
+// lv_wb_source.v : write-back beat sources and abort fill
+// ============================================================================
+`include "lv_defs.vh"
+
+module lv_wb_source (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // Picture
+    input  wire                       start,
+    input  wire                       running,
+    input  wire                       filling,
+    input  wire                       sinking,
+    input  wire                       fill_start,
+    input  wire                       rc,
+    input  wire [      `LV_MBX_W-1:0] width_mbs,
+    input  wire [      `LV_MBY_W-1:0] height_mbs,
+    input  wire [     `LV_TROW_W-1:0] luma_done,
+    input  wire [     `LV_TROW_W-1:0] chroma_done,
+    output wire                       fill_end,
+    // Tiles
+    input  wire                       s_tile_valid,
+    output wire                       s_tile_ready,
+    input  wire [`LV_TILE_BEAT_W-1:0] s_tile_data,
+    input  wire                       s_tile_plane,
+    input  wire [      `LV_MBX_W-1:0] s_tile_x,
+    input  wire [     `LV_TROW_W-1:0] s_tile_row,
+    input  wire                       s_tile_half,
+    // Motion records
+    input  wire                       s_mrec_valid,
+    output wire                       s_mrec_ready,
+    input  wire [     `LV_MEM_DW-1:0] s_mrec_data,
+    input  wire [   `LV_MBADDR_W-1:0] s_mrec_mb_addr,
+    input  wire [                1:0] s_mrec_beat,
+    input  wire                       s_mrec_last,
+    // Tile beats to the compressor
+    output wire                       m_comp_valid,
+    input  wire                       m_comp_ready,
+    output wire [`LV_TILE_BEAT_W-1:0] m_comp_data,
+    output wire                       m_comp_plane,
+    output wire [      `LV_MBX_W-1:0] m_comp_x,
+    output wire [     `LV_TROW_W-1:0] m_comp_row,
+    output wire                       m_comp_half,
+    // Beats to the burst builder
+    output reg                        m_beat_valid,
+    input  wire                       m_beat_ready,
+    output reg  [                1:0] m_beat_kind,
+    output reg  [                1:0] m_beat_section,
+    output reg                        m_beat_chroma,
+    output reg  [     `LV_TROW_W-1:0] m_beat_row,
+    output reg  [      `LV_MBX_W-1:0] m_beat_x,
+    output reg  [                1:0] m_beat_index,
+    output reg                        m_beat_unit_last,
+    output reg  [     `LV_MEM_DW-1:0] m_beat_data,
+    output reg  [   `LV_MBADDR_W-1:0] m_beat_mb_addr
+);
+    // ------------------------------------------------------------------------
+    // Kinds, sections and fill phases
+    // ------------------------------------------------------------------------
+    localparam KIND_LUMA = 2'd0;
+    localparam KIND_CHROMA = 2'd1;
+    localparam KIND_MOTION = 2'd2;
+    localparam KIND_OTHER = 2'd3;
+
+    localparam SEC_RAW = 2'd0;
+    localparam SEC_COMP = 2'd1;
+    localparam SEC_HDR = 2'd2;
+
+    // The compressed copy and headers go first: responses return in order on
+    // one ID, so a raw row counts only after its copy is written.
+    localparam F_COMP_LUMA = 3'd0;
+    localparam F_COMP_CHROMA = 3'd1;
+    localparam F_HDR_LUMA = 3'd2;
+    localparam F_HDR_CHROMA = 3'd3;
+    localparam F_LUMA = 3'd4;
+    localparam F_CHROMA = 3'd5;
+    localparam F_MOTION = 3'd6;
+    localparam F_END = 3'd7;
+
+    localparam WINDOW = 16;
+    localparam TILE_W = `LV_TILE_BEAT_W + 1 + `LV_MBX_W + `LV_TROW_W + 1;
+
+    localparam [`LV_MEM_DW-1:0] GRAY = {(`LV_MEM_DW / 8) {8'h80}};
+
+    // ------------------------------------------------------------------------
+    // Tile input register
+    // ------------------------------------------------------------------------
+    wire                       tile_valid;
+    wire                       tile_ready;
+    wire [`LV_TILE_BEAT_W-1:0] tile_data;
+    wire                       tile_plane;
+    wire [      `LV_MBX_W-1:0] tile_x;
+    wire [     `LV_TROW_W-1:0] tile_row;
+    wire                       tile_half;
+
+    lv_reg_slice #(
+        .WIDTH(TILE_W)
+    ) u_tile_in (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(s_tile_valid),
+        .s_ready(s_tile_ready),
+        .s_data ({s_tile_data, s_tile_plane, s_tile_x, s_tile_row, s_tile_half}),
+        .m_valid(tile_valid),
+        .m_ready(tile_ready),
+        .m_data ({tile_data, tile_plane, tile_x, tile_row, tile_half})
+    );
+
+    // ------------------------------------------------------------------------
+    // Selection
+    // ------------------------------------------------------------------------
+    reg                     take_tile;
+    reg                     take_mrec;
+    reg                     take_fill;
+    reg                     lock_mrec_reg;
+    reg                     lock_tile_reg;
+    reg                     prefer_mrec_reg;
+
+    // Records are counted in arrival order, so the column comes from a counter
+    reg [    `LV_MBX_W-1:0] mrec_col_reg;
+    reg [    `LV_MBY_W-1:0] mrec_row_reg;
+    reg [ `LV_MBADDR_W-1:0] mrec_next_reg;
+
+    reg [              2:0] fill_phase_reg;
+    reg [   `LV_TROW_W-1:0] fill_luma_start_reg;
+    reg [   `LV_TROW_W-1:0] fill_chroma_start_reg;
+    reg [   `LV_TROW_W-1:0] fill_row_reg;
+    reg [    `LV_MBX_W-1:0] fill_x_reg;
+    reg [              1:0] fill_beat_reg;
+
+    wire [`LV_TROW_W-1:0] luma_rows = {height_mbs, 2'b00};
+    wire [`LV_TROW_W-1:0] chroma_rows = {1'b0, height_mbs, 1'b0};
+    wire [`LV_TROW_W-1:0] luma_limit = luma_done + WINDOW[`LV_TROW_W-1:0];
+    wire [`LV_TROW_W-1:0] chroma_limit = chroma_done + WINDOW[`LV_TROW_W-1:0];
+
+    wire fill_phase_done;
+    wire tile_in_window = tile_plane ? (tile_row < chroma_limit) : (tile_row < luma_limit);
+    wire fill_in_window = (fill_phase_reg == F_CHROMA) ? (fill_row_reg < chroma_limit) :
+        (fill_phase_reg == F_LUMA) ? (fill_row_reg < luma_limit) : 1'b1;
+    wire fill_chroma = (fill_phase_reg == F_CHROMA) || (fill_phase_reg == F_COMP_CHROMA) ||
+        (fill_phase_reg == F_HDR_CHROMA);
+    wire fill_header = (fill_phase_reg == F_HDR_LUMA) || (fill_phase_reg == F_HDR_CHROMA);
+    // A header row of W four-byte headers takes ceil(W/8) beats
+    wire [`LV_MBX_W-1:0] header_beats = {3'd0, width_mbs[8:3]} + {8'd0, |width_mbs[2:0]};
+    wire tile_open = tile_valid && tile_in_window && (m_comp_ready || !rc);
+
+    always @(*) begin
+        take_tile        = 1'b0;
+        take_mrec        = 1'b0;
+        take_fill        = 1'b0;
+        m_beat_valid     = 1'b0;
+        m_beat_kind      = tile_plane ? KIND_CHROMA : KIND_LUMA;
+        m_beat_section   = SEC_RAW;
+        m_beat_chroma    = tile_plane;
+        m_beat_row       = tile_row;
+        m_beat_x         = tile_x;
+        m_beat_index     = {1'b0, tile_half};
+        m_beat_unit_last = tile_half;
+        m_beat_data      = tile_data;
+        m_beat_mb_addr   = s_mrec_mb_addr;
+        if (running) begin
+            if (s_mrec_valid && (lock_mrec_reg || (!lock_tile_reg && (prefer_mrec_reg ||
+                                                                       !tile_open)))) begin
+                take_mrec = 1'b1;
+            end else if (tile_open && !lock_mrec_reg) begin
+                take_tile = 1'b1;
+            end
+            if (take_mrec) begin
+                m_beat_valid     = 1'b1;
+                m_beat_kind      = KIND_MOTION;
+                m_beat_row       = {2'b00, mrec_row_reg};
+                m_beat_x         = mrec_col_reg;
+                m_beat_index     = s_mrec_beat;
+                m_beat_unit_last = s_mrec_last;
+                m_beat_data      = s_mrec_data;
+            end else if (take_tile) begin
+                m_beat_valid = 1'b1;
+            end
+        end else if (filling) begin
+            m_beat_kind = (fill_phase_reg == F_LUMA) ? KIND_LUMA :
+                (fill_phase_reg == F_CHROMA) ? KIND_CHROMA :
+                (fill_phase_reg == F_MOTION) ? KIND_MOTION : KIND_OTHER;
+            m_beat_section = fill_header ? SEC_HDR :
+                (fill_phase_reg == F_COMP_LUMA || fill_phase_reg == F_COMP_CHROMA) ? SEC_COMP :
+                SEC_RAW;
+            m_beat_chroma = fill_chroma;
+            m_beat_row = fill_row_reg;
+            m_beat_x = fill_x_reg;
+            m_beat_index = fill_beat_reg;
+            m_beat_mb_addr = mrec_next_reg;
+            if (fill_phase_reg == F_MOTION) begin
+                m_beat_unit_last = (fill_beat_reg == 2'd3);
+                m_beat_data      = {`LV_MEM_DW{1'b0}};
+            end else if (fill_header) begin
+                // Zero headers mark the compressed tiles as stored raw
+                m_beat_unit_last = 1'b1;
+                m_beat_data      = {`LV_MEM_DW{1'b0}};
+            end else begin
+                m_beat_unit_last = fill_beat_reg[0];
+                m_beat_data      = GRAY;
+            end
+            if (!fill_phase_done && fill_phase_reg != F_END &&
+                (fill_phase_reg == F_MOTION || fill_in_window)) begin
+                take_fill    = 1'b1;
+                m_beat_valid = 1'b1;
+            end
+        end
+    end
+
+    assign tile_ready = (running && take_tile && m_beat_ready) || sinking;
+    assign s_mrec_ready = (running && take_mrec && m_beat_ready) || sinking;
+
+    // The compressor sees every tile beat taken, and a beat is taken only
+    // when both can accept it
+    assign m_comp_valid = running && take_tile && m_beat_ready && rc;
+    assign m_comp_data = tile_data;
+    assign m_comp_plane = tile_plane;
+    assign m_comp_x = tile_x;
+    assign m_comp_row = tile_row;
+    assign m_comp_half = tile_half;
+
+    // ------------------------------------------------------------------------
+    // Record order
+    // ------------------------------------------------------------------------
+    wire fill_step = m_beat_ready && take_fill;
+    wire [`LV_MBADDR_W-1:0] mb_total = width_mbs * height_mbs;
+
+    always @(posedge clk) begin
+        if (!rst_n || start) begin
+            mrec_col_reg    <= {`LV_MBX_W{1'b0}};
+            mrec_row_reg    <= {`LV_MBY_W{1'b0}};
+            mrec_next_reg   <= {`LV_MBADDR_W{1'b0}};
+            lock_mrec_reg   <= 1'b0;
+            lock_tile_reg   <= 1'b0;
+            prefer_mrec_reg <= 1'b0;
+        end else begin
+            if ((take_mrec && m_beat_ready) || (fill_step && fill_phase_reg == F_MOTION)) begin
+                lock_mrec_reg <= take_mrec && !m_beat_unit_last;
+                if (m_beat_unit_last) begin
+                    mrec_next_reg <= mrec_next_reg + 1'b1;
+                    if (mrec_col_reg == width_mbs - 1'b1) begin
+                        mrec_col_reg <= {`LV_MBX_W{1'b0}};
+                        mrec_row_reg <= mrec_row_reg + 1'b1;
+                    end else begin
+                        mrec_col_reg <= mrec_col_reg + 1'b1;
+                    end
+                end
+            end
+            if (take_tile && m_beat_ready) begin
+                lock_tile_reg <= !tile_half;
+            end
+            if ((take_tile || take_mrec) && m_beat_ready && m_beat_unit_last) begin
+                prefer_mrec_reg <= take_tile;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Abort fill
+    // ------------------------------------------------------------------------
+    assign fill_phase_done = (fill_phase_reg == F_MOTION) ? (mrec_next_reg >= mb_total) :
+        (fill_phase_reg == F_END) ? 1'b0 :
+        fill_chroma ? (fill_row_reg >= chroma_rows) : (fill_row_reg >= luma_rows);
+
+    wire [`LV_MBX_W-1:0] fill_last_x = fill_header ? header_beats - 1'b1 : width_mbs - 1'b1;
+    wire [2:0] fill_next_phase = fill_phase_reg + 3'd1;
+
+    always @(posedge clk) begin
+        if (!rst_n || fill_start) begin
+            fill_phase_reg        <= F_COMP_LUMA;
+            fill_row_reg          <= luma_done;
+            fill_luma_start_reg   <= luma_done;
+            fill_chroma_start_reg <= chroma_done;
+            fill_x_reg            <= {`LV_MBX_W{1'b0}};
+            fill_beat_reg         <= 2'd0;
+        end else if (filling && fill_phase_done) begin
+            fill_phase_reg <= fill_next_phase;
+            fill_row_reg   <= (fill_next_phase == F_CHROMA || fill_next_phase == F_COMP_CHROMA ||
+                               fill_next_phase == F_HDR_CHROMA) ? fill_chroma_start_reg :
+                fill_luma_start_reg;
+            fill_x_reg <= {`LV_MBX_W{1'b0}};
+            fill_beat_reg <= 2'd0;
+        end else if (fill_step) begin
+            if (fill_phase_reg == F_MOTION) begin
+                fill_beat_reg <= fill_beat_reg + 2'd1;
+            end else if (fill_header || fill_beat_reg[0]) begin
+                fill_beat_reg <= 2'd0;
+                if (fill_x_reg == fill_last_x) begin
+                    fill_x_reg   <= {`LV_MBX_W{1'b0}};
+                    fill_row_reg <= fill_row_reg + 1'b1;
+                end else begin
+                    fill_x_reg <= fill_x_reg + 1'b1;
+                end
+            end else begin
+                fill_beat_reg <= 2'd1;
+            end
+        end
+    end
+
+    assign fill_end = (fill_phase_reg == F_END);
+endmodule
