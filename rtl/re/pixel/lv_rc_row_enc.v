@@ -72,36 +72,34 @@ module lv_rc_row_enc (
     // ------------------------------------------------------------------------
     // Stage 2: shortest k, smallest on a tie, and its codes
     // ------------------------------------------------------------------------
-    // Minimum tree over {length, k}; the lower k wins a tie
-    wire [4*(LEN_W+3)-1:0] round1;
-    wire [2*(LEN_W+3)-1:0] round2;
+    // Shortest k: every pair of lengths is compared at once, and k is the one
+    // no other k beats. The lower k wins a tie.
+    reg [      7:0] best;
+    reg [      2:0] best_k;
+    reg [LEN_W-1:0] best_length;
+    integer         i;
+    integer         j;
 
-    generate
-        for (g = 0; g < 4; g = g + 1) begin : g_round1
-            localparam [1:0] PAIR = g;
-
-            wire [LEN_W-1:0] even = a_length_reg[LEN_W*(2*g)+:LEN_W];
-            wire [LEN_W-1:0] odd = a_length_reg[LEN_W*(2*g+1)+:LEN_W];
-
-            assign round1[(LEN_W+3)*g+:LEN_W+3] = (odd < even) ? {odd, PAIR, 1'b1} :
-                {even, PAIR, 1'b0};
+    always @(*) begin
+        for (i = 0; i < 8; i = i + 1) begin
+            best[i] = 1'b1;
+            for (j = 0; j < 8; j = j + 1) begin
+                if (j < i) begin
+                    best[i] = best[i] &&
+                        (a_length_reg[LEN_W*i+:LEN_W] < a_length_reg[LEN_W*j+:LEN_W]);
+                end else if (j > i) begin
+                    best[i] = best[i] &&
+                        (a_length_reg[LEN_W*i+:LEN_W] <= a_length_reg[LEN_W*j+:LEN_W]);
+                end
+            end
         end
-
-        for (g = 0; g < 2; g = g + 1) begin : g_round2
-            wire [LEN_W+2:0] low = round1[(LEN_W+3)*(2*g)+:LEN_W+3];
-            wire [LEN_W+2:0] high = round1[(LEN_W+3)*(2*g+1)+:LEN_W+3];
-
-            assign round2[(LEN_W+3)*g+:LEN_W+3] = (high[LEN_W+2:3] < low[LEN_W+2:3]) ? high :
-                low;
+        best_k      = 3'd0;
+        best_length = {LEN_W{1'b0}};
+        for (i = 0; i < 8; i = i + 1) begin
+            best_k      = best_k | (best[i] ? i[2:0] : 3'd0);
+            best_length = best_length | (best[i] ? a_length_reg[LEN_W*i+:LEN_W] : {LEN_W{1'b0}});
         end
-    endgenerate
-
-    wire [LEN_W+2:0] round2_low = round2[LEN_W+2:0];
-    wire [LEN_W+2:0] round2_high = round2[2*(LEN_W+3)-1:LEN_W+3];
-    wire [LEN_W+2:0] shortest = (round2_high[LEN_W+2:3] < round2_low[LEN_W+2:3]) ?
-        round2_high : round2_low;
-    wire [      2:0] best_k = shortest[2:0];
-    wire [LEN_W-1:0] best_length = shortest[LEN_W+2:3];
+    end
 
     // Each code left-aligned: q ones, a zero and k low bits, or the escape
     wire [CODE_W*CODES-1:0] code;
@@ -141,14 +139,29 @@ module lv_rc_row_enc (
     // ------------------------------------------------------------------------
     // Stage 3: code offsets in the row
     // ------------------------------------------------------------------------
+    // Offsets as prefix sums in groups of four, so no chain of fourteen adds
     wire [LEN_W*CODES-1:0] offset;
+    wire [      LEN_W-1:0] group_base[0:3];
+    wire [      LEN_W-1:0] group_sum [0:2];
 
-    assign offset[LEN_W-1:0] = HEAD_BITS[LEN_W-1:0];
+    assign group_base[0] = HEAD_BITS[LEN_W-1:0];
 
     generate
-        for (g = 1; g < CODES; g = g + 1) begin : g_offset
-            assign offset[LEN_W*g+:LEN_W] = offset[LEN_W*(g-1)+:LEN_W] +
-                {{(LEN_W - 5) {1'b0}}, b_size_reg[5*(g-1)+:5]};
+        for (g = 0; g < 3; g = g + 1) begin : g_group
+            assign group_sum[g] = {{(LEN_W - 5) {1'b0}}, b_size_reg[5*(4*g)+:5]} +
+                {{(LEN_W - 5) {1'b0}}, b_size_reg[5*(4*g+1)+:5]} +
+                {{(LEN_W - 5) {1'b0}}, b_size_reg[5*(4*g+2)+:5]} +
+                {{(LEN_W - 5) {1'b0}}, b_size_reg[5*(4*g+3)+:5]};
+            assign group_base[g+1] = group_base[g] + group_sum[g];
+        end
+
+        for (g = 0; g < CODES; g = g + 1) begin : g_offset
+            if (g % 4 == 0) begin : g_head
+                assign offset[LEN_W*g+:LEN_W] = group_base[g/4];
+            end else begin : g_inner
+                assign offset[LEN_W*g+:LEN_W] = offset[LEN_W*(g-1)+:LEN_W] +
+                    {{(LEN_W - 5) {1'b0}}, b_size_reg[5*(g-1)+:5]};
+            end
         end
     endgenerate
 
