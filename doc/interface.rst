@@ -914,16 +914,23 @@ decompressor reads no byte outside the slot in any case.
 ------------
 
 The L2 keeps per-sector valid bits on 128-byte lines of 32-byte sectors. On a
-miss it fetches, in one burst, the sectors from the first to the last missing
-sector of the 256-byte aligned block that holds the requested sector, so a
-miss on one tile of a segment also brings in its neighbours. Valid sectors
-inside that range are read again and their data dropped. A later miss to
-a sector already being fetched waits for that burst rather than issuing
-another, so each of the 48 outstanding reads can serve up to four tiles. A
-burst that receives an error response allocates nothing. Each bank's compare
-stage sees the tag write of the request ahead of it and every fill written
-since its own tag read, so two back-to-back misses to one line issue one burst
-(section 8.8).
+miss it fetches, in one burst, the sectors from the first to the last sector
+that the read needs and that no outstanding fill is fetching. Sectors inside
+that range that are valid or already being fetched are read again and their
+data dropped. A compressed tile and a size header sector are therefore read
+on their first miss with the sectors they occupy only, and one cached header
+sector serves the tiles of two segments. A raw tile read asks for every
+missing sector of its 256-byte block instead, so a miss on one raw tile also
+brings in its neighbours.
+
+A later read whose missing sectors are all being fetched waits for those
+fills rather than issuing another. A block can have several fills
+outstanding, which return in the order they were issued. A burst that
+receives an error response allocates nothing, and neither does a later fill
+of the same block that was issued while it was outstanding. Each bank's
+compare stage sees the tag write of the request ahead of it and every fill
+written since its own tag read, so two back-to-back misses to one line issue
+one burst (section 8.8).
 
 7 Record rings
 ==============

@@ -751,13 +751,14 @@ acknowledged and, for a picture with a compressed copy, the tiles that the
 compressor reports on ``done_*``. A tile row counts toward progress only when
 both counts reach the picture width. Motion records count as in section 3.5.
 
-A size header row of 128 bytes shares a 256-byte block with the next row, and
-an L2 miss on one fetches the missing sectors of the whole block (section 6.6
-of the interface specification). A reader of row ``r`` could therefore cache
-the headers of row ``r+1`` before they are written. To avoid this, a row of a
-picture with a compressed copy also waits until the next row of its plane
-has its compressed copy and headers acknowledged (the last row excepted), so
-progress runs up to one tile row behind the largest value of section 3.5.
+A size header row of 128 bytes shares a 256-byte block with the next row. A
+row of a picture with a compressed copy also waits until the next row of its
+plane has its compressed copy and headers acknowledged (the last row
+excepted), so progress runs up to one tile row behind the largest value of
+section 3.5. The rule dates from L2 fills of whole blocks, which could cache
+the headers of row ``r+1`` on a read of row ``r``. Header reads now fetch
+their own sector only (section 6.6 of the interface specification), and the
+rule is kept because no test yet covers progress without it.
 
 The abort fill writes the compressed slots of every row not yet counted as
 gray raw tiles, then their zero size headers, then the raw rows, then the
@@ -841,7 +842,9 @@ slot (section 6.5 of the interface specification).
 The L2 (``lv_l2``) has one read-only memory port (section 1.1) per engine,
 whose bursts are 32-byte sectors of one 256-byte block. It returns data in
 the order in which it accepts reads on a port, so data also returns in order
-within one local ID. In the full build each engine's ``m_ref`` port is
+within one local ID. A read whose local ID has bit ``LV_L2_LID_WHOLE`` (1)
+set asks for every missing sector of its block on a miss, and any other read
+for its own sectors only. The decompressor sets the bit on raw tile reads. In the full build each engine's ``m_ref`` port is
 connected to it; the decompressor is later placed between them. A raw tile
 read is two sectors of one line and obeys these rules. The ports are listed
 below, with ``NP`` the number of engines.
@@ -894,7 +897,9 @@ The table below gives the arrays of one bank, each a one-port RAM behind
    ========== ===== ===== ==================================================
 
 A bank has six miss entries, 48 in the L2. An entry holds the block, the
-range of its burst, the sectors it writes and the way of each half.
+range of its burst, the sectors it writes, the way of each half and the older
+fills of its block that were outstanding when it was allocated. The entries
+of a bank issue their bursts in allocation order.
 
 4.4 Lookup pipeline
 -------------------
@@ -904,7 +909,12 @@ the tag row, C compares and decides, and W writes the row back. W owns the
 tag RAM in its cycle, so T waits while W writes. C sees the row that W
 writes in the same cycle (forwarded), and a returned fill passes through the
 same pipeline to set its valid bits, so C sees the tag write of the operation
-ahead of it and every fill since its own tag read. T takes, in this order, a
+ahead of it and every fill since its own tag read. Whether W writes the row
+that C reads is decided a cycle ahead, and the tags are compared in both the
+RAM row and the forwarded row before the select. A row of an invalidation
+pass spends one more cycle in a stage X between C and W, where its pages are
+compared with the range from flops, and T issues nothing in the cycle after
+it issues such a row. T takes, in this order, a
 row of an invalidation pass, a returned fill, and then a lookup of the port
 with priority (section 4.6). A lookup enters only while a miss entry is sure
 to be free when it reaches C.
@@ -918,20 +928,25 @@ way of each half and decides as below.
    Case                                 Action
    ==================================== ==========================================
    Every requested sector valid         Hit, the read is ready
-   A fill of the block is outstanding   The read waits for that fill
+   Every missing requested sector is    The read waits for the youngest fill of
+   being fetched                        the block
    Otherwise                            Miss: one burst from the first to the last
-                                        missing sector of the block, allocating
-                                        a way in each half that needs one
+                                        sector to fetch, allocating a way in each
+                                        half that needs one
    No way of a needed half is free      Uncached: the read is passed to the
                                         fabric when it reaches the head of its
                                         queue
    ==================================== ==========================================
 
-A block has at most one fill outstanding, and the fill covers every sector
-of the block that was missing when it was issued, so a later read of the
-block waits for it rather than issuing another. Valid sectors inside the
-burst are read again and dropped. A burst with an error response sets no
-valid bit, and the reads waiting for it return zero data with SLVERR.
+The sectors to fetch are the requested sectors that are neither valid nor
+being fetched, or every such sector of the block for a read that asks for
+the whole block. The burst writes the sectors of its range that are missing
+and not being fetched, and the other sectors of the range are read again and
+dropped. Fills of a bank return in allocation order, so the youngest fill of
+a block completes after the others. A burst with an error response sets no
+valid bit, and its error is also that of every younger fill of the block
+outstanding with it. The reads waiting for such a fill return zero data with
+SLVERR.
 
 A way is free for allocation unless a read queued on either port still
 needs it or a fill outstanding in the bank holds it. The victim is the first
@@ -945,9 +960,12 @@ when it reaches the issue point of its queue, one lookup a cycle per port,
 through a register in front of the banks, and its bank reports the outcome
 two cycles after T. The head of the queue reads its sectors from the data RAM
 one a cycle once it is ready, also through a register, and the data reaches
-the port through a four-beat output FIFO. The way of a sector read stays
-held until the data RAM grants it. A fill writes the data RAM two cycles after
-each beat arrives and goes ahead of the port reads.
+the port through a six-beat output FIFO. The way of a sector read stays
+held until the data RAM grants it. Each bank registers the command of its
+data RAM (enable, write, address and write data), so the macros are driven
+from flops, and a granted sector reaches the port two cycles after the grant.
+A fill writes the data RAM two cycles after each beat arrives and goes ahead
+of the port reads.
 
 Fills use local ID 0 on the fabric port, so they return in issue order. An
 uncached read, and every read in bypass, uses local ID 2 for engine 0 and 3
@@ -964,8 +982,11 @@ request has completed, then makes one pass over the 32 rows of every bank in
 parallel and clears each entry whose 4,096-byte page lies in the range. The
 pass runs in every mode, and lookups of the other engine continue during it.
 
-While ``rws_active`` is high, the port with the smaller ``cur_mb_addr`` has
-priority at every bank, and otherwise the priority alternates each cycle.
+The L2 registers ``cur_mb_addr``, ``rws_other_stall``, ``rws_active`` and
+``rws_thresh`` on entry, so ``rws_block`` follows them a cycle late, and the
+priority below is registered once more. While ``rws_active`` is high, the port
+with the smaller ``cur_mb_addr`` has priority at every bank, and otherwise the
+priority alternates each cycle.
 The engine whose address exceeds the other's by more than RWS_THRESH_MBS is
 held (``rws_block``) unless the other engine's ``rws_other_stall`` is high.
 A held port accepts no read, and the reads it has already accepted complete.

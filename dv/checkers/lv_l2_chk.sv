@@ -39,10 +39,11 @@ module lv_l2_chk #(
     input wire [`LV_MEM_LID_W-1:0] m_rid
 );
 
-    // A read leaves its port queue when its data is read, then waits in
-    // the read register and the four-beat output FIFO.
+    // A read leaves its port queue when its last sector read is requested.
+    // Its beats then wait in the read register, the bank's RAM command and
+    // read stages and the six-beat output FIFO, which hold six beats at most.
     localparam int PORT_QUEUE = 32;
-    localparam int PORT_OUTSTANDING = PORT_QUEUE + 1 + 4;
+    localparam int PORT_OUTSTANDING = PORT_QUEUE + 6;
     localparam int FILLS = 48;
     localparam int FILL_ID = 0;
     // Reads in the port queues, plus the fills, bound the fabric reads

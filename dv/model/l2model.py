@@ -34,10 +34,11 @@ def place(line):
 
 
 class Burst:
-    def __init__(self, number, address, sectors):
+    def __init__(self, number, address, sectors, older=()):
         self.number = number
         self.address = address
         self.sectors = sectors
+        self.older = list(older)   # fills of the block outstanding at issue
         self.error = False
 
     @property
@@ -100,9 +101,12 @@ class L2:
         lines.append(line)
 
     # requests
-    def request(self, address, sectors=1):
+    def request(self, address, sectors=1, whole=False):
         """One port read of whole sectors inside one 256-byte block. Returns
-        the bursts it issues on the fabric (none on a hit or a merge)."""
+        the bursts it issues on the fabric (none on a hit or a merge). A miss
+        fetches the sectors the read needs that no fill is fetching yet, or
+        with whole set every such sector of the block, in one burst from the
+        first to the last of them."""
         block = address - address % BLOCK
         first = (address - block) // SECTOR
         if address % SECTOR or first + sectors > SECTORS_PER_BLOCK or sectors < 1:
@@ -119,12 +123,9 @@ class L2:
         if not any(self.sector_missing(s) for s in wanted):
             self.merges += 1
             return []
-        missing = [i for i in range(SECTORS_PER_BLOCK) if self.sector_missing(block + SECTOR * i)]
-        low, high = missing[0], missing[-1]
-        if any(block + SECTOR * i in self.pending for i in range(low, high + 1)):
-            # the range of a new burst spans a pending sector; the
-            # specification leaves open whether it is read again
-            self.exact = False
+        scope = range(SECTORS_PER_BLOCK) if whole else [first + i for i in range(sectors)]
+        fetch = [i for i in scope if self.sector_missing(block + SECTOR * i)]
+        low, high = fetch[0], fetch[-1]
         burst = self.issue(block + SECTOR * low, high - low + 1, allocate=True)
         return [burst]
 
@@ -133,7 +134,12 @@ class L2:
             # a miss waits for a free entry; which fill frees it does not
             # change the traffic, since a sector filled or pending is not read
             self.complete(self.outstanding[0])
-        burst = Burst(len(self.bursts), address, sectors)
+        block = address - address % BLOCK
+        older = []
+        if allocate:
+            older = sorted(set(b for s, b in self.pending.items() if s - s % BLOCK == block),
+                           key=lambda b: b.number)
+        burst = Burst(len(self.bursts), address, sectors, older)
         self.bursts.append(burst)
         self.outstanding.append(burst)
         if allocate:
@@ -144,9 +150,15 @@ class L2:
         return burst
 
     def complete(self, burst, error=False):
-        """The last beat of a burst has returned."""
+        """The last beat of a burst has returned. Fills of a block return in
+        issue order, so the older fills of the block complete first, and an
+        error on one of them is this burst's error too."""
+        for older in burst.older:
+            if older in self.outstanding:
+                self.complete(older)
         self.outstanding.remove(burst)
-        burst.error = error
+        burst.error = error or any(older.error for older in burst.older)
+        error = burst.error
         for sector in [s for s, b in self.pending.items() if b is burst]:
             del self.pending[sector]
             if not error:
@@ -241,7 +253,9 @@ def tile_read_traffic(layout, base, reads, headers=None, enabled=True):
     """(bursts, bytes) on the fabric for a sequence of reference tile reads
     (plane, x, row), each finished before the next, as in a picture decoded
     with its reads far apart. headers maps (plane, row) to the size headers
-    of that tile row for a compressed reference; None reads the raw planes."""
+    of that tile row for a compressed reference; None reads the raw planes.
+    Raw reads ask for their whole block, compressed reads for their own
+    sectors, as the decompressor issues them."""
     l2 = L2(enabled=enabled)
     for plane, x, row in reads:
         segment = None
@@ -249,6 +263,6 @@ def tile_read_traffic(layout, base, reads, headers=None, enabled=True):
             first = x - x % D["SEG_TILES"]
             segment = headers[plane, row][first:first + D["SEG_TILES"]]
         for address, sectors in sector_runs(tile_sectors(layout, base, plane, x, row, segment)):
-            l2.request(address, sectors)
+            l2.request(address, sectors, whole=headers is None)
         l2.drain()
     return l2.traffic()

@@ -15,40 +15,77 @@ BASE = 0x10_0000
 
 
 class Fills(unittest.TestCase):
-    def test_cold_miss_fetches_the_whole_block(self):
+    def test_cold_miss_fetches_its_own_sectors(self):
         l2 = l2model.L2()
-        bursts = l2.request(BASE + 0x1A0)
+        bursts = l2.request(BASE + 0x1A0, 2)
+        self.assertEqual([(b.address, b.beats) for b in bursts], [(BASE + 0x1A0, 2)])
+
+    def test_cold_whole_miss_fetches_the_whole_block(self):
+        l2 = l2model.L2()
+        bursts = l2.request(BASE + 0x1A0, whole=True)
         self.assertEqual([(b.address, b.beats) for b in bursts], [(BASE + 0x100, 8)])
 
     def test_back_to_back_misses_to_one_line_issue_one_burst(self):
         l2 = l2model.L2()
-        self.assertEqual(len(l2.request(BASE + 0x40)), 1)
-        self.assertEqual(l2.request(BASE + 0x40), [])
-        self.assertEqual(l2.request(BASE + 0x60, 2), [])
+        self.assertEqual(len(l2.request(BASE + 0x40, whole=True)), 1)
+        self.assertEqual(l2.request(BASE + 0x40, whole=True), [])
+        self.assertEqual(l2.request(BASE + 0x60, 2, whole=True), [])
         self.assertEqual(l2.merges, 2)
         l2.drain()
         self.assertEqual(l2.request(BASE + 0xE0), [])
         self.assertEqual(l2.hits, 1)
         self.assertEqual(l2.traffic(), (1, 256))
 
+    def test_overlapping_reads_fetch_only_the_uncovered_sectors(self):
+        # sectors 1-2 pending; a read of 2-4 fetches 3-4, a read of 1 waits
+        l2 = l2model.L2()
+        first = l2.request(BASE + 0x20, 2)
+        second = l2.request(BASE + 0x40, 3)
+        self.assertEqual([(b.address, b.beats) for b in first + second],
+                         [(BASE + 0x20, 2), (BASE + 0x60, 2)])
+        self.assertEqual(second[0].older, first)
+        self.assertEqual(l2.request(BASE + 0x20), [])
+        self.assertEqual(l2.merges, 1)
+        l2.drain()
+        self.assertEqual(l2.request(BASE + 0x20, 4), [])
+        self.assertEqual(l2.traffic(), (2, 128))
+
+    def test_burst_spans_a_pending_sector(self):
+        # sector 3 pending; a read of 2-4 reads 2 to 4 and 3 again
+        l2 = l2model.L2()
+        l2.request(BASE + 0x60)
+        bursts = l2.request(BASE + 0x40, 3)
+        self.assertEqual([(b.address, b.beats) for b in bursts], [(BASE + 0x40, 3)])
+        l2.drain()
+        self.assertEqual(l2.traffic(), (2, 128))
+
+    def test_older_fill_error_is_the_younger_fills_error(self):
+        l2 = l2model.L2()
+        first = l2.request(BASE + 0x20)[0]
+        second = l2.request(BASE + 0x20, 2)[0]
+        l2.complete(first, error=True)
+        l2.complete(second)
+        self.assertTrue(second.error)
+        self.assertEqual(len(l2.request(BASE + 0x40)), 1)
+
     def test_fill_range_spans_first_to_last_missing(self):
-        # sectors 0-2 and 5 valid, a miss on 4 reads 3 to 7, 5 again
+        # sectors 0-2 and 5 valid, a whole-block miss on 4 reads 3 to 7, 5 again
         l2 = l2model.L2()
         line = BASE // 128
         l2.allocate(line)
         l2.valid[line] |= {0, 1, 2}
         l2.allocate(line + 1)
         l2.valid[line + 1] |= {1}
-        bursts = l2.request(BASE + 0x80)
+        bursts = l2.request(BASE + 0x80, whole=True)
         self.assertEqual([(b.address, b.beats) for b in bursts], [(BASE + 0x60, 5)])
         self.assertTrue(l2.exact)
 
     def test_sequential_tiles_of_one_segment(self):
         # sixteen sector reads of four raw tiles in one block: one burst
         l2 = l2model.L2()
-        issued = [b for s in range(8) for b in l2.request(BASE + 32 * s)]
+        issued = [b for s in range(8) for b in l2.request(BASE + 32 * s, whole=True)]
         self.assertEqual(len(issued), 1)
-        issued = [b for s in range(8) for b in l2.request(BASE + 256 + 32 * s)]
+        issued = [b for s in range(8) for b in l2.request(BASE + 256 + 32 * s, whole=True)]
         self.assertEqual(len(issued), 1)
         self.assertEqual(l2.traffic(), (2, 512))
 
@@ -63,7 +100,7 @@ class Fills(unittest.TestCase):
 
     def test_error_burst_allocates_nothing(self):
         l2 = l2model.L2()
-        burst = l2.request(BASE)[0]
+        burst = l2.request(BASE, whole=True)[0]
         self.assertEqual(l2.request(BASE + 32), [])
         l2.complete(burst, error=True)
         self.assertEqual(len(l2.request(BASE + 32)), 1)
@@ -80,9 +117,9 @@ class Fills(unittest.TestCase):
     def test_48_outstanding(self):
         l2 = l2model.L2()
         for block in range(48):
-            l2.request(BASE + 256 * block)
+            l2.request(BASE + 256 * block, whole=True)
         self.assertEqual(len(l2.outstanding), 48)
-        l2.request(BASE + 256 * 48)
+        l2.request(BASE + 256 * 48, whole=True)
         self.assertEqual(len(l2.outstanding), 48)
         self.assertEqual(l2.request(BASE + 32), [])
         self.assertEqual(l2.hits, 1)
@@ -153,12 +190,11 @@ class TileReads(unittest.TestCase):
 
 
 class Traffic(unittest.TestCase):
-    def test_block_fills_cost_compressed_reads_their_whole_slot(self):
+    def test_compressed_reads_cost_their_own_sectors(self):
         # A smooth 8x2-MB plane read once, tile by tile. Raw through the L2
-        # costs one block per four tiles. Compressed, the first miss in a
-        # slot fetches its whole 256-byte block, whatever the tiles occupy,
-        # and each header block serves two tile rows: 16 slot bursts and 4
-        # header bursts, more than raw.
+        # costs one block per four tiles. Compressed, each tile reads only
+        # the sectors it occupies that no earlier tile brought in, and the
+        # header sector of its tile row once.
         layout = picbuf.Layout(8, 2)
         generator = random.Random(6)
         headers = {}
@@ -172,7 +208,8 @@ class Traffic(unittest.TestCase):
         compressed = l2model.tile_read_traffic(layout, BASE, reads, headers)
         self.assertEqual(bypass, (64, 64 * 64))
         self.assertEqual(raw, (16, 16 * 256))
-        self.assertEqual(compressed, (20, 20 * 256))
+        self.assertEqual(compressed, (65, 65 * 32))
+        self.assertLess(compressed[1], raw[1] * 3 // 4)
 
 
 if __name__ == "__main__":

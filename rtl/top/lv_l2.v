@@ -55,7 +55,7 @@ module lv_l2 #(
     // Events for the performance counters
     output reg  [3:0] perf_hits,
     output reg  [3:0] perf_misses,
-    output wire       perf_fills
+    output reg        perf_fills
 );
 
     // ------------------------------------------------------------------------
@@ -104,41 +104,60 @@ module lv_l2 #(
     // ------------------------------------------------------------------------
     // Reference-window synchronization
     // ------------------------------------------------------------------------
+    // The engine state is registered on entry, so the bank arbitration that
+    // depends on it starts at a flop. RWS decisions are one cycle late.
+    reg  [NP*MB_W-1:0] cur_mb_reg;
+    reg  [     NP-1:0] other_stall_reg;
+    reg                rws_active_reg;
+    reg  [   MB_W-1:0] thresh_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            other_stall_reg <= {NP{1'b0}};
+            rws_active_reg  <= 1'b0;
+        end else begin
+            other_stall_reg <= rws_other_stall;
+            rws_active_reg  <= rws_active;
+        end
+        cur_mb_reg <= cur_mb_addr;
+        thresh_reg <= rws_thresh[`LV_RWS_THRESH_MBS];
+    end
+
     // The engine with the larger MB address is blocked past the threshold,
     // unless the other engine is stalled on something but its own L2 reads.
     wire prio_port;
-    reg  rr_port_reg;
 
     generate
         if (NP > 1) begin : g_rws_pair
-            wire [MB_W-1:0] mb0 = cur_mb_addr[0+:MB_W];
-            wire [MB_W-1:0] mb1 = cur_mb_addr[MB_W+:MB_W];
-            wire [MB_W-1:0] thresh = rws_thresh[`LV_RWS_THRESH_MBS];
-            wire            ahead0 = (mb0 > mb1) && ((mb0 - mb1) > thresh);
-            wire            ahead1 = (mb1 > mb0) && ((mb1 - mb0) > thresh);
+            wire [MB_W-1:0] mb0 = cur_mb_reg[0+:MB_W];
+            wire [MB_W-1:0] mb1 = cur_mb_reg[MB_W+:MB_W];
+            wire            ahead0 = (mb0 > mb1) && ((mb0 - mb1) > thresh_reg);
+            wire            ahead1 = (mb1 > mb0) && ((mb1 - mb0) > thresh_reg);
+            reg             prio_reg;
 
-            assign rws_block[0] = rws_active && ahead0 && !rws_other_stall[1];
-            assign rws_block[1] = rws_active && ahead1 && !rws_other_stall[0];
+            assign rws_block[0] = rws_active_reg && ahead0 && !other_stall_reg[1];
+            assign rws_block[1] = rws_active_reg && ahead1 && !other_stall_reg[0];
 
-            // Priority: the smaller MB address in an RWS pair, otherwise alternating
-            assign prio_port    = rws_active ? (mb1 < mb0) : rr_port_reg;
+            // Priority: the smaller MB address in an RWS pair, otherwise
+            // alternating. It is registered, as it steers every bank.
+            always @(posedge clk) begin
+                if (!rst_n) begin
+                    prio_reg <= 1'b0;
+                end else begin
+                    prio_reg <= rws_active_reg ? (mb1 < mb0) : !prio_reg;
+                end
+            end
+
+            assign prio_port = prio_reg;
         end else begin : g_rws_alone
             // A lone engine has no partner, so it is never blocked and always
             // has priority.
             assign rws_block = {NP{1'b0}};
             assign prio_port = 1'b0;
 
-            wire unused_rws = &{1'b0, cur_mb_addr, rws_other_stall, rws_active, rr_port_reg};
+            wire unused_rws = &{1'b0, cur_mb_reg, other_stall_reg, rws_active_reg, thresh_reg};
         end
     endgenerate
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            rr_port_reg <= 1'b0;
-        end else begin
-            rr_port_reg <= !rr_port_reg;
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Buses between ports and banks
@@ -148,6 +167,7 @@ module lv_l2 #(
     wire [    NP*TAG_W-1:0] lk_tag;
     wire [    NP*ROW_W-1:0] lk_row;
     wire [     NP*SECS-1:0] lk_mask;
+    wire [          NP-1:0] lk_whole;
     wire [   NP*SLOT_W-1:0] lk_slot;
     wire [          NP-1:0] lk_grant;
 
@@ -258,6 +278,7 @@ module lv_l2 #(
                 .lk_tag    (lk_tag[p*TAG_W+:TAG_W]),
                 .lk_row    (lk_row[p*ROW_W+:ROW_W]),
                 .lk_mask   (lk_mask[p*SECS+:SECS]),
+                .lk_whole  (lk_whole[p]),
                 .lk_slot   (lk_slot[p*SLOT_W+:SLOT_W]),
                 .lk_grant  (lk_grant[p]),
                 .res_valid (res_valid),
@@ -321,6 +342,7 @@ module lv_l2 #(
                 .req_tag   (lk_tag),
                 .req_row   (lk_row),
                 .req_mask  (lk_mask),
+                .req_whole (lk_whole),
                 .req_slot  (lk_slot),
                 .prio_port (prio_port),
                 .pin_valid (pin_valid),
@@ -421,7 +443,6 @@ module lv_l2 #(
 
     assign bank_ar_take  = (ar_load && src_grant[0]) ? fill_grant : {BANKS{1'b0}};
     assign pt_arready[0] = ar_load && src_grant[1];
-    assign perf_fills    = ar_load && src_grant[0];
 
     // Second pass-through source, idle without a second port
     generate
@@ -581,17 +602,33 @@ module lv_l2 #(
     assign l2_inval_ready = (inval_state_reg == I_DONE);
 
     // ------------------------------------------------------------------------
-    // Performance events
+    // Performance events, registered
     // ------------------------------------------------------------------------
+    reg [3:0] hit_sum;
+    reg [3:0] miss_sum;
+
     always @(*) begin
-        perf_hits   = 4'd0;
-        perf_misses = 4'd0;
+        hit_sum  = 4'd0;
+        miss_sum = 4'd0;
         for (k = 0; k < BANKS; k = k + 1) begin
-            perf_hits   = perf_hits + {3'd0, ev_hit[k]};
-            perf_misses = perf_misses + {3'd0, ev_miss[k]};
+            hit_sum  = hit_sum + {3'd0, ev_hit[k]};
+            miss_sum = miss_sum + {3'd0, ev_miss[k]};
         end
     end
 
-    wire unused_l2 = &{1'b0, order_count, ev_alloc, port_idle, rws_thresh, l2_inval_base[11:0]};
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            perf_hits   <= 4'd0;
+            perf_misses <= 4'd0;
+            perf_fills  <= 1'b0;
+        end else begin
+            perf_hits   <= hit_sum;
+            perf_misses <= miss_sum;
+            perf_fills  <= ar_load && src_grant[0];
+        end
+    end
+
+    wire unused_l2 = &{1'b0, order_count, ev_alloc, port_idle, rws_thresh[31:MB_W],
+        l2_inval_base[11:0]};
 
 endmodule

@@ -18,6 +18,7 @@ module lv_l2_bank #(
     input  wire [  NP*`LV_L2_TAG_W-1:0] req_tag,
     input  wire [  NP*`LV_L2_ROW_W-1:0] req_row,
     input  wire [NP*`LV_L2_SECTORS-1:0] req_mask,
+    input  wire [               NP-1:0] req_whole,
     input  wire [        NP*SLOT_W-1:0] req_slot,
     input  wire                         prio_port,
 
@@ -127,6 +128,8 @@ module lv_l2_bank #(
     reg     [WAY_W-1:0] m_way0_reg [0:NM-1];
     reg     [WAY_W-1:0] m_way1_reg [0:NM-1];
     reg     [   NM-1:0] m_err_reg;
+    // Older fills of the same block that were outstanding at allocation
+    reg     [   NM-1:0] m_older_reg[0:NM-1];
 
     // Miss entry codes past the table read zero rather than an undefined
     // entry. The encoders and the fill ID never give such a code.
@@ -142,6 +145,7 @@ module lv_l2_bank #(
     reg  [   TAG_W-1:0] c_tag_reg;
     reg  [   ROW_W-1:0] c_row_reg;
     reg  [    SECS-1:0] c_mask_reg;
+    reg                 c_whole_reg;
     reg  [      MW-1:0] c_mshr_reg;
 
     reg                 w_valid_reg;
@@ -164,33 +168,32 @@ module lv_l2_bank #(
     // ------------------------------------------------------------------------
     // The W stage owns the one-port tag RAM in its cycle. Otherwise the walk
     // goes first, then a returned fill, then a lookup.
-    wire                tag_port_free = !w_valid_reg;
+    // An invalidation row spends a cycle in X after C, so T also waits in
+    // the cycle after it issues one.
+    wire                c_inval;
+    wire                tag_port_free = !w_valid_reg && !c_inval;
 
     reg  [      NM-1:0] m_filled;
     reg  [      NM-1:0] m_free;
-    reg  [      NM-1:0] m_ar;
     reg  [      MW-1:0] filled_index;
     reg  [      MW-1:0] free_index;
-    reg  [      MW-1:0] ar_index;
     reg  [         3:0] busy_count;
+    wire [      MW-1:0] ar_index;
+    wire [         3:0] ar_count;
+    wire                ar_room;
 
     always @(*) begin
         filled_index = {MW{1'b0}};
         free_index   = {MW{1'b0}};
-        ar_index     = {MW{1'b0}};
         busy_count   = 4'd0;
         for (i = NM - 1; i >= 0; i = i - 1) begin
             m_filled[i] = (m_state_reg[i] == M_FILLED);
             m_free[i]   = (m_state_reg[i] == M_FREE);
-            m_ar[i]     = (m_state_reg[i] == M_AR);
             if (m_filled[i]) begin
                 filled_index = i[MW-1:0];
             end
             if (m_free[i]) begin
                 free_index = i[MW-1:0];
-            end
-            if (m_ar[i]) begin
-                ar_index = i[MW-1:0];
             end
         end
         for (i = 0; i < NM; i = i + 1) begin
@@ -258,41 +261,73 @@ module lv_l2_bank #(
     // ------------------------------------------------------------------------
     // C stage: compare against the row, with the W stage's write forwarded
     // ------------------------------------------------------------------------
-    wire [ROW_BITS-1:0] row = (w_valid_reg && (w_row_reg == c_row_reg)) ? w_data_reg : ram_rdata;
+    // The row match is found a cycle ahead, when T picks its row
+    reg                 row_match_reg;
+    wire                forward = w_valid_reg && row_match_reg;
+    wire [ROW_BITS-1:0] row = forward ? w_data_reg : ram_rdata;
 
-    reg [1:0] hit_any;
-    reg [WAY_W-1:0] hit_way[0:1];
-    reg [SECS-1:0] sec_valid;
-    reg [NM-1:0] pend_match;
-    reg [MW-1:0] pend_index;
-    reg [WAYS-1:0] pinned[0:1];
+    reg  [         1:0] hit_any;
+    reg  [   WAY_W-1:0] hit_way      [0:1];
+    reg  [    SECS-1:0] sec_valid;
+    reg  [      NM-1:0] pend_match;
+    reg  [      NM-1:0] pend_match_reg;
+    reg  [      MW-1:0] pend_index;
+    reg  [    WAYS-1:0] pinned       [0:1];
+
+    // Tags are compared in both the RAM row and the forwarded row, and the
+    // forwarding select comes after the compare.
+    reg  [         1:0] hit_any_src  [0:1];
+    reg  [   WAY_W-1:0] hit_way_src  [0:3];
+    reg  [    SECS-1:0] sec_valid_src[0:1];
+    reg  [ROW_BITS-1:0] source;
+    integer             m;
 
     always @(*) begin
-        hit_any    = 2'b00;
-        hit_way[0] = {WAY_W{1'b0}};
-        hit_way[1] = {WAY_W{1'b0}};
-        sec_valid  = {SECS{1'b0}};
-        for (i = 0; i < 2; i = i + 1) begin
-            for (j = 0; j < WAYS; j = j + 1) begin
-                if (row[(i*WAYS+j)*ENT_W+ENT_W-1] &&
-                    (row[(i*WAYS+j)*ENT_W+4+:TAG_W] == c_tag_reg)) begin
-                    hit_any[i]        = 1'b1;
-                    hit_way[i]        = j[WAY_W-1:0];
-                    sec_valid[i*4+:4] = row[(i*WAYS+j)*ENT_W+:4];
+        for (m = 0; m < 2; m = m + 1) begin
+            source = (m == 0) ? ram_rdata : w_data_reg;
+            hit_any_src[m] = 2'b00;
+            hit_way_src[2*m] = {WAY_W{1'b0}};
+            hit_way_src[2*m+1] = {WAY_W{1'b0}};
+            sec_valid_src[m] = {SECS{1'b0}};
+            for (i = 0; i < 2; i = i + 1) begin
+                for (j = 0; j < WAYS; j = j + 1) begin
+                    if (source[(i*WAYS+j)*ENT_W+ENT_W-1] &&
+                        (source[(i*WAYS+j)*ENT_W+4+:TAG_W] == c_tag_reg)) begin
+                        hit_any_src[m][i]        = 1'b1;
+                        hit_way_src[2*m+i]       = j[WAY_W-1:0];
+                        sec_valid_src[m][i*4+:4] = source[(i*WAYS+j)*ENT_W+:4];
+                    end
                 end
             end
         end
+        hit_any    = forward ? hit_any_src[1] : hit_any_src[0];
+        hit_way[0] = forward ? hit_way_src[2] : hit_way_src[0];
+        hit_way[1] = forward ? hit_way_src[3] : hit_way_src[1];
+        sec_valid  = forward ? sec_valid_src[1] : sec_valid_src[0];
     end
 
-    // Outstanding fill of the block: at most one, covering every sector
-    // missing when it was issued
+    // Outstanding fills of the block, the sectors they write, and the
+    // youngest of them. Fills of a bank return in allocation order, so the
+    // youngest completes after every other fill of its block.
+    reg [SECS-1:0] pend_cover;
+    reg [  NM-1:0] pend_younger;
+
     always @(*) begin
+        pend_match = pend_match_reg;
         pend_index = {MW{1'b0}};
+        pend_cover = {SECS{1'b0}};
         for (i = 0; i < NM; i = i + 1) begin
-            pend_match[i] = !m_free[i] && (m_row_reg[i] == c_row_reg) &&
-                (m_tag_reg[i] == c_tag_reg);
+            pend_younger[i] = 1'b0;
+            for (j = 0; j < NM; j = j + 1) begin
+                if (pend_match[j] && m_older_reg[j][i]) begin
+                    pend_younger[i] = 1'b1;
+                end
+            end
             if (pend_match[i]) begin
-                pend_index = i[MW-1:0];
+                pend_cover = pend_cover | m_wmask_reg[i];
+                if (!pend_younger[i]) begin
+                    pend_index = i[MW-1:0];
+                end
             end
         end
     end
@@ -353,10 +388,18 @@ module lv_l2_bank #(
     end
 
     // Lookup decision
+    // A read waits for the fills of its block when they cover every sector
+    // it misses. Otherwise a fill reads its uncovered sectors, or every
+    // uncovered sector of the block for a read that asks for the whole block.
     wire [ SECS-1:0] missing = ~sec_valid;
-    wire             is_hit = ((c_mask_reg & missing) == {SECS{1'b0}});
-    wire             is_pend = |pend_match;
-    wire [      1:0] need_half = {|missing[7:4], |missing[3:0]};
+    wire [ SECS-1:0] needed = c_mask_reg & missing;
+    wire [ SECS-1:0] uncovered = missing & ~pend_cover;
+    wire [ SECS-1:0] fetch = c_whole_reg ? uncovered : (uncovered & c_mask_reg);
+    wire             is_hit = (needed == {SECS{1'b0}});
+    wire             is_pend = ((needed & ~pend_cover) == {SECS{1'b0}});
+    reg  [ SECS-1:0] fetch_write;
+    // The burst writes sectors in a half exactly when it fetches one there
+    wire [      1:0] need_half = {|fetch[7:4], |fetch[3:0]};
     wire [      1:0] need_alloc = need_half & ~hit_any;
     wire             can_alloc = &(victim_found | ~need_alloc);
     wire             c_req = c_valid_reg && (c_op_reg == OP_REQ);
@@ -369,18 +412,24 @@ module lv_l2_bank #(
     reg  [      2:0] miss_first;
     reg  [      2:0] miss_last;
 
+    // The burst runs from the first to the last sector to fetch. It writes
+    // the sectors in that range that are missing and not being fetched by
+    // an older fill.
     always @(*) begin
         miss_first = 3'd0;
         miss_last  = 3'd0;
         for (i = SECS - 1; i >= 0; i = i - 1) begin
-            if (missing[i]) begin
+            if (fetch[i]) begin
                 miss_first = i[2:0];
             end
         end
         for (i = 0; i < SECS; i = i + 1) begin
-            if (missing[i]) begin
+            if (fetch[i]) begin
                 miss_last = i[2:0];
             end
+        end
+        for (i = 0; i < SECS; i = i + 1) begin
+            fetch_write[i] = uncovered[i] && (i[2:0] >= miss_first) && (i[2:0] <= miss_last);
         end
     end
 
@@ -388,7 +437,7 @@ module lv_l2_bank #(
     // Row written back by the W stage
     // ------------------------------------------------------------------------
     wire c_fill = c_valid_reg && (c_op_reg == OP_FILL);
-    wire c_inval = c_valid_reg && (c_op_reg == OP_INVAL);
+    assign c_inval = c_valid_reg && (c_op_reg == OP_INVAL);
     wire [    SECS-1:0] fill_wmask = ({1'b0, c_mshr_reg} < NM_END) ? m_wmask_reg[c_mshr_reg] :
         {SECS{1'b0}};
     wire [1:0] fill_has = (({1'b0, c_mshr_reg} < NM_END) ? m_has_reg[c_mshr_reg] : {2{1'b0}});
@@ -398,14 +447,33 @@ module lv_l2_bank #(
         {WAY_W{1'b0}};
     wire fill_ok = !(({1'b0, c_mshr_reg} < NM_END) ? m_err_reg[c_mshr_reg] : 1'b0);
 
-    reg [ROW_BITS-1:0] new_row;
-    reg new_write;
-    reg [27:0] entry_page;
+    // ------------------------------------------------------------------------
+    // X stage: an invalidation row is held for a cycle and compared against
+    // the page range from flops, so the page compare is off the C path
+    // ------------------------------------------------------------------------
+    reg                 x_valid_reg;
+    reg [    ROW_W-1:0] x_row_reg;
+    reg [ ROW_BITS-1:0] x_data_reg;
+    reg [ ROW_BITS-1:0] x_row_cleared;
+    reg [         27:0] entry_page;
 
     always @(*) begin
-        new_row    = row;
-        new_write  = 1'b0;
-        entry_page = 28'd0;
+        x_row_cleared = x_data_reg;
+        entry_page    = 28'd0;
+        for (i = 0; i < 2 * WAYS; i = i + 1) begin
+            entry_page = {x_data_reg[i*ENT_W+4+:TAG_W], x_row_reg[ROW_W-1:1]};
+            if (walk_all_reg || ((entry_page - walk_page_reg) < {12'd0, walk_pages_reg})) begin
+                x_row_cleared[i*ENT_W+ENT_W-1] = 1'b0;
+            end
+        end
+    end
+
+    reg [ROW_BITS-1:0] new_row;
+    reg new_write;
+
+    always @(*) begin
+        new_row   = row;
+        new_write = 1'b0;
         if (do_alloc) begin
             new_write = 1'b1;
             if (need_alloc[0]) begin
@@ -425,13 +493,22 @@ module lv_l2_bank #(
                     fill_wmask[7:4];
             end
         end
-        if (c_inval) begin
-            new_write = 1'b1;
-            for (i = 0; i < 2 * WAYS; i = i + 1) begin
-                entry_page = {row[i*ENT_W+4+:TAG_W], c_row_reg[ROW_W-1:1]};
-                if (walk_all_reg || ((entry_page - walk_page_reg) < {12'd0, walk_pages_reg})) begin
-                    new_row[i*ENT_W+ENT_W-1] = 1'b0;
-                end
+    end
+
+    // The outstanding fills of the block a lookup enters C with are found in
+    // T, from the miss entries as C leaves them at the end of this cycle.
+    wire [TAG_W-1:0] t_tag = req_tag[req_port*TAG_W+:TAG_W];
+    reg  [   NM-1:0] pend_match_next;
+
+    always @(*) begin
+        for (i = 0; i < NM; i = i + 1) begin
+            pend_match_next[i] = !m_free[i] && (m_row_reg[i] == t_row) &&
+                (m_tag_reg[i] == t_tag);
+            if (c_fill && (c_mshr_reg == i[MW-1:0])) begin
+                pend_match_next[i] = 1'b0;
+            end
+            if (do_alloc && (free_index == i[MW-1:0])) begin
+                pend_match_next[i] = (c_row_reg == t_row) && (c_tag_reg == t_tag);
             end
         end
     end
@@ -447,6 +524,7 @@ module lv_l2_bank #(
     always @(posedge clk) begin
         if (!rst_n) begin
             c_valid_reg     <= 1'b0;
+            x_valid_reg     <= 1'b0;
             w_valid_reg     <= 1'b0;
             victim_reg      <= {WAY_W{1'b0}};
             // The tag RAM holds any value after reset, so the first pass
@@ -470,6 +548,7 @@ module lv_l2_bank #(
                 c_op_reg <= OP_REQ;
             end
             c_row_reg <= t_row;
+            row_match_reg <= ((x_valid_reg ? x_row_reg : c_row_reg) == t_row);
             c_mshr_reg <= filled_index;
             c_port_reg <= req_port;
             c_slot_reg <= req_slot[req_port*SLOT_W+:SLOT_W];
@@ -477,14 +556,19 @@ module lv_l2_bank #(
                 (({1'b0, filled_index} < NM_END) ? m_tag_reg[filled_index] : {TAG_W{1'b0}}) :
                 req_tag[req_port*TAG_W+:TAG_W];
             c_mask_reg <= req_mask[req_port*SECS+:SECS];
+            c_whole_reg <= req_whole[req_port];
+            pend_match_reg <= pend_match_next;
             if (fill_issue) begin
                 m_state_reg[filled_index] <= M_PIPE;
             end
 
-            // C to W
-            w_valid_reg <= new_write;
-            w_row_reg   <= c_row_reg;
-            w_data_reg  <= new_row;
+            // C to X, and C or X to W. C is empty while X holds a row.
+            x_valid_reg <= c_inval;
+            x_row_reg   <= c_row_reg;
+            x_data_reg  <= row;
+            w_valid_reg <= new_write || x_valid_reg;
+            w_row_reg   <= x_valid_reg ? x_row_reg : c_row_reg;
+            w_data_reg  <= x_valid_reg ? x_row_cleared : new_row;
 
             if (do_alloc) begin
                 m_state_reg[free_index] <= M_AR;
@@ -492,11 +576,19 @@ module lv_l2_bank #(
                 m_row_reg[free_index]   <= c_row_reg;
                 m_first_reg[free_index] <= miss_first;
                 m_last_reg[free_index]  <= miss_last;
-                m_wmask_reg[free_index] <= missing;
-                m_has_reg[free_index]   <= need_half | hit_any;
+                m_wmask_reg[free_index] <= fetch_write;
+                m_has_reg[free_index]   <= need_half;
                 m_way0_reg[free_index]  <= way0;
                 m_way1_reg[free_index]  <= way1;
-                m_err_reg[free_index]   <= 1'b0;
+                m_older_reg[free_index] <= pend_match;
+                for (i = 0; i < NM; i = i + 1) begin
+                    m_older_reg[i][free_index] <= 1'b0;
+                end
+                // An error on an older fill of the block is this fill's too,
+                // since its reads may need the older fill's sectors.
+                m_err_reg[free_index] <= |(pend_match & m_err_reg) ||
+                    (fill_valid && fill_err && ({1'b0, fill_write_mshr} < NM_END) &&
+                     pend_match[fill_write_mshr]);
                 if (|need_alloc) begin
                     victim_reg <= victim_reg + 1'b1;
                 end
@@ -512,6 +604,11 @@ module lv_l2_bank #(
             if (fill_valid) begin
                 if (fill_err) begin
                     m_err_reg[fill_write_mshr] <= 1'b1;
+                    for (i = 0; i < NM; i = i + 1) begin
+                        if (!m_free[i] && m_older_reg[i][fill_write_mshr]) begin
+                            m_err_reg[i] <= 1'b1;
+                        end
+                    end
                 end
                 if (fill_last) begin
                     m_state_reg[fill_write_mshr] <= M_FILLED;
@@ -531,7 +628,7 @@ module lv_l2_bank #(
                     walk_active_reg <= 1'b0;
                 end
             end
-            if (c_inval && (c_row_reg == ROWS[ROW_W-1:0] - 1'b1)) begin
+            if (x_valid_reg && (x_row_reg == ROWS[ROW_W-1:0] - 1'b1)) begin
                 walk_done_reg <= 1'b1;
                 walk_all_reg  <= 1'b0;
             end
@@ -567,10 +664,24 @@ module lv_l2_bank #(
     assign mshr_busy = ~m_free;
 
     // ------------------------------------------------------------------------
-    // Fill read address: the bursts run from the first to the last missing
+    // Fill read address, in allocation order
     // sector of the block
     // ------------------------------------------------------------------------
-    assign ar_valid = |m_ar;
+    lv_fifo #(
+        .WIDTH(MW),
+        .DEPTH(NM)
+    ) u_ar_order (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(do_alloc),
+        .s_ready(ar_room),
+        .s_data (free_index),
+        .m_valid(ar_valid),
+        .m_ready(ar_take),
+        .m_data (ar_index),
+        .count  (ar_count)
+    );
+
     wire [2:0] ar_last = ({1'b0, ar_index} < NM_END) ? m_last_reg[ar_index] : 3'd0;
     wire [2:0] ar_first = ({1'b0, ar_index} < NM_END) ? m_first_reg[ar_index] : 3'd0;
     assign ar_addr = {
@@ -599,32 +710,10 @@ module lv_l2_bank #(
     wire fill_write = fill_valid && !fill_err && fill_sec_mask[fill_sector] &&
         fill_half_has[fill_half];
 
-    // The write address is formed from the miss entry a cycle ahead, so the
-    // data RAM sees only registered write signals.
-    reg fw_valid_reg;
-    reg [9:0] fw_addr_reg;
-    reg [`LV_MEM_DW-1:0] fw_data_reg;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            fw_valid_reg <= 1'b0;
-        end else begin
-            fw_valid_reg <= fill_write;
-        end
-        if (fill_write) begin
-            fw_addr_reg <= {
-                (({1'b0, fill_write_mshr} < NM_END) ? m_row_reg[fill_write_mshr] : {ROW_W{1'b0}}),
-                fill_half,
-                fill_way,
-                fill_sector[1:0]
-            };
-            fw_data_reg <= fill_data;
-        end
-    end
-
+    // Port reads, after the fill writes
     wire rd_first = prio_port;
-    wire rd_take_first = !fw_valid_reg && rd_pair[rd_first];
-    wire rd_take_second = !fw_valid_reg && !rd_pair[rd_first] && rd_pair[!rd_first];
+    wire rd_take_first = !fill_write && rd_pair[rd_first];
+    wire rd_take_second = !fill_write && !rd_pair[rd_first] && rd_pair[!rd_first];
     wire rd_port = (NP > 1) && (rd_take_first ? rd_first : !rd_first);
     wire rd_issue = rd_take_first || rd_take_second;
 
@@ -636,15 +725,43 @@ module lv_l2_bank #(
         end
     endgenerate
 
+    // The RAM command is registered, so the 32 macros of the array see flops
+    // only. A granted read therefore returns its sector two cycles later.
+    reg                  cmd_en_reg;
+    reg                  cmd_we_reg;
+    reg  [          9:0] cmd_addr_reg;
+    reg  [`LV_MEM_DW-1:0] cmd_wdata_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            cmd_en_reg <= 1'b0;
+            cmd_we_reg <= 1'b0;
+        end else begin
+            cmd_en_reg <= fill_write || rd_issue;
+            cmd_we_reg <= fill_write;
+        end
+        if (fill_write) begin
+            cmd_addr_reg <= {
+                (({1'b0, fill_write_mshr} < NM_END) ? m_row_reg[fill_write_mshr] : {ROW_W{1'b0}}),
+                fill_half,
+                fill_way,
+                fill_sector[1:0]
+            };
+            cmd_wdata_reg <= fill_data;
+        end else if (rd_issue) begin
+            cmd_addr_reg <= rd_addr[rd_port*10+:10];
+        end
+    end
+
     lv_ram_sp #(
         .WIDTH(`LV_MEM_DW),
         .DEPTH(ROWS * 2 * WAYS * 4)
     ) u_data (
         .clk  (clk),
-        .en   (fw_valid_reg || rd_issue),
-        .we   (fw_valid_reg),
-        .addr (fw_valid_reg ? fw_addr_reg : rd_addr[rd_port*10+:10]),
-        .wdata(fw_data_reg),
+        .en   (cmd_en_reg),
+        .we   (cmd_we_reg),
+        .addr (cmd_addr_reg),
+        .wdata(cmd_wdata_reg),
         .rdata(rd_data)
     );
 
@@ -656,5 +773,7 @@ module lv_l2_bank #(
         end
     end
 
+    // The order FIFO holds every miss entry, so it always has room
+    wire unused_bank = &{1'b0, ar_count, ar_room};
 
 endmodule

@@ -35,6 +35,7 @@ module lv_l2_port #(
     output wire [  `LV_L2_TAG_W-1:0] lk_tag,
     output wire [  `LV_L2_ROW_W-1:0] lk_row,
     output wire [`LV_L2_SECTORS-1:0] lk_mask,
+    output wire                      lk_whole,
     output wire [        SLOT_W-1:0] lk_slot,
     input  wire                      lk_grant,
 
@@ -91,7 +92,7 @@ module lv_l2_port #(
     localparam TAG_W = `LV_L2_TAG_W;
     localparam MW = `LV_L2_MSHR_W;
     localparam OUT_W = DW + `LV_RESP_W + 1 + LID_W;
-    localparam OUT_DEPTH = 4;
+    localparam OUT_DEPTH = 6;
 
     localparam [2:0] S_NEW = 3'd0;
     localparam [2:0] S_ISSUED = 3'd1;
@@ -167,6 +168,7 @@ module lv_l2_port #(
     reg  [ TAG_W-1:0] lk_tag_reg;
     reg  [ ROW_W-1:0] lk_row_reg;
     reg  [       7:0] lk_mask_reg;
+    reg               lk_whole_reg;
     reg  [SLOT_W-1:0] lk_slot_reg;
 
     always @(posedge clk) begin
@@ -184,6 +186,7 @@ module lv_l2_port #(
             lk_tag_reg  <= issue_addr[`LV_L2_A_TAG];
             lk_row_reg  <= issue_addr[`LV_L2_A_ROW];
             lk_mask_reg <= sector_mask(issue_addr[`LV_L2_A_SEC], len_reg[issue_reg]);
+            lk_whole_reg <= id_reg[issue_reg][`LV_L2_LID_WHOLE];
             lk_slot_reg <= issue_reg;
         end
     end
@@ -193,6 +196,7 @@ module lv_l2_port #(
     assign lk_tag   = lk_tag_reg;
     assign lk_row   = lk_row_reg;
     assign lk_mask  = lk_mask_reg;
+    assign lk_whole = lk_whole_reg;
     assign lk_slot  = lk_slot_reg;
 
     // ------------------------------------------------------------------------
@@ -205,7 +209,11 @@ module lv_l2_port #(
     wire head_last = (beat_reg == len_reg[head_reg]);
 
     wire out_ready;
-    wire [2:0] out_count;
+    wire [3:0] out_count;
+    reg granted_reg;
+    reg granted_last_reg;
+    reg [LID_W-1:0] granted_id_reg;
+    reg [BANK_W-1:0] granted_bank_reg;
     reg inflight_reg;
     reg inflight_last_reg;
     reg [LID_W-1:0] inflight_id_reg;
@@ -213,13 +221,17 @@ module lv_l2_port #(
 
     // The next sector read waits in a register in front of the banks. It
     // counts against the output FIFO and keeps its way pinned until granted.
+    // A granted read spends one cycle in the bank's RAM command register and
+    // one in the RAM before its data reaches the output FIFO.
     reg rq_valid_reg;
     reg [BANK_W-1:0] rq_bank_reg;
     reg [9:0] rq_addr_reg;
     reg rq_last_reg;
     reg [LID_W-1:0] rq_id_reg;
 
-    wire credit = ({1'b0, out_count} + {3'd0, inflight_reg} + {3'd0, rq_valid_reg}) < OUT_DEPTH;
+    wire [4:0] out_in_use = {1'b0, out_count} + {4'd0, inflight_reg} + {4'd0, granted_reg} +
+        {4'd0, rq_valid_reg};
+    wire credit = (out_in_use < OUT_DEPTH);
     wire rq_load = head_live && (head_st == S_READY) && credit && (!rq_valid_reg || rd_grant);
 
     always @(posedge clk) begin
@@ -250,8 +262,8 @@ module lv_l2_port #(
     assign rd_addr = rq_addr_reg;
 
     wire read_pop = rq_load && head_last;
-    wire error_beat = head_live && (head_st == S_ERROR) && !inflight_reg && !rq_valid_reg &&
-        out_ready;
+    wire error_beat = head_live && (head_st == S_ERROR) && !inflight_reg && !granted_reg &&
+        !rq_valid_reg && out_ready;
     wire error_pop = error_beat && head_last;
 
     // Pass-through: the uncached head in L2 mode, every read in bypass mode
@@ -260,7 +272,7 @@ module lv_l2_port #(
     assign pt_arvalid = mode_l2 ? head_uncached : (s_arvalid && !block && bypass_room);
     assign pt_araddr  = mode_l2 ? head_addr : s_araddr;
     assign pt_arlen   = mode_l2 ? len_reg[head_reg] : s_arlen;
-    assign pt_rready  = out_ready && !inflight_reg && !rq_valid_reg;
+    assign pt_rready  = out_ready && !inflight_reg && !granted_reg && !rq_valid_reg;
 
     wire             pt_beat = pt_rvalid && pt_rready;
     wire             pt_pop = mode_l2 && pt_beat && pt_rlast;
@@ -346,6 +358,7 @@ module lv_l2_port #(
             unissued_reg  <= {(SLOT_W + 1) {1'b0}};
             beat_reg      <= {LEN_W{1'b0}};
             pt_issued_reg <= 1'b0;
+            granted_reg   <= 1'b0;
             inflight_reg  <= 1'b0;
             for (i = 0; i < OQ_DEPTH; i = i + 1) begin
                 st_reg[i] <= S_FREE;
@@ -396,11 +409,17 @@ module lv_l2_port #(
             if (rq_load || error_beat) begin
                 beat_reg <= head_last ? {LEN_W{1'b0}} : beat_reg + 1'b1;
             end
-            inflight_reg <= rd_req && rd_grant;
+            granted_reg  <= rd_req && rd_grant;
+            inflight_reg <= granted_reg;
             if (rd_req && rd_grant) begin
-                inflight_last_reg <= rq_last_reg;
-                inflight_id_reg   <= rq_id_reg;
-                inflight_bank_reg <= rq_bank_reg;
+                granted_last_reg <= rq_last_reg;
+                granted_id_reg   <= rq_id_reg;
+                granted_bank_reg <= rq_bank_reg;
+            end
+            if (granted_reg) begin
+                inflight_last_reg <= granted_last_reg;
+                inflight_id_reg   <= granted_id_reg;
+                inflight_bank_reg <= granted_bank_reg;
             end
             if (head_uncached && pt_arready) begin
                 pt_issued_reg <= 1'b1;

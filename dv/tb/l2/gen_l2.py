@@ -17,6 +17,7 @@ import l2model  # noqa: E402
 
 BASE = 0x20_0000
 STRIDE = 128 * l2model.BANKS * l2model.SETS
+WHOLE_BIT = l2model.D["L2_LID_WHOLE"]
 
 
 class Script:
@@ -38,12 +39,14 @@ class Script:
         self.fills = len(self.model.bursts)
         self.single = True
 
-    def request(self, port, address, sectors=1, predict=True):
-        self.add("REQ %d %x %d %d" % (port, address, sectors - 1, self.ids[port]))
+    def request(self, port, address, sectors=1, predict=True, whole=True):
+        # the local ID's whole-block bit asks for every missing sector of the block
+        local_id = (self.ids[port] % 2) | ((1 << WHOLE_BIT) if whole else 0)
+        self.add("REQ %d %x %d %d" % (port, address, sectors - 1, local_id))
         self.single &= sectors == 1 and predict
         self.ids[port] = (self.ids[port] + 1) % 4
         if predict:
-            for burst in self.model.request(address, sectors):
+            for burst in self.model.request(address, sectors, whole):
                 self.add("EXPECT %x %d" % (burst.address, burst.sectors - 1))
 
     def go(self, wait=True):
@@ -81,6 +84,25 @@ def build(generator):
         for block in range(8, 16):
             port = (block + sector) % 2
             script.request(port, BASE + 256 * block + 32 * sector)
+    script.go()
+
+    # reads of their own sectors only, as compressed tiles and headers are
+    # read: cold misses, then overlapping reads of one block within one
+    # latency, each fetching only what no earlier fill is fetching
+    script.phase("exact", latency=300)
+    for block in range(24, 28):
+        script.request(block % 2, BASE + 256 * block + 32 * generator.randrange(7), 2, whole=False)
+        script.go()
+    script.phase("exact_overlap", latency=1500)
+    # The reads of one block share a port, as lookups of the two ports are
+    # not ordered against each other.
+    for block in range(28, 32):
+        port = block % 2
+        script.request(port, BASE + 256 * block + 32, 2, whole=False)
+        script.request(port, BASE + 256 * block + 64, 3, whole=False)
+        script.request(port, BASE + 256 * block + 32, whole=False)
+        script.request(port, BASE + 256 * block + 160, 3, whole=False)
+        script.request(port, BASE + 256 * block, 8, whole=False)
     script.go()
 
     # two back-to-back misses to one line, from one port and from both
@@ -128,6 +150,20 @@ def build(generator):
     script.add("NOERR")
     script.phase("after_error", latency=200)
     script.request(1, error_block + 96)
+    script.go()
+
+    # an error on an older fill of a block is also the error of a younger
+    # fill whose read needs the older fill's sector: both reads see it, and
+    # neither fill makes its sectors valid
+    script.phase("error_older", latency=400)
+    error_block = BASE + 256 * 41
+    script.add("ERR %x %x" % (error_block + 32, error_block + 63))
+    script.request(0, error_block + 32, predict=False, whole=False)
+    script.request(0, error_block + 32, 2, predict=False, whole=False)
+    script.add("GOERR")
+    script.add("NOERR")
+    script.phase("after_error_older", latency=200)
+    script.request(0, error_block + 32, 2, whole=False)
     script.go()
 
     # invalidation while fills into the range are outstanding; the buffer
