@@ -1021,15 +1021,21 @@ A tile read goes through the stages below, each in request order.
    and slot addresses are formed from the picture layout. A read is accepted
    only once the layout of the started picture is known (seven cycles).
 2. A compressed read fetches the 32-byte sector holding the size headers of
-   its segment (one beat, local ID 0). A raw read skips this stage.
+   its segment (one beat, local ID 0). A read of the same segment as the
+   header read before it reuses those headers and reads none. The reuse is
+   dropped at a picture start and at every reference table write. A raw read
+   skips this stage.
 3. The headers of the tile and of every tile before it in the segment are
    checked (interface specification, section 6.5). A rejected header makes
    the tile gray with no data read. Otherwise the tile's byte offset in the
    slot is the sum of the earlier sizes, and the sectors from the one holding
    its first byte to the one holding its last (one to three beats) are read
    on local ID 1. A raw read is two beats at the raw tile address.
-4. The beats are aligned to the tile's first byte and, for a coded tile, the
-   four row codes are cut out at the sums of the header's row lengths.
+4. The beats are aligned to the tile's first byte and held in a tile
+   register with the sums of the header's row lengths. The last beat goes
+   into the register in the cycle it arrives, so a tile of n beats takes n
+   cycles. For a coded tile the four row codes are cut out of the register at
+   those sums.
 5. The tile goes to the next of four tile decoders in turn. Each has four row
    decoders that decode one sample a cycle, so a coded tile takes 16 cycles
    and the four decoders together give 16 samples a cycle. A decoded tile

@@ -475,6 +475,17 @@ module tb_rc;
         foreach (corrupt_byte[offset]) mem[longint'(DAMAGED_BASE) + offset] = corrupt_byte[offset];
     endtask
 
+    // Rate phase: only the coded tiles are read, and every answer time kept
+    bit coded_only = 1'b0;
+    longint answer_time[$];
+
+    function automatic bit tile_coded(logic [`LV_ADDR_W-1:0] base, int plane, int row, int x);
+        longint header;
+        header = longint'(base) + section_offset(plane, "hdr") + row * header_pitch + 4 * x;
+        for (int b = 0; b < 4; b++) if (memory_byte(header + b) != 0) return 1'b1;
+        return 1'b0;
+    endfunction
+
     // every tile of the picture through one entry, answers compared in order
     task automatic read_picture(int entry, logic [`LV_ADDR_W-1:0] base, bit coded, bit damaged,
                                 bit timed, output longint elapsed);
@@ -483,10 +494,17 @@ module tb_rc;
         bit want_error[$];
         int expected_errors;
         int reads;
+        int n_reads;
         longint start;
         longint first;
         expected_errors = 0;
         reads = 0;
+        n_reads = 0;
+        answer_time.delete();
+        for (int plane = 0; plane < 2; plane++)
+            for (int row = 0; row < (plane ? 2 : 4) * height_mbs; row++)
+                for (int x = 0; x < width_mbs; x++)
+                    if (!coded_only || tile_coded(base, plane, row, x)) n_reads++;
         allowed_low.delete();
         allowed_high.delete();
         decomp_errors = 0;
@@ -500,6 +518,7 @@ module tb_rc;
                             longint raw;
                             longint slot;
                             longint header;
+                            if (coded_only && !tile_coded(base, plane, row, x)) continue;
                             raw = longint'(base) + section_offset(plane, "raw") + row * tile_pitch
                                 + 64 * x;
                             slot = longint'(base) + section_offset(plane, "comp")
@@ -554,7 +573,7 @@ module tb_rc;
                 answered = 0;
                 beat = 0;
                 error_seen = 1'b0;
-                while (answered < n_tiles && cycles - start < WATCHDOG) begin
+                while (answered < n_reads && cycles - start < WATCHDOG) begin
                     ref_rready <= timed || $urandom_range(99) < ready_pct;
                     @(posedge clk);
                     if (ref_rvalid && ref_rready) begin
@@ -587,6 +606,7 @@ module tb_rc;
                                 error_seen = 1'b0;
                             end
                             answered++;
+                            answer_time.push_back(cycles);
                             beat = 0;
                         end else begin
                             beat = 1;
@@ -594,9 +614,9 @@ module tb_rc;
                     end
                 end
                 ref_rready <= 1'b0;
-                if (answered < n_tiles) begin
+                if (answered < n_reads) begin
                     fail($sformatf("entry %0d: %0d of %0d tile reads answered: cycle watchdog",
-                                   entry, answered, n_tiles));
+                                   entry, answered, n_reads));
                     finish_test();
                 end
             end
@@ -611,7 +631,7 @@ module tb_rc;
                            expected_errors));
         else pass();
         $display("decompressor entry %0d (%s%s): %0d tiles, %0d bad, %0d L2 reads, %0d cycles",
-                 entry, coded ? "compressed" : "raw", damaged ? ", damaged" : "", n_tiles,
+                 entry, coded ? "compressed" : "raw", damaged ? ", damaged" : "", n_reads,
                  expected_errors, l2_read_bursts, elapsed);
         l2_read_bursts = 0;
     endtask
@@ -656,6 +676,32 @@ module tb_rc;
             fail($sformatf("decompressor slower than %0d samples per cycle: %0d cycles for %0d tiles",
                            64 / TILE_READ_CYCLES, elapsed, n_tiles));
         else pass();
+
+        // Sustained rate on coded tiles only, which keep every tile decoder
+        // busy. The window starts after the first rounds of four decoders and
+        // covers whole rounds.
+        coded_only = 1'b1;
+        repeat (4) @(posedge clk);
+        read_picture(0, BASE, 1'b1, 1'b0, 1'b1, elapsed);
+        coded_only = 1'b0;
+        begin
+            int n;
+            int skip;
+            longint span;
+            n = answer_time.size();
+            skip = 8 + (n - 8) % 4;
+            if (n < skip + 16) begin
+                fail($sformatf("only %0d coded tiles for the sustained rate", n));
+            end else begin
+                span = answer_time[n-1] - answer_time[skip-1];
+                $display("PERF decompressor coded tiles: %0d tiles in %0d cycles, %0.2f cycles per tile over the last %0d",
+                         n, elapsed, real'(span) / real'(n - skip), n - skip);
+                if (span > TILE_READ_CYCLES * (n - skip))
+                    fail($sformatf("decompressor below %0d samples per cycle sustained: %0d cycles for %0d coded tiles",
+                                   64 / TILE_READ_CYCLES, span, n - skip));
+                else pass();
+            end
+        end
         ready_pct = 70;
         read_latency = 20;
     endtask

@@ -56,8 +56,11 @@ module lv_rc_decomp (
     localparam DATA_DEPTH = 64;
     localparam DATA_ADDR_W = 6;
     localparam HALF_W = DW / 2;
+    // Raw tile reads ask the L2 for the missing sectors of their whole block,
+    // compressed reads for their own sectors only
     localparam ID_HEADER = 2'd0;
     localparam ID_DATA = 2'd1;
+    localparam ID_RAW = 2'd1 | (2'd1 << `LV_L2_LID_WHOLE);
 
     // ------------------------------------------------------------------------
     // Reference table copy and picture layout
@@ -219,8 +222,8 @@ module lv_rc_decomp (
     // ------------------------------------------------------------------------
     // Stage B: header reads of compressed tiles
     // ------------------------------------------------------------------------
-    // Pending: {id, compressed, column, half, raw address, slot address}
-    localparam PEND_W = 2 + 1 + 2 + 1 + 2 * `LV_ADDR_W;
+    // Pending: {id, reuse, compressed, column, half, raw address, slot address}
+    localparam PEND_W = 2 + 1 + 1 + 2 + 1 + 2 * `LV_ADDR_W;
 
     wire pend_ready;
     wire header_ar;
@@ -232,9 +235,31 @@ module lv_rc_decomp (
     reg header_hold_reg;
     wire data_wants;
 
-    assign header_ar = req_valid && req_compressed && pend_ready && header_room &&
+    // A tile of the same segment as the last header read reuses its headers.
+    // The key is dropped at a picture start and at every table write, since
+    // the buffer behind an address may then hold another picture.
+    reg                  last_header_valid_reg;
+    reg [`LV_ADDR_W-1:0] last_header_reg;
+    reg                  last_half_reg;
+    wire                 req_reuse = req_compressed && last_header_valid_reg &&
+        (last_header_reg == req_header) && (last_half_reg == req_half);
+
+    assign header_ar = req_valid && req_compressed && !req_reuse && pend_ready && header_room &&
         (header_hold_reg || !data_wants);
-    assign req_pop = req_valid && pend_ready && (!req_compressed || (header_ar && m_l2_arready));
+    assign req_pop = req_valid && pend_ready &&
+        (!req_compressed || req_reuse || (header_ar && m_l2_arready));
+
+    always @(posedge clk) begin
+        if (!rst_n || start_valid || ref_wr_valid) begin
+            last_header_valid_reg <= 1'b0;
+        end else if (header_ar && m_l2_arready) begin
+            last_header_valid_reg <= 1'b1;
+        end
+        if (header_ar && m_l2_arready) begin
+            last_header_reg <= req_header;
+            last_half_reg   <= req_half;
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -257,7 +282,7 @@ module lv_rc_decomp (
         .rst_n  (rst_n),
         .s_valid(req_pop),
         .s_ready(pend_ready),
-        .s_data ({req_id, req_compressed, req_column, req_half, req_raw, req_slot}),
+        .s_data ({req_id, req_reuse, req_compressed, req_column, req_half, req_raw, req_slot}),
         .m_valid(pend_valid),
         .m_ready(pend_pop),
         .m_data (pend_head),
@@ -319,7 +344,7 @@ module lv_rc_decomp (
     reg  [DATA_ADDR_W:0] data_write_reg;
     reg  [DATA_ADDR_W:0] data_read_reg;
     reg                  data_out_reg;
-    wire                 data_push = m_l2_rvalid && m_l2_rid == ID_DATA;
+    wire                 data_push = m_l2_rvalid && (m_l2_rid == ID_DATA || m_l2_rid == ID_RAW);
     wire [DATA_ADDR_W:0] data_stored = data_write_reg - data_read_reg;
     wire                 data_read = (data_stored != {(DATA_ADDR_W + 1) {1'b0}}) &&
         (!data_out_reg || data_pop);
@@ -374,10 +399,21 @@ module lv_rc_decomp (
     wire                  pend_half = pend_head[2*`LV_ADDR_W];
     wire [           1:0] pend_column = pend_head[2*`LV_ADDR_W+1+:2];
     wire                  pend_compressed = pend_head[2*`LV_ADDR_W+3];
-    wire [           1:0] pend_id = pend_head[2*`LV_ADDR_W+4+:2];
+    wire                  pend_reuse = pend_head[2*`LV_ADDR_W+4];
+    wire [           1:0] pend_id = pend_head[2*`LV_ADDR_W+5+:2];
 
-    wire [127:0] segment_headers = header_head[HALF_W-1:0];
-    wire         header_error = (header_head[HALF_W+:`LV_RESP_W] != `LV_RESP_OKAY);
+    // The headers of the last segment read stay here for the tiles that
+    // reuse them
+    reg  [HALF_W+`LV_RESP_W-1:0] held_header_reg;
+    wire [HALF_W+`LV_RESP_W-1:0] header_word = pend_reuse ? held_header_reg : header_head;
+    wire [                127:0] segment_headers = header_word[HALF_W-1:0];
+    wire                         header_error = (header_word[HALF_W+:`LV_RESP_W] != `LV_RESP_OKAY);
+
+    always @(posedge clk) begin
+        if (header_pop) begin
+            held_header_reg <= header_head;
+        end
+    end
 
     // Headers of the segment: each raw, coded or rejected, and its size
     wire [3:0] header_raw;
@@ -434,12 +470,12 @@ module lv_rc_decomp (
     localparam ASM_W = 2 + 1 + 1 + 1 + 2 + 5 + 32;
 
     wire asm_in_ready;
-    wire pend_ok = pend_valid && (!pend_compressed || header_valid) && asm_in_ready;
+    wire pend_ok = pend_valid && (!pend_compressed || pend_reuse || header_valid) && asm_in_ready;
 
     assign data_wants = pend_ok && (c_beats != 2'd0) && data_room;
     assign data_ar    = data_wants && !header_hold_reg;
     assign pend_pop   = pend_ok && ((c_beats == 2'd0) || (data_ar && m_l2_arready));
-    assign header_pop = pend_pop && pend_compressed;
+    assign header_pop = pend_pop && pend_compressed && !pend_reuse;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -453,7 +489,7 @@ module lv_rc_decomp (
     assign m_l2_arvalid = data_ar || header_ar;
     assign m_l2_araddr  = data_ar ? c_addr : req_header;
     assign m_l2_arlen   = data_ar ? {1'b0, c_beats - 2'd1} : 3'd0;
-    assign m_l2_arid    = data_ar ? ID_DATA : ID_HEADER;
+    assign m_l2_arid    = !data_ar ? ID_HEADER : pend_compressed ? ID_DATA : ID_RAW;
 
     wire              asm_valid;
     wire [       4:0] asm_count;
@@ -477,7 +513,7 @@ module lv_rc_decomp (
     );
 
     // ------------------------------------------------------------------------
-    // Stage D: tile bytes from their sectors, row windows
+    // Stage D: tile bytes from their sectors
     // ------------------------------------------------------------------------
     wire [31:0] asm_lengths = asm_head[31:0];
     wire [ 4:0] asm_skip = asm_head[36:32];
@@ -487,15 +523,20 @@ module lv_rc_decomp (
     wire        asm_header_error = asm_head[41];
     wire [ 1:0] asm_id = asm_head[43:42];
 
-    reg  [1:0] got_reg;
-    reg  [3*DW-1:0] sectors_reg;
-    reg        read_error_reg;
+    // The beats before the last wait here. The last goes straight into the
+    // tile register, so a tile of n beats takes n cycles.
+    reg  [     1:0] got_reg;
+    reg  [2*DW-1:0] sectors_reg;
+    reg             read_error_reg;
+    reg  [3*DW-1:0] gathered;
 
-    wire all_beats = (got_reg == asm_beats);
-    wire tile_ready;
+    wire tile_free;
+    wire no_beats = (asm_beats == 2'd0);
+    wire last_beat = (got_reg == asm_beats - 2'd1);
+    wire beat_error = (data_head[DW+:`LV_RESP_W] != `LV_RESP_OKAY);
 
-    assign data_pop = asm_valid && !all_beats && data_valid;
-    assign asm_pop  = asm_valid && all_beats && tile_ready;
+    assign data_pop = asm_valid && !no_beats && data_valid && (!last_beat || tile_free);
+    assign asm_pop  = asm_valid && tile_free && (no_beats || (data_valid && last_beat));
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -506,22 +547,73 @@ module lv_rc_decomp (
             read_error_reg <= 1'b0;
         end else if (data_pop) begin
             got_reg <= got_reg + 2'd1;
-            if (data_head[DW+:`LV_RESP_W] != `LV_RESP_OKAY) begin
+            if (beat_error) begin
                 read_error_reg <= 1'b1;
             end
         end
     end
 
     always @(posedge clk) begin
-        if (data_pop) begin
-            sectors_reg[DW*got_reg+:DW] <= data_head[DW-1:0];
+        if (data_pop && !last_beat) begin
+            sectors_reg[DW*got_reg[0]+:DW] <= data_head[DW-1:0];
+        end
+    end
+
+    always @(*) begin
+        gathered = {{DW{1'b0}}, sectors_reg};
+        if (!no_beats) begin
+            gathered[DW*got_reg+:DW] = data_head[DW-1:0];
         end
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    wire [3*DW-1:0] aligned = sectors_reg >> {asm_skip, 3'd0};
+    wire [3*DW-1:0] aligned = gathered >> {asm_skip, 3'd0};
     // verilator lint_on UNUSEDSIGNAL
-    wire [TILE_BITS-1:0] tile_bytes = aligned[TILE_BITS-1:0];
+
+    wire read_error = asm_header_error || read_error_reg || (!no_beats && beat_error);
+    wire [TILE_BITS-1:0] plain_bytes = read_error ? {TILE_BITS{1'b0}} :
+        asm_gray ? {(TILE_BITS / 8) {`LV_CMP_GRAY}} : aligned[TILE_BITS-1:0];
+
+    // ------------------------------------------------------------------------
+    // Tile register: the tile with its row starts
+    // ------------------------------------------------------------------------
+    reg                 tile_valid_reg;
+    reg [TILE_BITS-1:0] tile_bytes_reg;
+    reg                 tile_coded_reg;
+    reg [         31:0] tile_lengths_reg;
+    reg [          9:0] tile_row1_reg;
+    reg [          9:0] tile_row2_reg;
+    reg [          9:0] tile_row3_reg;
+    reg [          1:0] tile_id_reg;
+    reg                 tile_error_reg;
+    reg                 tile_gray_reg;
+
+    wire tile_ready;
+    wire tile_move = tile_valid_reg && tile_ready;
+
+    assign tile_free = !tile_valid_reg || tile_move;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            tile_valid_reg <= 1'b0;
+        end else if (asm_pop) begin
+            tile_valid_reg <= 1'b1;
+        end else if (tile_move) begin
+            tile_valid_reg <= 1'b0;
+        end
+        if (asm_pop) begin
+            tile_bytes_reg   <= plain_bytes;
+            tile_coded_reg   <= asm_coded && !asm_gray && !read_error;
+            tile_lengths_reg <= asm_lengths;
+            tile_row1_reg    <= {2'd0, asm_lengths[7:0]};
+            tile_row2_reg    <= {2'd0, asm_lengths[7:0]} + {2'd0, asm_lengths[15:8]};
+            tile_row3_reg    <= {2'd0, asm_lengths[7:0]} + {2'd0, asm_lengths[15:8]} +
+                {2'd0, asm_lengths[23:16]};
+            tile_id_reg      <= asm_id;
+            tile_error_reg   <= read_error;
+            tile_gray_reg    <= asm_gray && !read_error;
+        end
+    end
 
     // Coded bits first byte first, then each row at the sum of the lengths
     // before it
@@ -529,25 +621,18 @@ module lv_rc_decomp (
 
     always @(*) begin
         for (i = 0; i < TILE_BITS / 8; i = i + 1) begin
-            tile_bits[TILE_BITS-1-8*i-:8] = tile_bytes[8*i+:8];
+            tile_bits[TILE_BITS-1-8*i-:8] = tile_bytes_reg[8*i+:8];
         end
     end
 
-    wire [9:0] row1_start = {2'd0, asm_lengths[7:0]};
-    wire [9:0] row2_start = row1_start + {2'd0, asm_lengths[15:8]};
-    wire [9:0] row3_start = row2_start + {2'd0, asm_lengths[23:16]};
     // verilator lint_off UNUSEDSIGNAL
-    wire [TILE_BITS-1:0] row1_bits = tile_bits << row1_start;
-    wire [TILE_BITS-1:0] row2_bits = tile_bits << row2_start;
-    wire [TILE_BITS-1:0] row3_bits = tile_bits << row3_start;
+    wire [TILE_BITS-1:0] row1_bits = tile_bits << tile_row1_reg;
+    wire [TILE_BITS-1:0] row2_bits = tile_bits << tile_row2_reg;
+    wire [TILE_BITS-1:0] row3_bits = tile_bits << tile_row3_reg;
     // verilator lint_on UNUSEDSIGNAL
     wire [4*ROW_BITS-1:0] windows = {row3_bits[TILE_BITS-1-:ROW_BITS],
         row2_bits[TILE_BITS-1-:ROW_BITS], row1_bits[TILE_BITS-1-:ROW_BITS],
         tile_bits[TILE_BITS-1-:ROW_BITS]};
-
-    wire read_error = asm_header_error || read_error_reg;
-    wire [TILE_BITS-1:0] plain_bytes = read_error ? {TILE_BITS{1'b0}} :
-        asm_gray ? {(TILE_BITS / 8) {`LV_CMP_GRAY}} : tile_bytes;
 
     // ------------------------------------------------------------------------
     // Stage E: tile decoders taken in turn, so tiles leave in order
@@ -577,13 +662,13 @@ module lv_rc_decomp (
             ) u_tile (
                 .clk      (clk),
                 .rst_n    (rst_n),
-                .s_valid  (asm_pop && in_turn_reg == g),
+                .s_valid  (tile_move && in_turn_reg == g),
                 .s_ready  (dec_ready[g]),
-                .s_coded  (asm_coded && !asm_gray && !read_error),
+                .s_coded  (tile_coded_reg),
                 .s_windows(windows),
-                .s_lengths(asm_lengths),
-                .s_bytes  (plain_bytes),
-                .s_side   ({asm_id, read_error, asm_gray && !read_error}),
+                .s_lengths(tile_lengths_reg),
+                .s_bytes  (tile_bytes_reg),
+                .s_side   ({tile_id_reg, tile_error_reg, tile_gray_reg}),
                 .m_valid  (dec_valid[g]),
                 .m_ready  (out_take && out_last && out_turn_reg == g),
                 .m_bytes  (dec_bytes[TILE_BITS*g+:TILE_BITS]),
@@ -599,7 +684,7 @@ module lv_rc_decomp (
             out_turn_reg <= 2'd0;
             beat_reg     <= 1'b0;
         end else begin
-            if (asm_pop) begin
+            if (tile_move) begin
                 in_turn_reg <= in_turn_reg + 2'd1;
             end
             if (out_take) begin

@@ -21,6 +21,7 @@ module lv_rc_row_dec (
     localparam VALUE_W = `LV_RC_VALUE_W;
     localparam POS_W = `LV_RC_ROW_LEN_W;
     localparam SUM_W = VALUE_W + 1;
+    localparam ESC = `LV_CMP_ESC_ONES;
 
     reg                   busy_reg;
     reg                   done_reg;
@@ -35,20 +36,39 @@ module lv_rc_row_dec (
 
     wire [VALUE_W-1:0] value;
     wire [        4:0] code_length;
+    wire [        ESC:0] run;
 
     lv_rc_rice_step u_step (
         .window(bits_reg[ROW_BITS-1-:CODE_W]),
         .k     (k_reg),
         .value (value),
-        .length(code_length)
+        .length(code_length),
+        .run   (run)
     );
+
+    // ------------------------------------------------------------------------
+    // Next code: the k bits and the zero are shifted out from flops while the
+    // leading ones are counted, then the one-hot count picks the last shift
+    // ------------------------------------------------------------------------
+    wire [ROW_BITS-1:0] bits_k = bits_reg << ({2'd0, k_reg} + 5'd1);
+    reg  [ROW_BITS-1:0] bits_next;
+    integer n;
+
+    always @(*) begin
+        bits_next = run[ESC] ? (bits_reg << CODE_W) : {ROW_BITS{1'b0}};
+        for (n = 0; n < ESC; n = n + 1) begin
+            bits_next = bits_next | (run[n] ? (bits_k << n) : {ROW_BITS{1'b0}});
+        end
+    end
 
     // ------------------------------------------------------------------------
     // Sample from the mapped difference
     // ------------------------------------------------------------------------
-    wire [  SUM_W-1:0] magnitude = {1'b0, value} + {{VALUE_W{1'b0}}, value[0]};
-    wire [  SUM_W-1:0] difference = value[0] ? -(magnitude >> 1) : {1'b0, value} >> 1;
-    wire [  SUM_W-1:0] sample = {{(SUM_W - 8) {1'b0}}, previous_reg} + difference;
+    // An odd value u is the difference -(u + 1) / 2, which in two's
+    // complement is the inverse of u / 2, so one adder gives the sample.
+    wire [  SUM_W-1:0] half = {2'b00, value[VALUE_W-1:1]};
+    wire [  SUM_W-1:0] sample = {{(SUM_W - 8) {1'b0}}, previous_reg} +
+        (value[0] ? ~half : half);
     wire               out_of_range = (sample[SUM_W-1:8] != {(SUM_W - 8) {1'b0}});
     wire [  POS_W-1:0] position_next = position_reg + {{(POS_W - 5) {1'b0}}, code_length};
     wire               last = (index_reg == 4'd15);
@@ -66,7 +86,7 @@ module lv_rc_row_dec (
             row_reg      <= {s_code[ROW_BITS-1-`LV_CMP_K_W-:8], 120'd0};
             bad_reg      <= 1'b0;
         end else if (busy_reg) begin
-            bits_reg     <= bits_reg << code_length;
+            bits_reg     <= bits_next;
             position_reg <= position_next;
             index_reg    <= index_reg + 4'd1;
             previous_reg <= sample[7:0];
