@@ -457,39 +457,69 @@ module lv_rc_decomp (
     // Outcome of the pending tile
     wire c_gray = pend_compressed && (header_error || header_bad);
     wire [1:0] c_beats = !pend_compressed ? 2'd2 : c_gray ? 2'd0 : sector_count;
+    // Slots are 256-byte aligned, so the sector is placed rather than added
     wire [`LV_ADDR_W-1:0] c_addr = !pend_compressed ? pend_raw :
-        pend_slot + {{(`LV_ADDR_W - 8) {1'b0}}, first_sector, 5'd0};
+        {pend_slot[`LV_ADDR_W-1:8], first_sector, 5'd0};
     wire c_coded = pend_compressed && !header_raw[pend_column];
     wire [4:0] c_skip = pend_compressed ? tile_offset[4:0] : 5'd0;
-
-    // Data space for the beats of the reads in flight
-    reg [6:0] data_reserved_reg;
-    wire data_room = (data_reserved_reg + {5'd0, c_beats} <= DATA_DEPTH[6:0]);
 
     // Assembly: {id, header error, gray, coded, beats, skip, lengths}
     localparam ASM_W = 2 + 1 + 1 + 1 + 2 + 5 + 32;
 
-    wire asm_in_ready;
-    wire pend_ok = pend_valid && (!pend_compressed || pend_reuse || header_valid) && asm_in_ready;
+    // The outcome is registered before the data read is issued, so the
+    // header checks and offset sums stay off the L2 port.
+    reg                  issue_valid_reg;
+    reg [`LV_ADDR_W-1:0] issue_addr_reg;
+    reg [           1:0] issue_beats_reg;
+    reg                  issue_raw_reg;
+    reg [     ASM_W-1:0] issue_asm_reg;
 
-    assign data_wants = pend_ok && (c_beats != 2'd0) && data_room;
+    // Data space for the beats of the reads in flight
+    reg  [6:0] data_reserved_reg;
+    wire       data_room = (data_reserved_reg + {5'd0, issue_beats_reg} <= DATA_DEPTH[6:0]);
+
+    wire       asm_in_ready;
+    wire       issue_none = (issue_beats_reg == 2'd0);
+    wire       issue_done = issue_valid_reg && asm_in_ready &&
+        (issue_none || (data_ar && m_l2_arready));
+    wire       issue_free = !issue_valid_reg || issue_done;
+    wire       pend_ok = pend_valid && (!pend_compressed || pend_reuse || header_valid);
+
+    assign data_wants = issue_valid_reg && !issue_none && data_room && asm_in_ready;
     assign data_ar    = data_wants && !header_hold_reg;
-    assign pend_pop   = pend_ok && ((c_beats == 2'd0) || (data_ar && m_l2_arready));
+    assign pend_pop   = pend_ok && issue_free;
     assign header_pop = pend_pop && pend_compressed && !pend_reuse;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            issue_valid_reg <= 1'b0;
+        end else if (pend_pop) begin
+            issue_valid_reg <= 1'b1;
+        end else if (issue_done) begin
+            issue_valid_reg <= 1'b0;
+        end
+        if (pend_pop) begin
+            issue_addr_reg  <= c_addr;
+            issue_beats_reg <= c_beats;
+            issue_raw_reg   <= !pend_compressed;
+            issue_asm_reg   <= {pend_id, pend_compressed && header_error, c_gray, c_coded, c_beats,
+                                c_skip, own_header};
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
             data_reserved_reg <= 7'd0;
         end else begin
             data_reserved_reg <= data_reserved_reg +
-                ((data_ar && m_l2_arready) ? {5'd0, c_beats} : 7'd0) - {6'd0, data_pop};
+                ((data_ar && m_l2_arready) ? {5'd0, issue_beats_reg} : 7'd0) - {6'd0, data_pop};
         end
     end
 
     assign m_l2_arvalid = data_ar || header_ar;
-    assign m_l2_araddr  = data_ar ? c_addr : req_header;
-    assign m_l2_arlen   = data_ar ? {1'b0, c_beats - 2'd1} : 3'd0;
-    assign m_l2_arid    = !data_ar ? ID_HEADER : pend_compressed ? ID_DATA : ID_RAW;
+    assign m_l2_araddr  = data_ar ? issue_addr_reg : req_header;
+    assign m_l2_arlen   = data_ar ? {1'b0, issue_beats_reg - 2'd1} : 3'd0;
+    assign m_l2_arid    = !data_ar ? ID_HEADER : issue_raw_reg ? ID_RAW : ID_DATA;
 
     wire              asm_valid;
     wire [       4:0] asm_count;
@@ -502,10 +532,9 @@ module lv_rc_decomp (
     ) u_assembly (
         .clk    (clk),
         .rst_n  (rst_n),
-        .s_valid(pend_pop),
+        .s_valid(issue_done),
         .s_ready(asm_in_ready),
-        .s_data ({pend_id, pend_compressed && header_error, c_gray, c_coded, c_beats, c_skip,
-                  own_header}),
+        .s_data (issue_asm_reg),
         .m_valid(asm_valid),
         .m_ready(asm_pop),
         .m_data (asm_head),
@@ -717,7 +746,7 @@ module lv_rc_decomp (
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, s_ref_araddr, s_ref_arlen, m_l2_rlast, motion_offset, total_bytes,
         header_count, pend_count, header_in_ready, req_ready, half_valid, half_in_ready,
-        half_count, pend_half,
+        half_count, pend_half, pend_slot[7:0],
         tile_end[8], tile_end[4:0], sector_span[2], asm_count};
     // verilator lint_on UNUSEDSIGNAL
 endmodule
