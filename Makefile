@@ -105,7 +105,7 @@ perf:
 SDC         := syn/lv_vdec.sdc
 SYNTH_UNITS := lv_ed lv_engine lv_sched lv_regs lv_axi_fabric lv_cabac lv_cavlc \
                lv_inter lv_intra lv_iqit lv_deblock lv_ref_fetch lv_mvd lv_rec_rd \
-               lv_writeback
+               lv_writeback lv_l2 lv_rc_decomp
 
 synth: synth-ram
 	mkdir -p $(BUILD)/synth

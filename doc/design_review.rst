@@ -64,7 +64,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - A decompressor of 4 samples per cycle needed 144 cycles for a P MB and 288 for a bi-predicted B MB, and a compressor at that rate had no margin within 96 cycles.
      - Major
      - The decompressor has four tile decoders of four row decoders each, 16 samples per cycle. The compressor codes 8 samples per cycle with a double-buffered write-combine buffer.
-     - The rc testbench (make test-rc) measures the compressor's tile rate with every channel ready and requires 8 samples per cycle, and the decompressor's at a 4-cycle memory latency and requires 16. It passes, at 2.0 cycles a tile into the compressor and 4.2 out of the decompressor, start and end included. Planned: perf_cycles with recompression on, which needs B pictures for IBBP.
+     - The rc testbench (make test-rc) measures the compressor's tile rate with every channel ready and requires 8 samples per cycle, and the decompressor's at a 4-cycle memory latency and requires 16, over the whole picture and over its coded tiles alone. It passes, at 2.0 cycles a tile into the compressor, and out of the decompressor 3.87 cycles a tile for the picture with start and end included and 4.00 sustained on the coded tiles. Planned: perf_cycles with recompression on, which needs B pictures for IBBP.
    * - 8
      - 32 outstanding L1 misses covered only 1.8 MBs of lead against a 215-cycle miss latency, so one engine averaged about 108 cycles per MB on IBBP.
      - Major
@@ -74,12 +74,12 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - The L2 refused lines of a picture still being written, so in IPPP and dependent pairs every compressed tile read fetched its header and shared sectors again, raising the bytes per pixel.
      - Major
      - The L2 allocates lines of a picture being written once its fence has released them. Lines never span tile rows, and rows stay final until the buffer is reassigned.
-     - top_ref_bandwidth (make test-top_ref_bandwidth) decodes an asynchronous IPPP stream on two REs with the L2 and recompression off and then on, and needs the reference bytes to fall by a quarter. It is a listed known issue: with both on and the references read from the compressed copy, 1.28 times the bytes of both bypassed are read, because each fill reads every missing sector of a 256-byte block and every tile also reads its header sector. The L2 model (``dv/model/l2model.py``) predicts the fabric bursts of a sequence of reference tile reads, raw or compressed.
+     - top_ref_bandwidth (make test-top_ref_bandwidth) decodes an asynchronous IPPP stream on two REs with the L2 and recompression off and then on, and needs the reference bytes to fall by a quarter. It passes at 0.661 of the bytes of both bypassed, with the references read from the compressed copy. The L2 model (``dv/model/l2model.py``) predicts the fabric bursts of a sequence of reference tile reads, raw or compressed.
    * - 10
      - With whole 128-byte line fills and headers inside the slot, a segment compressed 2:1 still cost two lines, as much as raw, and a header miss added a dependent round trip.
      - Major
      - Per-sector valid bits with fills of the sectors needed only, and line-aligned header rows that one cached line serves for many segments.
-     - The l2 testbench passes (make test-l2): it checks that a miss fetches only the missing sectors of its block and that hits cost nothing, against the L2 model. The model shows a conflict with the fix of row 16: a first miss in a compressed slot fetches the whole 256-byte block, whatever its tiles occupy, so a smooth 8x2-MB plane read once costs 5,120 bytes compressed against 4,096 raw (``test_l2model``, make test). top_ref_bandwidth measures L2 and recompression on against both bypassed (listed known issue).
+     - The l2 testbench passes (make test-l2): it checks that a read of its own sectors fetches only those that no fill is fetching, that overlapping reads within one latency fetch nothing twice, and that hits cost nothing, against the L2 model. In the model a smooth 8x2-MB plane read once costs 2,080 bytes compressed against 4,096 raw (``test_l2model``, make test). top_ref_bandwidth passes (make test-top_ref_bandwidth) at 0.661 of the bytes of both bypassed.
    * - 11
      - The chroma line buffer held 2 rows, but whole 8x4 CbCr tiles need a 4-row shift because the next row's edge filter rewrites row 7.
      - Critical
@@ -108,7 +108,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
    * - 16
      - Two REs can miss on up to 36 tiles per 96 cycles (0.375 a cycle), but 48 reads outstanding against a 215-cycle miss latency sustain only 48 / 215 = 0.22 reads a cycle. With one read per tile miss the engines waited on the L2.
      - Major
-     - A miss fetches the missing sectors of its whole 256-byte block in one burst, and later misses to those sectors merge into it, so each outstanding read serves up to four tiles.
+     - A raw tile miss fetches the missing sectors of its whole 256-byte block in one burst, and later misses to those sectors merge into it, so each outstanding read serves up to four raw tiles. Compressed reads fetch their own sectors only (row 10).
      - The merge and outstanding phases of the l2 testbench pass (make test-l2): every sector of eight blocks requested within one latency must cost eight bursts, and 64 cold blocks must reach 48 outstanding reads and never pass them. Planned: perf_cycles and perf_bandwidth.
    * - 17
      - The host reused the buffer of a non-reference picture still being decoded on the other RE as the next picture's output. Both REs wrote the buffer at once, and the L2 kept lines of the older content.

@@ -124,13 +124,15 @@ TNS is the sum of the negative netlist slacks.
    lv_ref_fetch     113,207   23,227    21,282    20     -132.4    +59       -894         19e1b78
    lv_mvd           60,986    12,609    15,078    23     -182.3    +7        -19,782      c448467
    lv_rec_rd        32,211    4,903     6,433     8      -248.5    +3        -8,687       19e1b78
-   lv_writeback     23,262    5,917     3,386     0      -209.9    +7        -1,981       19e1b78
+   lv_writeback     79,331    16,997    13,915    9      +22.3     +42       0            39369c7
+   lv_l2            106,404   18,055    113,634   288    +65.9     +81       0            39369c7
+   lv_rc_decomp     86,466    16,034    13,639    5      +67.7     +5        0            39369c7
    lv_sched         44,000    8,186     9,602     19     -231.3    +4        -2,553       19e1b78
    lv_regs          36,218    8,145     5,100     0      -117.1    +67       -625         64ae75c
    lv_axi_fabric    6,731     1,478     998       0      +131.2    +81       0            64ae75c
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
-Five of the fifteen units meet the clock in the netlist timing. The worst
+Eight of the seventeen units meet the clock in the netlist timing. The worst
 paths of ``lv_engine`` are those of ``lv_mvd`` (section 5.4). The three
 entropy decoder units were changed for timing at commit ba45c08, and the MB
 parser of ``lv_cabac`` was split into modules at commit 08559ba (section 5.1).
@@ -359,7 +361,6 @@ delay of section 2.
    lv_mvd        port ``ref_base``                  ``u_col.araddr_reg``               -182.3
    lv_mvd        ``nb_c_reg``                       ``cur_block_reg``                  -154.7
    lv_rec_rd     port ``ring_ack_pos``              ``u_ring.fetch_pos_reg``           -248.5
-   lv_writeback  port ``s_start_width_mbs``         ``u_layout.header_units_reg``      -209.9
    lv_sched      port ``wd_limit``                  ``u_admit.part_high_reg``          -231.3
    lv_regs       port ``perf_bins``                 ``perf_bins_reg``                  -117.1
    ============= ================================== ================================== ========
@@ -378,6 +379,67 @@ runs and was not changed. The ``lv_cavlc`` path is the element count after
 the state change, from the window port. The other rows are in other units.
 All of them but ``lv_mvd`` start at a port and need a register at the unit
 input.
+
+5.5 Memory path
+---------------
+
+The write-back unit (with the compressor inside it), the L2 and the
+decompressor were changed for timing as listed below. The write-back unit
+now holds the compressor, the buffer layout and three units of its own
+(Lobby-VDEC Unit Interfaces, section 3.14).
+
+.. table:: Memory path changes
+
+   =============== ======================================= ==========================================
+   Unit            Failing path before                     Change
+   =============== ======================================= ==========================================
+   lv_l2           The fill write register of each bank    The bank registers the whole data RAM
+                   fanned out unbuffered through the RAM   command (enable, write, address, data), so
+                   address mux to the 32 data macros       the macros see flops, and a read sector
+                                                           arrives a cycle later (six-beat port FIFO)
+   lv_l2           ``cur_mb_addr`` through the priority    The RWS inputs are registered, the
+                   compare into every bank's grants        priority is a register, and the
+                                                           performance outputs are registered
+   lv_l2           The forwarded tag row into the          Invalidation rows take a stage of their own
+                   invalidation page compare and the       with the page compare from flops, tags are
+                   lookup decision                         compared in both rows before the forward
+                                                           select, and the outstanding fills of a
+                                                           lookup's block are found in T
+   lv_rc_decomp    The row decoder's leading-ones count    One-hot leading ones, the shift by k from
+                   (a chain of increments) into the        flops, and one adder for the sample
+                   128-bit code shift
+   lv_rc_decomp    Header checks and offset sums into the  The tile's outcome is registered before the
+                   L2 address port and the row windows     data read, and the tile bytes and row
+                                                           starts are registered before the decoders
+   lv_writeback    Ports ``s_tile_row``, ``s_tile_data``   Tile input register slice, a beat register
+                   and ``s_start_width_mbs`` into the      before the address stages, and the layout
+                   address stages, the row coders and the  started from the registered picture size
+                   layout
+   lv_writeback    The row coder's minimum tree of k and   Pairwise compares of all eight lengths, and
+                   its chain of fourteen offset adds       offsets summed in groups of four
+   =============== ======================================= ==========================================
+
+The table below gives the result of ``make synth-unit-NAME`` before and after
+the changes. The before figures are those of commit 18645aa.
+
+.. table:: Memory path units before and after (make synth-unit-NAME)
+
+   ============= ========= ========= ========= ========= ========= =========
+   Unit          Cells     Cells     Slack     Slack     Commit    Commit
+                 before    after     before    after     before    after
+                                     (ps)      (ps)
+   ============= ========= ========= ========= ========= ========= =========
+   lv_l2         88,674    106,404   -786.9    +65.9     18645aa   39369c7
+   lv_rc_decomp  73,098    86,466    -197.3    +67.7     18645aa   39369c7
+   lv_writeback  77,285    79,331    -174.3    +22.3     18645aa   39369c7
+   ============= ========= ========= ========= ========= ========= =========
+
+The margins were seen to move by some tens of picoseconds between runs of the
+same design, as noted for the entropy units in section 4. ``lv_l2`` grew by
+the registered RAM commands, the wider output FIFOs and the miss-entry order
+and ages that fills of requested sectors need (Lobby-VDEC Interface
+Specification, section 6.6). The write-back unit's extra registers are the
+tile input slice and the beat register.
 
 6 Layout
 ========

@@ -102,9 +102,9 @@ interface specification.
      - Passes
    * - rc
      - lv_rc_comp, lv_rc_decomp
-     - Tiles that are flat, gradients, random and worst-case noise, a tile with one noisy row (176 bits) and three flat rows, rows of exactly 128 and 129 bits, tiles of 511 and 512 bits, every k and escape codes, against the format model (``dv/model/rcmodel.py``). Every written byte and size header is compared, and nothing else may be written. The tiles of each MB, and then the MB columns of each MB row, also arrive in random order, and a write error response, a reset in mid-picture and the compressor's tile rate with every channel ready (at least 8 samples per cycle) follow. The copy is then read back through lv_rc_decomp, which must return every tile unchanged, and from a damaged copy (header bytes of 25 and 255, a mixed raw and coded header, row lengths one too long, random slots, random headers over random slots, a 511-bit tile at byte 192) the tiles the model decodes, mid-gray with one ``decomp_error`` pulse per bad tile. Every read of the decompressor must stay in the slots and header rows of the tiles asked for. Entries without the compressed bit, or with CTRL_RC_EN clear, are read raw, and error responses on one slot must come back as error responses on its tiles only. The decompressor's tile rate is measured at a 4-cycle memory latency (at least 16 samples per cycle).
+     - Tiles that are flat, gradients, random and worst-case noise, a tile with one noisy row (176 bits) and three flat rows, rows of exactly 128 and 129 bits, tiles of 511 and 512 bits, every k and escape codes, against the format model (``dv/model/rcmodel.py``). Every written byte and size header is compared, and nothing else may be written. The tiles of each MB, and then the MB columns of each MB row, also arrive in random order, and a write error response, a reset in mid-picture and the compressor's tile rate with every channel ready (at least 8 samples per cycle) follow. The copy is then read back through lv_rc_decomp, which must return every tile unchanged, and from a damaged copy (header bytes of 25 and 255, a mixed raw and coded header, row lengths one too long, random slots, random headers over random slots, a 511-bit tile at byte 192) the tiles the model decodes, mid-gray with one ``decomp_error`` pulse per bad tile. Every read of the decompressor must stay in the slots and header rows of the tiles asked for. Entries without the compressed bit, or with CTRL_RC_EN clear, are read raw, and error responses on one slot must come back as error responses on its tiles only. The decompressor's tile rate is measured at a 4-cycle memory latency (at least 16 samples per cycle), for the whole picture with start and end included, and for its coded tiles alone over whole rounds of the four tile decoders after the first two rounds.
      - make test-rc
-     - Passes with seeds 1 and 2. The compressor accepts a tile every 2.0 cycles (32 samples a cycle) with every channel ready, and the decompressor returns 108 tiles in 451 cycles (4.2 cycles a tile including start and end) at a 4-cycle latency. The SVA twin of F4 is in rc_decomp
+     - Passes with seeds 1 and 2. The compressor accepts a tile every 2.0 cycles (32 samples a cycle) with every channel ready. At a 4-cycle latency the decompressor returns the 108 tiles in 418 cycles (3.87 cycles a tile including start and end), and the 63 coded tiles at 4.00 cycles a tile (16 samples a cycle) over the last 52. The SVA twin of F4 is in rc_decomp
    * - rc_row_limit
      - lv_rc_comp, lv_rc_decomp
      - A 4x1-MB picture of tiles whose rows code to set lengths (design review, finding 15): one row of 176 bits and three of 26 at every row position, rows of 128 and 129 bits, tiles of 511 bits (coded) and 512 bits (raw). Every byte and size header the compressor writes is compared with the format model, with nothing else written, and every tile is read back through the decompressor from that copy and must return unchanged with no bad tile
@@ -114,7 +114,7 @@ interface specification.
      - lv_rc_decomp, lv_rc_row_enc, lv_rc_row_dec
      - The rc testbench's picture and damaged image from its generator, read tile by tile in a shuffled order through an L2 model of 40-cycle latency and 70% ready: compressed with damage against the format model's segment decoder (27 bad tiles, counted on decomp_error), raw through an entry without a compressed copy, and raw with CTRL_RC_EN clear. Every L2 read must stay in its 256-byte block and in the buffer. The SVA twin of F4 runs 400 random tiles through four row coders and decoders
      - make test-rc_decomp
-     - Passes. 4.3 cycles a tile with every channel ready and 10-cycle latency, including the pipeline's start and end
+     - Passes. 4.12 cycles a tile with every channel ready and 10-cycle latency, including the pipeline's start and end
    * - rc_row_enc
      - lv_rc_row_enc
      - 4,000 rows on two seeds, flat, ramps, small and full noise and alternating 0 and 255, with random gaps between rows. Each row's ``k`` and length in bits must follow the row code rule, the shortest ``k`` and the smallest on a tie (Lobby-VDEC Interface Specification, section 6.1), one output must leave per row in order, and none may leave in the 40 cycles after reset before the first row.
@@ -132,9 +132,9 @@ interface specification.
      - Passes
    * - l2
      - lv_l2
-     - Phases of sector requests from two ports, each with the fabric bursts that the L2 model (``dv/model/l2model.py``) predicts: cold misses, every sector of eight blocks within one latency (merges), back-to-back misses to one line from one port and from both, hits, the L2 disabled, 64 cold blocks at a 3,000-cycle latency (48 reads outstanding), an error burst and its waiting reads, invalidation with fills into the range outstanding followed by a rewrite of the range, four ways of one set, random reads under backpressure and reordering (data only), and reset under traffic with the memory rewritten during the reset. Every answer is compared with memory. The RWS block is compared with the rule for thresholds 0, 2 and the maximum, and an engine blocked while its partner runs must be released at once when the partner stalls on a fence and then finish its read.
+     - Phases of sector requests from two ports, each with the fabric bursts that the L2 model (``dv/model/l2model.py``) predicts: cold misses, every sector of eight blocks within one latency (merges), reads of their own sectors only (cold, and five overlapping reads of each of four blocks within one latency, which must fetch only what no earlier fill of the block fetches), back-to-back misses to one line from one port and from both, hits, the L2 disabled, 64 cold blocks at a 3,000-cycle latency (48 reads outstanding), an error burst and its waiting reads, an error on an older fill of a block that a younger fill's read needs (both reads must see it, and neither fill may leave its sectors valid), invalidation with fills into the range outstanding followed by a rewrite of the range, four ways of one set, random reads under backpressure and reordering (data only), and reset under traffic with the memory rewritten during the reset. Every answer is compared with memory. The RWS block is compared with the rule for thresholds 0, 2 and the maximum, and an engine blocked while its partner runs must be released at once when the partner stalls on a fence and then finish its read.
      - make test-l2
-     - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold. The port checker ``lv_l2_chk`` is bound here and in the campaign testbench (err_campaign_sample and ``make campaign``). It is not yet in the checker list of the other top-level tests. It holds requests and responses stable, returns one beat for every requested beat of each engine port in acceptance order with ``rlast`` on the last, answers every read within 200,000 cycles, keeps at most 37 reads per engine port (the 32-entry queue, the read register and the four-beat output FIFO), at most 48 fills and 112 reads on the fabric port, accepts no read on a port held by RWS, and holds the invalidation request until its one-cycle ready. The l2 testbench reaches 36 reads on one port
+     - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold. The port checker ``lv_l2_chk`` is bound here and in the campaign testbench (err_campaign_sample and ``make campaign``). It is not yet in the checker list of the other top-level tests. It holds requests and responses stable, returns one beat for every requested beat of each engine port in acceptance order with ``rlast`` on the last, answers every read within 200,000 cycles, keeps at most 38 reads per engine port (the 32-entry queue, and six beats in the read register, the bank's read stages and the six-beat output FIFO), at most 48 fills and 112 reads on the fabric port, accepts no read on a port held by RWS, and holds the invalidation request until its one-cycle ready. The l2 testbench reaches 36 reads on one port
 
 3 Top-level stream tests
 ========================
@@ -330,7 +330,7 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_ref_bandwidth
      - p_cabac decoded asynchronously on two REs with the L2 and recompression off, then in a second context with both on. R_PERF_REF_BYTES of the second run must be at most 3/4 of the first (the bandwidth target on I and P pictures, asynchronous IPPP on two REs)
      - make test-top_ref_bandwidth
-     - Listed known issue: 44,544 bytes with the L2 and recompression on against 34,880 bypassed (1.28), with the references read from the compressed copy. Each fill reads every missing sector of a 256-byte block, so a compressed slot is read whole on its first miss, and every tile also reads its header sector
+     - Passes: 23,040 bytes with the L2 and recompression on against 34,880 bypassed (0.661), with the references read from the compressed copy and the L2 filling only the sectors each compressed read needs. The L2 answered 542 lookups from its lines and issued 407 fills
    * - top_far_vectors
      - Streams written by the project's own generator with vectors far below and beside the picture and into rows the other RE has not finished
      - make test-top_far_vectors
