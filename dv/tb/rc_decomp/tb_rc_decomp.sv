@@ -59,6 +59,9 @@ module rc_roundtrip (
 
     // The tile that entered LATENCY cycles before a coder output
     logic [511:0] delayed[LATENCY];
+    // The last element as a packed signal, so $past takes a vector
+    logic [511:0] delayed_last;
+    assign delayed_last = delayed[LATENCY-1];
     logic [511:0] expected_reg;
     logic expect_reg = 1'b0;
     always @(posedge clk) begin
@@ -76,7 +79,7 @@ module rc_roundtrip (
     // F4: a coded tile comes back exactly, with no bad row
     a_round_trip : assert property (@(posedge clk) disable iff (!rst_n)
         coded_valid[0] && coded_tile |-> ##16 row_valid == 4'hF && row_bad == 4'h0 &&
-            {rows[3], rows[2], rows[1], rows[0]} == $past(delayed[LATENCY-1], 16))
+            {rows[3], rows[2], rows[1], rows[0]} == $past(delayed_last, 16))
     else failures++;
     a_row_bounds : assert property (@(posedge clk) disable iff (!rst_n)
         coded_valid[0] |-> coded_length[0] >= 26 && coded_length[0] <= 176 &&
