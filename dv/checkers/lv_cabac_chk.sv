@@ -71,6 +71,10 @@ module lv_cabac_chk (
     a_regular_ctx: assert property (@(posedge clk) disable iff (!rst_n)
         (advance && (op_mode_reg == `LV_OP_REG)) |->
             ((ctx_idx != 10'd276) && (ctx_state[5:0] != 6'd63)));
+    // The parsers leave the second bypass bin out of the next context, which
+    // holds only while the bin after two bypass bins is never regular.
+    a_bypass_pair_next: assert property (@(posedge clk) disable iff (!rst_n)
+        (advance && (op_mode_reg == `LV_OP_BYP2)) |=> (op_mode_reg != `LV_OP_REG));
     a_no_bins_in_init: assert property (@(posedge clk) disable iff (!rst_n)
         init_busy |-> (op_mode_reg == `LV_OP_NONE));
     a_resid_owns_ops: assert property (@(posedge clk) disable iff (!rst_n)
