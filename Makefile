@@ -67,7 +67,7 @@ campaign:
 	python3 dv/campaign/run_campaign.py
 
 # ----------------------------------------------------------------------------
-# Line and branch coverage of the RTL under Verilator (outside CI)
+# Line and branch coverage of the RTL under Verilator
 # ----------------------------------------------------------------------------
 .PHONY: coverage
 

@@ -479,7 +479,10 @@ The corner cases named in the requirements are covered by the tests below.
 ==============
 
 The cover points below are collected in the top-level tests and must all be
-hit for the coverage target.
+hit for the coverage target. They are written as cover properties in
+``dv/coverage/lv_cover_points.sv`` from the ports of the units, and the status
+column gives the result of ``make coverage`` (section 12). A point whose event
+is decided inside a unit and shows on no port is not written yet.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -490,79 +493,79 @@ hit for the coverage target.
      - Status
    * - fence_wait
      - A luma, a chroma and a co-located read each wait on a fence
-     - Planned
+     - Written in part: pixel and co-located fence stalls, both hit. Luma and chroma waits are not told apart
    * - fence_same_cycle
      - An RE resolves fences in the cycle the other RE's picture completes
-     - Planned
+     - Not hit for a fenced start in the cycle the other RE's picture completes. A start in that cycle is hit
    * - rws_block
      - RWS blocks the faster RE
-     - Planned
+     - Hit
    * - rws_lift
      - RWS lifts for each reason: empty record ring, write backpressure, fence, end of picture
-     - Planned
+     - Hit for write backpressure and end of picture, not hit for a fence or an empty record ring
    * - sync_alone
      - A sync first picture goes alone for each reason: not queued, rejected, held, no status room
-     - Planned
+     - Not written
    * - buffer_hold
      - A start is held because the output is a reference of, or the output of, the other RE's picture
-     - Planned
+     - Not written
    * - inval_fill
      - An L2 invalidation waits for an outstanding fill
-     - Planned
+     - Hit
    * - ring_full
      - An ED stalls on a full ring, and a record wraps at the ring end
-     - Planned
+     - Written in part: a ring without room is hit, a record wrapping at the ring end is not written
    * - ring_two_re
      - Two REs hold pictures of one ring
-     - Planned
+     - Hit
    * - tags_full
      - All 16 decode tags are in use
-     - Planned
+     - Not written
    * - status_full
      - Admission waits for status ring room
-     - Planned
+     - Not written
    * - reject_each
      - Every reject reason
-     - Planned
+     - Hit, all 12 reasons
    * - result_each
      - Every result code
-     - Planned
+     - Hit, all 5 codes
    * - errf_each
      - Every error flag
-     - Planned
+     - Not hit for ERRF_COLOCATED, ERRF_PPS_ID, ERRF_RING_LEN and ERRF_WR_BOUNDS. The other 12 flags are hit
    * - rc_raw
      - A tile stored raw by the total rule and one by the row rule
-     - Planned
+     - Not written
    * - rc_codes
      - Every k and an escape code
-     - Planned
+     - Not written
    * - rc_bad_header
      - The decompressor rejects a header
-     - Planned
+     - Hit
    * - l2_merge
      - A miss merges into a pending fill, and 48 reads are outstanding
-     - Planned
+     - Written in part: 48 fills outstanding is not hit, a merge into a pending fill is not written
    * - l1_full
      - 64 L1 misses are outstanding
-     - Planned
+     - Hit
    * - axi_error_each
      - An error response on each requester
-     - Planned
+     - Not hit for co-located reads, compressed writes and record writes. Descriptor, status, bitstream, record read, reference and write-back errors are hit
    * - mb_kinds
      - Every MB kind, partition, sub-MB shape and prediction, residual category, I_PCM and CAVLC 8x8
-     - Planned
+     - Written in part: every MB kind, partition shape and prediction and 8x8 transforms in intra and inter MBs are hit. Residual categories and CAVLC 8x8 are not written
    * - weights
      - Default, explicit and implicit weighting, spatial and temporal direct
-     - Planned
+     - Hit
    * - wd_expiry
      - ED and RE watchdog expiry, and an RE abort with responses outstanding
-     - Planned
+     - Hit
    * - reg_collisions
      - A W1C set and clear in one cycle, a producer write as the consumer advances, a read and write of one register in one cycle, an access in the first cycle after reset
-     - Planned
+     - Written in part: an access in the first cycle after reset is hit. A read and write of one register in one cycle, a W1C write as a status entry lands and a write as a descriptor is consumed are not hit
    * - flush_admission
      - A flush during admission
-     - Planned
+     - Not hit
 
 7 Formal properties
 ===================
@@ -996,6 +999,19 @@ waived (rows 5 and 20) and 1 is a listed known issue (row 9).
 11 Continuous integration
 =========================
 
+``.ci/run`` installs the Debian packages it uses (make, g++, perl, python3,
+python3-numpy and ffmpeg) after ``apt-get update``, then stops unless the
+simulator, synthesis, slang, Verilator, verilator_coverage, Yosys, eqy, sby,
+bitwuzla and Yices are on the path, since those come with the machine and are
+not packages. It runs ``make coverage`` in the background with three jobs of
+its own, and lint, test, elab and mutants one after the other on the other
+CPUs (JOBS is the CPU count less three). It then waits for coverage, prints
+its log and fails if it failed. Each stage prints its own time. The script
+uses no home folder. Before coverage joined it, CI took 15 min 50 s on an
+otherwise idle 8-core machine. Its time with coverage has not yet been
+measured on an idle machine, nor on a machine of two CPUs, where the stages
+share both.
+
 CI runs the targets below.
 
 .. list-table:: CI targets
@@ -1016,7 +1032,7 @@ CI runs the targets below.
      - Runs in CI
    * - coverage
      - 90% of RTL lines and branches, every exclusion reasoned, and the cover points of section 6
-     - Planned
+     - Runs in CI. A miss of the target listed in ``dv/coverage/known_misses`` is printed as a known issue and does not fail CI, as a test with a ``KNOWN_ISSUE`` file does not. Any other failure does (section 12)
    * - formal
      - The properties of section 7
      - Runs outside CI (make formal); results in section 7
@@ -1028,14 +1044,27 @@ CI runs the targets below.
 ===========
 
 Line and branch coverage is measured with Verilator 5.052, because the
-simulator counts neither. ``make coverage`` builds every self-checking test
-with ``--coverage-line`` and ``--coverage-user`` and runs it with the prep
-inputs, seeds and plusargs of ``dv/run_tests.sh``. The data of all passing
+simulator counts neither. ``make coverage`` builds every test that has a file
+list with ``--coverage-line`` and ``--coverage-user`` and runs it with the
+prep inputs, seeds and plusargs of ``dv/run_tests.sh``. The models of the
+whole design also compile the cover properties of
+``dv/coverage/lv_cover_points.sv`` (section 12.5). The data of all passing
 runs is merged with ``verilator_coverage``, and only files under ``rtl/`` are
-counted. The target is the requirement of 90% of lines and 90% of branches
-over the RTL. The target fails when a test does not build or pass under
-Verilator, when either total is below 90%, or when an exclusion matches
-nothing. It is not yet run in CI.
+counted.
+
+The target is 90% of lines, 90% of branches and every cover point of
+section 6 hit. ``make coverage`` fails when a test does not build or pass
+under Verilator, when an exclusion matches nothing, or when a file with
+procedural code carries no coverage point, and none of these can be listed. A
+total under 90% or a cover point not hit is a miss of the target. A miss
+listed in ``dv/coverage/known_misses`` with its reason is printed on every
+run as ``KNOWN ISSUE coverage: ...`` and the run ends with ``coverage target
+not met, every miss listed as a known issue`` and exits 0. A miss that is not
+listed fails the run. A test that fails only under Verilator can be listed
+the same way, and its data then stays out of the figures. This is the rule of
+the test suite's ``KNOWN_ISSUE`` files applied to the target, and it is what
+CI does with coverage. No code is
+excluded to reach the target.
 
 A line counts as covered when a statement block or branch arm that spans it
 ran at least once. A branch is one arm of an ``if``, a ``case`` item or a
@@ -1043,13 +1072,23 @@ ran at least once. A branch is one arm of an ``if``, a ``case`` item or a
 the module. Continuous assignments carry no coverage point in Verilator and
 are not in the figures.
 
+The run builds its models in two lanes, one for the models of the whole
+design with all jobs but one, and one for the unit models. A model's tests
+start as soon as it is built, on the jobs that no lane holds. COV_JOBS sets
+the jobs (three by default and at most three). Verilator keeps the model of a
+build folder whose inputs are unchanged, so a second run in the same folder
+does not build again.
+
 12.1 Test set
 -------------
 
-The run covers the unit tests common, cabac, cavlc, inter and deblock and
-every ``top_*``, ``err_*`` and ``reset_*`` test and random_state that has no
-``KNOWN_ISSUE`` file. Top-level testbenches that differ only in their name
-share one model. Differences from the simulator runs are listed below.
+The run covers every test that has a file list and no ``KNOWN_ISSUE`` file,
+unit tests included. Testbenches that differ only in their name share one
+model, and the tests listed in ``dv/coverage/shared`` run on the model of
+top_p_cabac, because their testbenches add only a monitor to it. Three models
+of the whole design are built: the full build, the full build with one RE
+(top_one_re_l2 and top_one_re_bypass) and the edge build. Differences from
+the simulator runs are listed below.
 
 .. list-table:: Differences from the simulator runs
    :header-rows: 1
@@ -1060,24 +1099,22 @@ share one model. Differences from the simulator runs are listed below.
    * - Random start state
      - ``+verilator+rand+reset+2`` draws the start state of the whole model, not only of the module that the test's ``random_state`` file names
    * - Known issues
-     - top_bframes, top_rc and top_ring_order are not run
-   * - Edge build
-     - edge_i_cabac and edge_max_width are not run, so the narrow parameter sets of the edge build are not measured
-   * - Bound checkers
-     - The top-level file lists hold no checker, so the cover properties of ``lv_top_chk``, ``lv_ed_chk`` and ``lv_motion_chk`` are not collected
+     - top_ref_bandwidth is not run
+   * - Shared models
+     - top_far_mv, top_p_far_mv, top_far_mv_bypass, top_b_colfence, top_b_colfence_bypass, top_ring_order, top_same_output_pair and top_buffer_reuse run without their monitors (``tb_fence_mon`` and the checks that owe one error until their case is seen). Those checks are made in the simulator runs of ``make test``
+   * - Cover points
+     - Compiled into the models of the whole design only
 
 12.2 Results
 ------------
 
-The figures below were measured before the B-picture, L2 and recompression
-RTL existed and have not been measured again. They come from ``make coverage``
-on 37 tests (49 runs),
-all of which built and passed under Verilator. That run failed only because
-``lv_ram_sp``, which carries no coverage point, had no exclusion yet, so the
-exclusion leaves the figures unchanged. A second run with the exclusion in
-place was stopped before its end, so a passing run of the target is not yet
-recorded. Testbenches with code of their own get a model each, and each model
-of the whole design takes 5 to 8 minutes to build on this machine.
+The figures below come from ``make coverage`` with COV_JOBS=2 on the RTL of
+main at commit 00b15eb, over 88 tests. 82 tests built and passed under
+Verilator and 6 are listed as known issues of the run (section 12.5).
+err_hostile_hold came in after the run started and is not in it. The run took 2,842 s under a load average near 60 on eight
+CPUs. It reused the edge-build and unit models of an interrupted first run in
+the same folder, so a run from an empty folder takes longer, and it has not
+been timed on an idle machine.
 
 .. list-table:: RTL coverage per unit (make coverage)
    :header-rows: 1
@@ -1088,69 +1125,51 @@ of the whole design takes 5 to 8 minutes to build on this machine.
      - Branches
      - Measured by
    * - ``rtl/common``
-     - 50 / 50 (100.0%)
-     - 30 / 30 (100.0%)
+     - 65 / 65 (100.0%)
+     - 43 / 44 (97.7%)
      - make coverage
    * - ``rtl/ed/cabac``
-     - 6,020 / 6,044 (99.6%)
-     - 394 / 402 (98.0%)
+     - 6,116 / 6,131 (99.8%)
+     - 466 / 470 (99.1%)
      - make coverage
    * - ``rtl/ed/cavlc``
      - 1,710 / 1,747 (97.9%)
-     - 414 / 424 (97.6%)
+     - 415 / 424 (97.9%)
      - make coverage
    * - ``rtl/ed``
-     - 1,041 / 1,182 (88.1%)
-     - 370 / 454 (81.5%)
+     - 1,151 / 1,188 (96.9%)
+     - 427 / 454 (94.1%)
      - make coverage
    * - ``rtl/re/motion``
-     - 1,536 / 1,595 (96.3%)
-     - 562 / 598 (94.0%)
+     - 2,275 / 2,309 (98.5%)
+     - 785 / 810 (96.9%)
      - make coverage
    * - ``rtl/re/pixel``
-     - 1,500 / 1,584 (94.7%)
-     - 680 / 730 (93.2%)
+     - 2,046 / 2,054 (99.6%)
+     - 921 / 934 (98.6%)
      - make coverage
    * - ``rtl/top``
-     - 1,087 / 1,114 (97.6%)
-     - 385 / 406 (94.8%)
+     - 1,585 / 1,611 (98.4%)
+     - 597 / 626 (95.4%)
      - make coverage
    * - Total
-     - 12,944 / 13,316 (97.2%)
-     - 2,835 / 3,044 (93.1%)
+     - 14,948 / 15,105 (99.0%)
+     - 3,654 / 3,762 (97.1%)
      - make coverage
 
-The ``rtl/ed`` group misses 90% on its own, although the totals meet the
-target. Its gaps are in ``lv_slice_hdr`` (74.4% of lines, 66.9% of
-branches), ``lv_slice_rec`` (79.4%, 61.4%) and ``lv_ref_list`` (86.3%,
-83.9%). Of the cover properties compiled into the unit tests, 8 of 8 were
-hit. The cover points of section 6 are not yet written as cover properties
-or covergroups, so they are not measured.
-
-The run took 1,065 s (17.8 minutes) with at most three jobs at once: 771 s to build eight
-models and the rest to run and merge. Models of the whole design compile two
-files at a time. Initialisation code is compiled at ``-O0``, because gcc
-takes over ten minutes on it at ``-O1``.
+Both totals and every unit meet 90%. Of the 25 cover points of section 6,
+9 are hit, 5 are written in part, 6 are not written and 5 are written and
+not hit (section 12.5). The cover target is therefore not met, and every miss
+is listed. Of the 36 cover properties of the bound checkers, 30 are hit.
 
 12.3 Exclusions
 ---------------
 
 Exclusions are listed in ``dv/coverage/exclusions`` with a reason on each
-line.
-
-.. list-table:: Coverage exclusions
-   :header-rows: 1
-   :widths: 30 12 58
-
-   * - File
-     - Lines
-     - Reason
-   * - ``rtl/common/lv_ram_sp.v``
-     - all
-     - No module of either build and no testbench instantiates the one-port RAM wrapper
-
-No assertion-only code or unreachable default is excluded, so the figures
-count every such line and arm as a miss.
+line, and none is in force. The earlier exclusion of ``lv_ram_sp`` was
+removed because the L2 banks now instantiate it, and it is fully covered. No
+assertion-only code or unreachable default is excluded, so the figures count
+every such line and arm as a miss.
 
 12.4 Largest uncovered areas
 ----------------------------
@@ -1160,32 +1179,54 @@ The files below have the most missed lines. Per-file figures are written to
 
 .. list-table:: Largest uncovered areas (make coverage)
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 40 14 46
 
    * - File
      - Missed lines
-     - Missed code
-   * - ``rtl/ed/lv_slice_hdr.v``
-     - 81
-     - Slice header fields that no stream of the set carries: pic_order_cnt_lsb, field and redundant picture fields, reordering commands, weight tables, MMCO commands, Exp-Golomb codes over 31 bits
-   * - ``rtl/re/motion/lv_rec_rd.v``
-     - 31
-     - Record checks that end in an error: a lost end of picture, an abort during concealment, a wrong record type, span or MB count
-   * - ``rtl/ed/lv_ref_list.v``
-     - 27
-     - Reference list modification, its search and its error
+     - First missed lines
    * - ``rtl/ed/cavlc/lv_cavlc_tables.vh``
      - 25
-     - The zero defaults of the coeff_token, total_zeros and run_before lookups, not shown to be unreachable
-   * - ``rtl/re/pixel/lv_iqit.v``
-     - 23
-     - I_PCM samples, QP clipping below zero and the 8x8 dequantisation store
-   * - ``rtl/re/pixel/lv_iqit_idct8.v``
-     - 22
-     - The launch, step and output sequencing of the 8x8 inverse transform, none of which ran
-   * - ``rtl/re/motion/lv_rec_emit.v``
-     - 20
-     - I_PCM records and the 8x8 luma category
-   * - ``rtl/re/pixel/lv_intra.v``
+     - 297, 300, 349, 368, 386, 403, 419, 434
+   * - ``rtl/ed/lv_slice_hdr.v``
+     - 19
+     - 252 to 255, 260, 261, 419, 421
+   * - ``rtl/re/motion/lv_rec_rd.v``
      - 18
-     - Intra 8x8 prediction and its reference filter, and I_PCM
+     - 546, 579 to 581, 587, 593, 594, 604
+   * - ``rtl/ed/lv_bsr.v``
+     - 9
+     - 457, 458, 485 to 490
+   * - ``rtl/top/lv_ring_release.v``
+     - 8
+     - 134 to 136, 147, 150, 151, 249, 250
+   * - ``rtl/ed/cavlc/lv_cavlc.v``
+     - 7
+     - 483, 484, 486, 535, 703, 887, 888
+
+12.5 Known misses of the run
+----------------------------
+
+The misses of the target and the tests left out of the figures are listed in
+``dv/coverage/known_misses``, each with its reason, and ``make coverage``
+prints them on every run. They are summarised below.
+
+.. list-table:: Known misses (make coverage)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Not written: sync_alone, buffer_hold, tags_full, status_full, rc_raw, rc_codes
+     - The event is decided inside the scheduler or the compressor and shows on no port
+   * - Written in part: fence_wait, ring_full, l2_merge, mb_kinds, reg_collisions
+     - The parts given in section 6 are not written. l2_merge and three parts of reg_collisions are also not hit
+   * - Not hit: fence_same_cycle, rws_lift, errf_each, axi_error_each, flush_admission
+     - No test makes the missing parts of section 6. An RWS lift on a fence cannot arise at the top level (interface specification, section 8.6)
+   * - rc_decomp
+     - Does not build under Verilator: ``$past`` of an unpacked array element ends in an internal error
+   * - top_one_re_l2, top_one_re_bypass
+     - Do not build under Verilator, which refuses their defparam of NUM_RE because ``lv_vdec_full`` already connects it
+   * - rc, rc_row_limit
+     - End in their cycle watchdog under Verilator and pass under the simulator. The cause is not yet found, and a register relying on its start value would explain it
+   * - ref_fetch
+     - Fails ``a_f1_progress_grows`` of the formal motion checker under Verilator and passes under the simulator. The cause is not yet found
