@@ -1001,16 +1001,16 @@ waived (rows 5 and 20) and 1 is a listed known issue (row 9).
 
 ``.ci/run`` installs the Debian packages it uses (make, g++, perl, python3,
 python3-numpy and ffmpeg) after ``apt-get update``, then stops unless the
-simulator, synthesis, slang, Verilator, verilator_coverage, Yosys, eqy, sby,
-bitwuzla and Yices are on the path, since those come with the machine and are
-not packages. It runs ``make coverage`` in the background with three jobs of
-its own, and lint, test, elab and mutants one after the other on the other
-CPUs (JOBS is the CPU count less three). It then waits for coverage, prints
-its log and fails if it failed. Each stage prints its own time. The script
-uses no home folder. Before coverage joined it, CI took 15 min 50 s on an
-otherwise idle 8-core machine. Its time with coverage has not yet been
-measured on an idle machine, nor on a machine of two CPUs, where the stages
-share both.
+simulator, synthesis, slang, Verilator, verilator_coverage, Yosys with ABC,
+eqy, sby, bitwuzla and Yices are on the path, since those come with the
+machine and are not packages. It runs ``make coverage`` in the background with
+three jobs of its own, and lint, test, elab, mutants and formal one after the
+other on the other CPUs (JOBS is the CPU count less three, and the proofs run
+two at a time). It then waits for coverage, prints its log and fails if it
+failed. Each stage prints its own time. The script uses no home folder. Before
+coverage joined it, CI took 15 min 50 s on an otherwise idle 8-core machine.
+Its time with coverage has not yet been measured on an idle machine, nor on a
+machine of two CPUs, where the stages share both.
 
 CI runs the targets below.
 
@@ -1035,7 +1035,7 @@ CI runs the targets below.
      - Runs in CI. A miss of the target listed in ``dv/coverage/known_misses`` is printed as a known issue and does not fail CI, as a test with a ``KNOWN_ISSUE`` file does not. Any other failure does (section 12)
    * - formal
      - The properties of section 7
-     - Runs outside CI (make formal); results in section 7
+     - Runs in CI. A proof listed as a known failure in ``dv/formal/proofs`` is reported and does not fail it, and any other failure, time-out or undecided result does; results in section 7
    * - mutants
      - The campaign of section 10
      - Runs in CI; the table and its outcomes are in dv/mutants/mutants.tsv
