@@ -266,22 +266,24 @@ module lv_writeback_formal (
     wire [7:0] layout_stages = u_dut.u_layout.valid_reg;
     wire layout_out = u_dut.u_layout.out_valid;
     wire [2:0] state = u_dut.state_reg;
-    wire pipe_empty = !u_dut.a_valid_reg && !u_dut.b_valid_reg && !u_dut.open_reg &&
-        (u_dut.u_aw.count_reg == 3'd0);
-    wire [`LV_ADDR_W:0] open_low = {1'b0, u_dut.open_addr_reg};
+    wire pipe_empty = !u_dut.u_burst.i_valid_reg && !u_dut.u_burst.a_valid_reg &&
+        !u_dut.u_burst.b_valid_reg && !u_dut.u_burst.open_reg &&
+        (u_dut.u_burst.u_aw.count_reg == 3'd0);
+    wire layout_started = u_dut.start_reg;
+    wire [`LV_ADDR_W:0] open_low = {1'b0, u_dut.u_burst.open_addr_reg};
     wire [`LV_ADDR_W:0] open_high = open_low + {{(`LV_ADDR_W - 8) {1'b0}},
-        {1'b0, u_dut.open_len_reg} + 4'd1, 5'd0};
+        {1'b0, u_dut.u_burst.open_len_reg} + 4'd1, 5'd0};
 
     always @(*) begin
         if (rst_n) begin
             if (!seen_reg) begin
                 i_idle: assert (state == 3'd0 && pipe_empty && !layout_out &&
-                                layout_stages == 8'd0);
+                                layout_stages == 8'd0 && !layout_started);
             end else begin
                 i_base: assert (u_dut.base_reg == base_reg);
                 i_one_layout: assert ((layout_stages & (layout_stages - 8'd1)) == 8'd0);
                 i_size: assert (u_dut.width_reg == width_reg && u_dut.height_reg == height_reg);
-                i_stage1: assert (u_dut.u_layout.luma_units_reg == luma_units &&
+                i_stage1: assert (layout_started || u_dut.u_layout.luma_units_reg == luma_units &&
                                   u_dut.u_layout.header_units_reg == header_units &&
                                   u_dut.u_layout.mbs_reg == mb_units &&
                                   u_dut.u_layout.tile_pitch == {1'b0, segments, 8'd0} &&
@@ -309,18 +311,18 @@ module lv_writeback_formal (
                 end
                 if (state == 3'd1) begin
                     i_layout: assert (pipe_empty && (layout_out ? layout_stages == 8'h80 :
-                                                     layout_stages != 8'd0));
+                                                     (layout_stages != 8'd0) != layout_started));
                 end else begin
                     i_end: assert (u_dut.end_reg == buffer_low + {9'd0, total});
-                    i_after: assert (layout_out && layout_stages == 8'd0);
+                    i_after: assert (layout_out && layout_stages == 8'd0 && !layout_started);
                 end
             end
-            if (u_dut.open_reg) begin
+            if (u_dut.u_burst.open_reg) begin
                 i_open: assert (seen_reg && open_low >= buffer_low && open_high <= buffer_high);
             end
-            i_aw_count: assert (u_dut.u_aw.count_reg <= 3'd4);
-            i_aw_ptr: assert (u_dut.u_aw.wr_ptr_reg ==
-                              u_dut.u_aw.rd_ptr_reg + u_dut.u_aw.count_reg[1:0]);
+            i_aw_count: assert (u_dut.u_burst.u_aw.count_reg <= 3'd4);
+            i_aw_ptr: assert (u_dut.u_burst.u_aw.wr_ptr_reg ==
+                              u_dut.u_burst.u_aw.rd_ptr_reg + u_dut.u_burst.u_aw.count_reg[1:0]);
         end
     end
 
@@ -338,9 +340,9 @@ module lv_writeback_formal (
     genvar slot;
     generate
         for (slot = 0; slot < 4; slot = slot + 1) begin : g_aw
-            wire [1:0] rank = slot[1:0] - u_dut.u_aw.rd_ptr_reg;
-            wire held = ({1'b0, rank} < u_dut.u_aw.count_reg);
-            wire [`LV_ADDR_W+2:0] word = u_dut.u_aw.mem_reg[slot];
+            wire [1:0] rank = slot[1:0] - u_dut.u_burst.u_aw.rd_ptr_reg;
+            wire held = ({1'b0, rank} < u_dut.u_burst.u_aw.count_reg);
+            wire [`LV_ADDR_W+2:0] word = u_dut.u_burst.u_aw.mem_reg[slot];
             wire [`LV_ADDR_W:0] low = {1'b0, word[`LV_ADDR_W-1:0]};
             wire [`LV_ADDR_W:0] high = low + {{(`LV_ADDR_W - 8) {1'b0}},
                 {1'b0, word[`LV_ADDR_W+:3]} + 4'd1, 5'd0};
@@ -356,7 +358,7 @@ module lv_writeback_formal (
     // Reachability of the fill and of writes in the last section
     always @(*) begin
         if (rst_n) begin
-            c_fill_burst: cover (state == 3'd4 && u_dut.advance && u_dut.close);
+            c_fill_burst: cover (state == 3'd4 && u_dut.u_burst.advance && u_dut.u_burst.close);
             c_motion_burst: cover (m_wb_awvalid && m_wb_awaddr >= base_reg + {8'd0, motion});
         end
     end

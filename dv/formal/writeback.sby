@@ -17,9 +17,9 @@ bounds_reach: smtbmc yices
 progress: abc pdr
 
 [script]
-bounds: read_slang -I . -D LV_FORMAL_BOUNDS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
-bounds_reach: read_slang -I . -D LV_FORMAL_BOUNDS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
-progress: read_slang -I . -D LV_FORMAL_PROGRESS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_buf_layout.v lv_fifo.v lv_rc_comp_free.v
+bounds: read_slang -I . -D LV_FORMAL_BOUNDS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_wb_source.v lv_wb_burst.v lv_wb_progress.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v lv_rc_comp_free.v
+bounds_reach: read_slang -I . -D LV_FORMAL_BOUNDS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_wb_source.v lv_wb_burst.v lv_wb_progress.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v lv_rc_comp_free.v
+progress: read_slang -I . -D LV_FORMAL_PROGRESS --top lv_writeback_formal lv_writeback_formal.sv lv_writeback.v lv_wb_source.v lv_wb_burst.v lv_wb_progress.v lv_buf_layout.v lv_fifo.v lv_reg_slice.v lv_rc_comp_free.v
 prep -top lv_writeback_formal
 flatten
 memory_map
@@ -30,6 +30,10 @@ opt_clean
 lv_writeback_formal.sv
 ../../rtl/include/lv_defs.vh
 ../../rtl/re/pixel/lv_writeback.v
+../../rtl/re/pixel/lv_wb_source.v
+../../rtl/re/pixel/lv_wb_burst.v
+../../rtl/re/pixel/lv_wb_progress.v
 ../../rtl/re/pixel/lv_buf_layout.v
 ../../rtl/common/lv_fifo.v
+../../rtl/common/lv_reg_slice.v
 lv_rc_comp_free.v
