@@ -617,7 +617,7 @@ The harnesses are given in the table below.
      - Both lanes, the fill and window order queues' readies
      - Any jobs, a picture start only with the job register and both stages empty, lane misses as the lane proof gives them
    * - ``lv_writeback_formal``
-     - ``lv_writeback`` with ``lv_buf_layout``, compressed copy off
+     - ``lv_writeback`` with ``lv_wb_source``, ``lv_wb_burst``, ``lv_wb_progress`` and ``lv_buf_layout``, compressed copy off
      - Compressor (free outputs)
      - Any tile coordinates, record addresses, abort and memory timing, one picture of 1 to 4 by 1 to 3 MBs at any 4,096-byte aligned base. The progress task has each tile once and records in order.
    * - ``lv_sched_formal``
@@ -702,7 +702,7 @@ two with the load.
    * - F3-bounds
      - Every burst of the write-back lies inside its picture's buffer (interface specification, section 5.1), the abort fill of every section included
      - k-induction, depth 2, bitwuzla
-     - 26 s
+     - 19 s
      - Proved
    * - F3-status
      - Every status entry is written inside its context's status ring, at base + 64 * (index mod size) (interface specification, section 3.3)
