@@ -1111,6 +1111,9 @@ the simulator runs are listed below.
 The figures below come from ``make coverage`` with COV_JOBS=2 on the RTL of
 main at commit 00b15eb, over 88 tests. 82 tests built and passed under
 Verilator and 6 are listed as known issues of the run (section 12.5).
+rc_decomp did not build under Verilator in that run. It builds since its
+testbench took the delayed tile into a packed signal, and then ends in its
+cycle watchdog like rc.
 err_hostile_hold came in after the run started and is not in it. The run took 2,842 s under a load average near 60 on eight
 CPUs. It reused the edge-build and unit models of an interrupted first run in
 the same folder, so a run from an empty folder takes longer, and it has not
@@ -1222,11 +1225,9 @@ prints them on every run. They are summarised below.
      - The parts given in section 6 are not written. l2_merge and three parts of reg_collisions are also not hit
    * - Not hit: fence_same_cycle, rws_lift, errf_each, axi_error_each, flush_admission
      - No test makes the missing parts of section 6. An RWS lift on a fence cannot arise at the top level (interface specification, section 8.6)
-   * - rc_decomp
-     - Does not build under Verilator: ``$past`` of an unpacked array element ends in an internal error
    * - top_one_re_l2, top_one_re_bypass
      - Do not build under Verilator, which refuses their defparam of NUM_RE because ``lv_vdec_full`` already connects it
-   * - rc, rc_row_limit
+   * - rc, rc_row_limit, rc_decomp
      - End in their cycle watchdog under Verilator and pass under the simulator. The cause is not yet found, and a register relying on its start value would explain it
    * - ref_fetch
      - Fails ``a_f1_progress_grows`` of the formal motion checker under Verilator and passes under the simulator. The cause is not yet found
