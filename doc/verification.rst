@@ -641,7 +641,7 @@ The harnesses are given in the table below.
 -----------
 
 The results below were measured with ``make formal`` on a machine with a load
-average between 55 and 70. The whole list took 3 minutes 28 seconds, and its
+average between 60 and 77. The whole list took 2 minutes 47 seconds, and its
 time limits bound a run at about 9.5 minutes. Times vary by a factor of about
 two with the load.
 
@@ -657,22 +657,22 @@ two with the load.
    * - F1-lane
      - Every tile leaving the lane's tag check, hit or miss, and every miss on its read port lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
      - k-induction, depth 2, bitwuzla
-     - 17 s
+     - 11 s
      - Proved
    * - F1-layout
      - The fetch's layout gives one pitch unit and a CbCr offset of 4,096 bytes from the first window of a picture on, and the harness's watched base matches the engine's table
      - k-induction, depth 3, yices
-     - 4 s
+     - 3 s
      - Proved
    * - F1-window
      - Every window handed to a lane has its first tile row no later than its last, its last row and column inside the picture, and a row offset of the CbCr offset plus 256 per tile row
      - k-induction, depth 3, yices
-     - 4 s
+     - 2 s
      - Proved
    * - F1-base
      - Every window of the watched entry carries that entry's base
      - k-induction, depth 1, bitwuzla
-     - 4 s
+     - 7 s
      - Proved
    * - F1-issue
      - Every tile read leaving the fetch meets the rule of F1-lane
@@ -687,12 +687,12 @@ two with the load.
    * - F2-busy
      - A fenced reference entry and a buffer reuse hold are set only while the other engine runs a picture
      - abc pdr
-     - 20 s
+     - 13 s
      - Proved
    * - F2-order
      - A fence or a hold for the picture being dispatched names only the other engine's picture when that picture was admitted earlier
      - k-induction, depth 2, bitwuzla
-     - 131 s
+     - 94 s
      - Proved
    * - F2-dispatch
      - The picture at the head of the order starts within 2 * (4 + 2) + 2 + 30 = 44 cycles of being ready
@@ -702,17 +702,17 @@ two with the load.
    * - F3-bounds
      - Every burst of the write-back lies inside its picture's buffer (interface specification, section 5.1), the abort fill of every section included
      - k-induction, depth 2, bitwuzla
-     - 19 s
+     - 16 s
      - Proved
    * - F3-status
      - Every status entry is written inside its context's status ring, at base + 64 * (index mod size) (interface specification, section 3.3)
      - k-induction, depth 2, yices
-     - 2 s
+     - 3 s
      - Proved
    * - F3-ring
      - Every record burst of an ED lies inside its record ring
      - k-induction, depth 2, yices
-     - 3 s
+     - 2 s
      - Proved
    * - F4-roundtrip
      - A coded tile (every row at most 128 bits, under 512 bits in all) comes back unchanged through the row coder and decoder, with no bad row
@@ -726,7 +726,7 @@ entry (step 5), a CbCr window of list 1 on the watched entry (step 14), a
 fence against the other engine's picture for the watched pair (step 27), a
 fill burst and a motion section burst (steps 16 and 14), a status entry in
 the last slot of a ring of more than one entry (step 6) and a record burst
-(step 5). They took 4, 6, 50, 15, 2 and 3 s in the run above.
+(step 5). They took 4, 5, 34, 16, 3 and 3 s in the run above.
 
 The induction proofs were checked against deliberate faults applied to copies
 of the RTL, never to the tree: a CbCr fence that needs progress above 2c
