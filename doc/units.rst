@@ -596,10 +596,23 @@ list's windows, checks them against its half of the L1 (128 tiles of 64
 bytes), issues misses and assembles window rows. Both lanes share the tile
 read port, which takes misses from the two lanes in turn, and a fill queue of
 64 entries, which bounds the misses outstanding of the engine at 64. A
-partition's windows enter both lanes at once when it uses both lists. The
-lanes keep up to 64 windows each between the tag check and the window rows,
-so the tag check runs ahead of interpolation by the miss latency rather than
-by a count of MBs. A tile used by both lists is held in both halves.
+partition's windows enter both lanes at once when it uses both lists, through
+an input queue of four windows per lane, so one lane's tag check can wait
+without holding the other's. The window geometry takes one window a cycle.
+The lanes keep up to 64 windows each between the tag check and the window
+rows, so the tag check runs ahead of interpolation by the miss latency rather
+than by a count of MBs. A tile used by both lists is held in both halves.
+
+The L1 half is direct mapped. A miss into a slot whose tile still has queued
+reads is issued at once when the slot has no other such miss and one of the
+lane's 32 holding entries is free. Fills return in miss order, so the lane
+tells the older tile's fill from the deferred one. A deferred fill is written
+to the L1 directly if the older tile's reads are done when it arrives.
+Otherwise it waits in its holding entry (two 32-word RAMs, one per beat) until
+the last of those reads, and is then written in the first cycle without a
+fill beat. The reads of the older tile, which are ahead in the queue, never
+wait for the deferred fill. Any other miss into a slot with queued reads
+waits for them.
 
 The engine's ``cur_mb_addr`` is the address of the MB of the last tile
 request that passed the tag check in either lane, and is zero from the start

@@ -161,8 +161,16 @@ module lv_ref_lane_chk (
     input wire [            6:0] check_slot_reg,
     input wire [            6:0] read_slot,
     input wire [            6:0] slot_refs_reg    [0:127],
+    input wire [            6:0] slot_older_reg   [0:127],
     input wire [          127:0] slot_pending_reg,
+    input wire [          127:0] slot_deferred_reg,
+    input wire                   check_defer,
+    input wire [            5:0] deferrals_reg,
     input wire                   fill_done,
+    input wire                   fill_to_held,
+    input wire [           31:0] held_used_reg,
+    input wire                   drain_write,
+    input wire [            6:0] drain_slot_reg,
     input wire [            6:0] fill_slot
 );
 
@@ -184,14 +192,30 @@ module lv_ref_lane_chk (
     a_misses: assert property (@(posedge clk) disable iff (!active)
         misses_reg <= 7'd64);
 
-    // A slot is read only while a queued request holds it, refilled only
-    // when free, and a fill completes only a pending slot
+    // A slot is read only while a queued request holds it and its tile is
+    // in the L1, for the older tile while a deferred fill is outstanding. It
+    // is refilled when free or, with a holding entry, deferred once. A fill
+    // completes only a pending or deferred slot.
     a_read_held: assert property (@(posedge clk) disable iff (!active)
-        read_en |-> ((slot_refs_reg[read_slot] != 7'd0) && !slot_pending_reg[read_slot]));
+        read_en |-> ((slot_refs_reg[read_slot] != 7'd0) && !slot_pending_reg[read_slot]
+                     && (!slot_deferred_reg[read_slot] || (slot_older_reg[read_slot] != 7'd0))));
     a_miss_free: assert property (@(posedge clk) disable iff (!active)
-        check_miss |-> (slot_refs_reg[check_slot_reg] == 7'd0));
+        check_miss |-> ((slot_refs_reg[check_slot_reg] == 7'd0)
+                        || (check_defer && !slot_deferred_reg[check_slot_reg])));
+    a_older_refs: assert property (@(posedge clk) disable iff (!active)
+        check_go |-> (slot_older_reg[check_slot_reg] <= slot_refs_reg[check_slot_reg]));
     a_fill_pending: assert property (@(posedge clk) disable iff (!active)
-        fill_done |-> slot_pending_reg[fill_slot]);
+        fill_done |-> (slot_pending_reg[fill_slot] || slot_deferred_reg[fill_slot]));
+
+    // Held fills: never more than the entries, and every one drains into a
+    // pending slot with no older reads left
+    a_deferrals: assert property (@(posedge clk) disable iff (!active)
+        deferrals_reg <= 6'd32);
+    a_held_room: assert property (@(posedge clk) disable iff (!active)
+        (fill_done && fill_to_held) |-> (held_used_reg != 32'd0));
+    a_drain: assert property (@(posedge clk) disable iff (!active)
+        drain_write |-> (slot_deferred_reg[drain_slot_reg] && !slot_pending_reg[drain_slot_reg]
+                         && (slot_older_reg[drain_slot_reg] == 7'd0)));
     a_refs_limit: assert property (@(posedge clk) disable iff (!active)
         check_go |-> (slot_refs_reg[check_slot_reg] != 7'd127));
 
@@ -201,6 +225,10 @@ module lv_ref_lane_chk (
         check_go && read_en && (check_slot_reg == read_slot));
     c_misses_full: cover property (@(posedge clk) disable iff (!active)
         misses_reg == 7'd64);
+    c_held_fill: cover property (@(posedge clk) disable iff (!active)
+        fill_done && fill_to_held);
+    c_held_full: cover property (@(posedge clk) disable iff (!active)
+        deferrals_reg == 6'd32);
 
 endmodule
 

@@ -181,11 +181,11 @@ module lv_ref_fetch (
     lv_reg_slice #(
         .WIDTH(JOB_W)
     ) u_job_slice (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .s_valid(s_job_valid),
         .s_ready(s_job_ready),
-        .s_data ({
+        .s_data({
             s_job_pred,
             s_job_entry,
             s_job_mv_x,
@@ -203,7 +203,7 @@ module lv_ref_fetch (
         }),
         .m_valid(job_valid),
         .m_ready(job_ready),
-        .m_data ({
+        .m_data({
             job_pred,
             job_entry,
             job_mv_x,
@@ -274,15 +274,15 @@ module lv_ref_fetch (
             mv_x = {vector_x[15], vector_x};
             mv_y = {vector_y[15], vector_y};
             if (geo_plane_reg) begin
-                x0 = $signed({5'd0, job_mb_x, 3'd0}) + $signed({14'd0, job_blk_x, 1'd0})
-                    + (mv_x >>> 3);
-                y0 = $signed({5'd0, job_mb_y, 3'd0}) + $signed({14'd0, job_blk_y, 1'd0})
-                    + (mv_y >>> 3);
+                x0 = $signed({5'd0, job_mb_x, 3'd0}) + $signed({14'd0, job_blk_x, 1'd0}) +
+                    (mv_x >>> 3);
+                y0 = $signed({5'd0, job_mb_y, 3'd0}) + $signed({14'd0, job_blk_y, 1'd0}) +
+                    (mv_y >>> 3);
             end else begin
-                x0 = $signed({4'd0, job_mb_x, 4'd0}) + $signed({13'd0, job_blk_x, 2'd0})
-                    + (mv_x >>> 2) - 17'sd2;
-                y0 = $signed({4'd0, job_mb_y, 4'd0}) + $signed({13'd0, job_blk_y, 2'd0})
-                    + (mv_y >>> 2) - 17'sd2;
+                x0 = $signed({4'd0, job_mb_x, 4'd0}) + $signed({13'd0, job_blk_x, 2'd0}) +
+                    (mv_x >>> 2) - 17'sd2;
+                y0 = $signed({4'd0, job_mb_y, 4'd0}) + $signed({13'd0, job_blk_y, 2'd0}) +
+                    (mv_y >>> 2) - 17'sd2;
             end
             first_x = clamp_coord(x0, max_x);
             last_x = clamp_coord(x0 + $signed({12'd0, win_cols}) - 17'sd1, max_x);
@@ -313,17 +313,16 @@ module lv_ref_fetch (
     /* verilator lint_on UNUSEDSIGNAL */
 
     reg                     geo_valid_reg;
-    reg  [           1:0]   geo_pred_reg;
-    reg  [     WIN_W-1:0]   geo_win_reg     [0:LANES-1];
-    reg  [ `LV_DPB_W-1:0]   geo_entry_reg   [0:LANES-1];
-    reg  [`LV_ADDR_W-1:0]   geo_base_reg    [0:LANES-1];
+    reg  [             1:0] geo_pred_reg;
+    reg  [       WIN_W-1:0] geo_win_reg     [0:LANES-1];
+    reg  [   `LV_DPB_W-1:0] geo_entry_reg   [0:LANES-1];
+    reg  [  `LV_ADDR_W-1:0] geo_base_reg    [0:LANES-1];
     reg  [`LV_MBADDR_W-1:0] geo_row_mbs_reg;
-    reg  [ `LV_MBX_W-1:0]   geo_mb_x_reg;
+    reg  [   `LV_MBX_W-1:0] geo_mb_x_reg;
     wire                    addr_take;
-    // A stage takes a window only when empty, which keeps the lane's ready
-    // off the job port. One window every two cycles is more than the
-    // assembler's three rows or more per window need.
-    assign geo_take = job_valid && layout_valid && !geo_valid_reg;
+    // Each stage takes a window a cycle. The lanes' ready comes from their
+    // input queues' counts, so it stays a short path to the job port.
+    assign geo_take = job_valid && layout_valid && (!geo_valid_reg || addr_take);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -357,20 +356,20 @@ module lv_ref_fetch (
     // ------------------------------------------------------------------------
     // First row address of each window
     // ------------------------------------------------------------------------
-    reg                     addr_valid_reg;
-    reg  [           1:0]   addr_pred_reg;
-    reg  [     WIN_W-1:0]   addr_win_reg    [0:LANES-1];
-    reg  [ `LV_DPB_W-1:0]   addr_entry_reg  [0:LANES-1];
-    reg  [`LV_ADDR_W-1:0]   addr_base_reg   [0:LANES-1];
-    reg  [          27:0]   addr_offset_reg [0:LANES-1];
-    reg  [`LV_MBADDR_W-1:0] addr_mb_reg;
+    reg addr_valid_reg;
+    reg [1:0] addr_pred_reg;
+    reg [WIN_W-1:0] addr_win_reg[0:LANES-1];
+    reg [`LV_DPB_W-1:0] addr_entry_reg[0:LANES-1];
+    reg [`LV_ADDR_W-1:0] addr_base_reg[0:LANES-1];
+    reg [27:0] addr_offset_reg[0:LANES-1];
+    reg [`LV_MBADDR_W-1:0] addr_mb_reg;
 
-    wire [     LANES-1:0]   lane_ready;
-    wire                    order_in_ready;
+    wire [LANES-1:0] lane_ready;
+    wire order_in_ready;
     wire                    addr_out = addr_valid_reg && order_in_ready
         && (lane_ready[0] || !addr_pred_reg[`LV_JOB_PRED_L0])
         && (lane_ready[1] || !addr_pred_reg[`LV_JOB_PRED_L1]);
-    assign addr_take = geo_valid_reg && !addr_valid_reg;
+    assign addr_take = geo_valid_reg && (!addr_valid_reg || addr_out);
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -384,7 +383,7 @@ module lv_ref_fetch (
 
     // The first row's offset in the buffer is formed here and added to the
     // entry base in the lane. The offsets of the largest picture fit 28 bits.
-    reg [27:0] row_offset [0:LANES-1];
+    reg [27:0] row_offset[0:LANES-1];
     reg [17:0] row_units;
     integer lane;
     always @(*) begin
@@ -400,9 +399,9 @@ module lv_ref_fetch (
             addr_pred_reg <= geo_pred_reg;
             addr_mb_reg   <= geo_row_mbs_reg + {{(`LV_MBADDR_W - `LV_MBX_W) {1'b0}}, geo_mb_x_reg};
             for (lane = 0; lane < LANES; lane = lane + 1) begin
-                addr_win_reg[lane]   <= geo_win_reg[lane];
+                addr_win_reg[lane] <= geo_win_reg[lane];
                 addr_entry_reg[lane] <= geo_entry_reg[lane];
-                addr_base_reg[lane]   <= geo_base_reg[lane];
+                addr_base_reg[lane] <= geo_base_reg[lane];
                 addr_offset_reg[lane] <= row_offset[lane];
             end
         end
@@ -411,33 +410,33 @@ module lv_ref_fetch (
     // ------------------------------------------------------------------------
     // One lane per list, each with its half of the L1
     // ------------------------------------------------------------------------
-    wire [      LANES-1:0] lane_req_take;
-    wire [`LV_MBADDR_W-1:0] lane_mb_addr [0:LANES-1];
-    wire [      LANES-1:0] lane_stall_fence;
-    wire [      LANES-1:0] lane_stall_read;
-    wire [      LANES-1:0] lane_ar_valid;
-    wire [      LANES-1:0] lane_ar_ready;
-    wire [ `LV_ADDR_W-1:0] lane_ar_addr [0:LANES-1];
-    wire [     SLOT_W-1:0] lane_ar_slot [0:LANES-1];
-    wire [   `LV_RT_W-1:0] lane_ar_tile [0:LANES-1];
-    wire [      LANES-1:0] lane_fill_write;
-    wire [      LANES-1:0] lane_rw_valid;
-    wire [      LANES-1:0] lane_rw_ready;
-    wire [          255:0] lane_rw_data [0:LANES-1];
-    wire [      LANES-1:0] lane_rw_plane;
-    wire [      LANES-1:0] lane_rw_first;
-    wire [      LANES-1:0] lane_rw_last;
-    wire [      LANES-1:0] lane_rw_mb_last;
-    wire [            2:0] lane_rw_frac_x [0:LANES-1];
-    wire [            2:0] lane_rw_frac_y [0:LANES-1];
-    wire [            1:0] lane_rw_blk_x [0:LANES-1];
-    wire [            1:0] lane_rw_blk_y [0:LANES-1];
-    wire [            1:0] lane_rw_width [0:LANES-1];
+    wire [       LANES-1:0] lane_req_take;
+    wire [`LV_MBADDR_W-1:0] lane_mb_addr     [0:LANES-1];
+    wire [       LANES-1:0] lane_stall_fence;
+    wire [       LANES-1:0] lane_stall_read;
+    wire [       LANES-1:0] lane_ar_valid;
+    wire [       LANES-1:0] lane_ar_ready;
+    wire [  `LV_ADDR_W-1:0] lane_ar_addr     [0:LANES-1];
+    wire [      SLOT_W-1:0] lane_ar_slot     [0:LANES-1];
+    wire [    `LV_RT_W-1:0] lane_ar_tile     [0:LANES-1];
+    wire [       LANES-1:0] lane_fill_write;
+    wire [       LANES-1:0] lane_rw_valid;
+    wire [       LANES-1:0] lane_rw_ready;
+    wire [           255:0] lane_rw_data     [0:LANES-1];
+    wire [       LANES-1:0] lane_rw_plane;
+    wire [       LANES-1:0] lane_rw_first;
+    wire [       LANES-1:0] lane_rw_last;
+    wire [       LANES-1:0] lane_rw_mb_last;
+    wire [             2:0] lane_rw_frac_x   [0:LANES-1];
+    wire [             2:0] lane_rw_frac_y   [0:LANES-1];
+    wire [             1:0] lane_rw_blk_x    [0:LANES-1];
+    wire [             1:0] lane_rw_blk_y    [0:LANES-1];
+    wire [             1:0] lane_rw_width    [0:LANES-1];
 
-    reg                    fill_beat_reg;
-    wire [     SLOT_W-1:0] fill_slot;
-    wire                   fill_lane;
-    wire [          255:0] fill_data;
+    reg                     fill_beat_reg;
+    wire [      SLOT_W-1:0] fill_slot;
+    wire                    fill_lane;
+    wire [           255:0] fill_data;
 
     genvar list;
     generate
@@ -511,9 +510,9 @@ module lv_ref_fetch (
     // Miss issue, the lanes in turn
     // ------------------------------------------------------------------------
     // A read once presented stays until accepted, also across an abort.
-    reg  ar_hold_reg;
-    reg  ar_lane_reg;
-    reg  ar_last_reg;
+    reg ar_hold_reg;
+    reg ar_lane_reg;
+    reg ar_last_reg;
     wire fill_in_ready;
     wire ar_lane = ar_hold_reg ? ar_lane_reg :
         (lane_ar_valid[1] && (!lane_ar_valid[0] || !ar_last_reg));
@@ -521,10 +520,10 @@ module lv_ref_fetch (
 
     assign m_ref_arvalid = lane_ar_valid[ar_lane]
         && (ar_hold_reg || (!abort_request && fill_in_ready));
-    assign m_ref_araddr  = lane_ar_addr[ar_lane];
-    assign m_ref_artile  = lane_ar_tile[ar_lane];
-    assign m_ref_arlen   = 3'd1;
-    assign m_ref_arid    = {`LV_MEM_LID_W{1'b0}};
+    assign m_ref_araddr = lane_ar_addr[ar_lane];
+    assign m_ref_artile = lane_ar_tile[ar_lane];
+    assign m_ref_arlen = 3'd1;
+    assign m_ref_arid = {`LV_MEM_LID_W{1'b0}};
     assign lane_ar_ready = {ar_take && ar_lane, ar_take && !ar_lane};
 
     always @(posedge clk) begin
@@ -613,22 +612,21 @@ module lv_ref_fetch (
     wire use_l1 = order_pred[`LV_JOB_PRED_L1];
     wire head = use_l0 ? 1'b0 : 1'b1;
 
-    assign rw_valid      = order_valid && (lane_rw_valid[0] || !use_l0)
-        && (lane_rw_valid[1] || !use_l1);
+    assign rw_valid = order_valid && (lane_rw_valid[0] || !use_l0) && (lane_rw_valid[1] || !use_l1);
     assign lane_rw_ready = {rw_ready && rw_valid && use_l1, rw_ready && rw_valid && use_l0};
-    assign rw_pred       = order_pred;
-    assign rw_data0      = lane_rw_data[0];
-    assign rw_data1      = lane_rw_data[1];
-    assign rw_frac0_x    = lane_rw_frac_x[0];
-    assign rw_frac0_y    = lane_rw_frac_y[0];
-    assign rw_frac1_x    = lane_rw_frac_x[1];
-    assign rw_frac1_y    = lane_rw_frac_y[1];
-    assign rw_plane      = lane_rw_plane[head];
-    assign rw_first      = lane_rw_first[head];
-    assign rw_last       = lane_rw_last[head];
-    assign rw_mb_last    = lane_rw_mb_last[head];
-    assign rw_blk_x      = lane_rw_blk_x[head];
-    assign rw_blk_y      = lane_rw_blk_y[head];
-    assign rw_width      = lane_rw_width[head];
+    assign rw_pred = order_pred;
+    assign rw_data0 = lane_rw_data[0];
+    assign rw_data1 = lane_rw_data[1];
+    assign rw_frac0_x = lane_rw_frac_x[0];
+    assign rw_frac0_y = lane_rw_frac_y[0];
+    assign rw_frac1_x = lane_rw_frac_x[1];
+    assign rw_frac1_y = lane_rw_frac_y[1];
+    assign rw_plane = lane_rw_plane[head];
+    assign rw_first = lane_rw_first[head];
+    assign rw_last = lane_rw_last[head];
+    assign rw_mb_last = lane_rw_mb_last[head];
+    assign rw_blk_x = lane_rw_blk_x[head];
+    assign rw_blk_y = lane_rw_blk_y[head];
+    assign rw_width = lane_rw_width[head];
 
 endmodule
