@@ -33,6 +33,9 @@ CLASS = re.compile(r"^PERF_CLASS engine=(\d+) class=(\w+) mbs=(\d+) cycles=(\d+)
 INTRA = re.compile(r"^PERF_INTRA engine=(\d+) class=(\w+) mbs=(\d+) own=(\d+) wait=(\d+)")
 STALLS = re.compile(r"^PERF_STALLS rec=(\d+) fence=(\d+) rws=(\d+) write=(\d+) read=(\d+) "
                     r"busy=(\d+)")
+FETCH = re.compile(r"^PERF_FETCH engine=(\d+) lane=(\d+) tiles=(\d+) misses=(\d+) fence=(\d+) "
+                   r"window=(\d+) slot=(\d+) limit=(\d+) port=(\d+) queue=(\d+) read=(\d+) "
+                   r"outstanding=(\d+)")
 TYPES = re.compile(r"^ctx 0 \S+ (\d+) types=(\S+) .* mbs=(\d+)")
 
 
@@ -45,8 +48,8 @@ def parse(folder):
     log_path = os.path.join(folder, "sim.log")
     if not os.path.exists(log_path):
         raise Missing("no simulation log")
-    run = {"status": {}, "stage": {}, "class": {}, "intra": {}, "engines": {}, "verdict": None,
-           "exit": None}
+    run = {"status": {}, "stage": {}, "class": {}, "intra": {}, "engines": {}, "fetch": {},
+           "verdict": None, "exit": None}
     with open(log_path) as handle:
         for line in handle:
             line = line.strip()
@@ -71,6 +74,11 @@ def parse(folder):
             m = CLASS.match(line)
             if m:
                 total = run["class"].setdefault(m.group(2), [0, 0, 0])
+                for i, value in enumerate(m.groups()[2:]):
+                    total[i] += int(value)
+            m = FETCH.match(line)
+            if m:
+                total = run["fetch"].setdefault(int(m.group(2)), [0] * 10)
                 for i, value in enumerate(m.groups()[2:]):
                     total[i] += int(value)
             m = INTRA.match(line)
@@ -101,6 +109,8 @@ def parse(folder):
         raise Missing("probe lines incomplete")
     if not run["intra"]:
         raise Missing("no intra probe lines")
+    if sorted(run["fetch"]) != [0, 1]:
+        raise Missing("no fetch probe lines")
     if len(run["status"]) != len(run["types"]):
         raise Missing("%d status entries for %d pictures" % (len(run["status"]),
                                                             len(run["types"])))
@@ -201,6 +211,22 @@ def main():
                          "%.1f" % ((cycles - wait) / mbs)])
     table("Cycles per MB by MB class, charged at reconstruction",
           ["case", "class", "MBs", "cycles/MB", "less waits"], rows)
+
+    rows = []
+    for name, run in runs.items():
+        mbs = sum(e[2] for e in run["engines"].values())
+        for lane, counts in sorted(run["fetch"].items()):
+            tiles, misses, fence, window, slot, limit, port, queue, read, outstanding = counts
+            rows.append([name, lane] + ["%.1f" % (v / mbs) for v in
+                                        (tiles, misses, fence, window, slot, limit, port, queue,
+                                         read)] +
+                        ["%.0f" % (outstanding / misses) if misses else "-"])
+    table("Reference fetch lanes per MB: tiles checked, misses, and the cycles in which the\n"
+          "walk waits on a fence or a full window queue, the tag check waits for a held slot,\n"
+          "the miss limit, the read port or a full read queue, and a read waits for its fill",
+          ["case", "lane", "tiles", "misses", "fence", "window", "slot", "limit", "port",
+           "queue", "read", "fill cycles"], rows)
+    print("fill cycles is the mean time from a miss to its fill, misses outstanding over misses.")
 
     rows = []
     for name, run in runs.items():

@@ -78,6 +78,33 @@ module tb_perf;
     `LV_PERF_INTRA(1, u_top.u_dut.u_core.g_re[1].u_engine)
 `endif
 
+    // Tag check waits and misses outstanding of each fetch lane
+`define LV_PERF_FETCH(G, L, P)                                                                     \
+    tb_perf_fetch #(.ENGINE(G), .LANE(L)) u_fetch``G``_``L (                                       \
+        .clk        (u_top.clk),                                                                   \
+        .rst_n      (u_top.rst_n),                                                                 \
+        .iter_valid (P.iter_valid_reg),                                                            \
+        .stall_fence(P.stall_fence),                                                               \
+        .window_full(P.s_win_valid && !P.win_in_ready),                                            \
+        .check_valid(P.check_valid_reg),                                                           \
+        .check_go   (P.check_go),                                                                  \
+        .check_miss (P.check_miss),                                                                \
+        .check_hit  (P.check_hit),                                                                 \
+        .slot_held  (!P.slot_free && !P.slot_deferrable),                                          \
+        .miss_limit (P.misses_reg == 7'd64),                                                       \
+        .ar_full    (!P.ar_in_ready),                                                              \
+        .queue_full (!P.queue_in_ready),                                                           \
+        .read_wait  (P.stall_read),                                                                \
+        .misses     (P.misses_reg)                                                                 \
+    );
+
+    `LV_PERF_FETCH(0, 0, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch.g_lane[0].u_lane)
+    `LV_PERF_FETCH(0, 1, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch.g_lane[1].u_lane)
+`ifndef LV_PERF_ONE_RE
+    `LV_PERF_FETCH(1, 0, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch.g_lane[0].u_lane)
+    `LV_PERF_FETCH(1, 1, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch.g_lane[1].u_lane)
+`endif
+
     // Stall counters of the register block, read at the end of the run
     final begin
         $display("PERF_STALLS rec=%0d fence=%0d rws=%0d write=%0d read=%0d busy=%0d",
