@@ -69,7 +69,7 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - 32 outstanding L1 misses covered only 1.8 MBs of lead against a 215-cycle miss latency, so one engine averaged about 108 cycles per MB on IBBP.
      - Major
      - 64 misses outstanding per RE, and a lookahead sized by the full miss latency rather than a count of MBs.
-     - ref_fetch passes (make test-ref_fetch): at 200-cycle latency and 80% ready the fetch holds 64 misses outstanding, the limit. Bi-predicted 16x16 MBs with smooth motion run at 58.3 cycles per MB and 8x8 sub-MBs at 82.3, with vectors that miss on almost every tile at 95.2, where the two read beats of each tile at 80% ready bound the rate. Independent vectors per partition and list within 16 samples give 78.8 and 116.3, because a miss into an L1 slot that a queued read still holds waits for that read. Planned: perf_cycles on IBBP streams, L2 on and off and in the edge build.
+     - ref_fetch passes (make test-ref_fetch): at 200-cycle latency and 80% ready the fetch holds 64 misses outstanding, the limit. Bi-predicted 16x16 MBs with smooth motion run at 49.2 cycles per MB and 8x8 sub-MBs at 77.1, with vectors that miss on almost every tile at 58.7. Independent vectors per partition and list within 16 samples give 65.7 and 86.0. A miss into an L1 slot that queued reads still hold is issued at once and its fill held until those reads are done. make perf on the IBBP stream gives 174.2 busy cycles per MB on two REs with the L2 and recompression on, where a miss takes 450 to 479 cycles to its fill through the decompressor, so 64 misses no longer cover the latency (Lobby-VDEC Performance, section 3.7). Not run: the edge build.
    * - 9
      - The L2 refused lines of a picture still being written, so in IPPP and dependent pairs every compressed tile read fetched its header and shared sectors again, raising the bytes per pixel.
      - Major

@@ -121,7 +121,7 @@ TNS is the sum of the negative netlist slacks.
    lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            1e7f06f
    lv_iqit          73,821    14,590    10,529    0      +44.0     +2        0            eefec55
    lv_deblock       29,547    5,403     29,284    108    +228.8    +284      0            bd07722
-   lv_ref_fetch     113,207   23,227    21,282    20     -132.4    +59       -894         19e1b78
+   lv_ref_fetch     142,673   27,584    26,879    44     +56.6     +15       0            55408d0
    lv_mvd           60,986    12,609    15,078    23     -182.3    +7        -19,782      c448467
    lv_rec_rd        32,211    4,903     6,433     8      -248.5    +3        -8,687       19e1b78
    lv_writeback     79,331    16,997    13,915    9      +22.3     +42       0            39369c7
@@ -132,7 +132,7 @@ TNS is the sum of the negative netlist slacks.
    lv_axi_fabric    6,731     1,478     998       0      +131.2    +81       0            64ae75c
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
-Eight of the seventeen units meet the clock in the netlist timing. The worst
+Nine of the seventeen units meet the clock in the netlist timing. The worst
 paths of ``lv_engine`` are those of ``lv_mvd`` (section 5.4). The three
 entropy decoder units were changed for timing at commit ba45c08, and the MB
 parser of ``lv_cabac`` was split into modules at commit 08559ba (section 5.1).
@@ -357,7 +357,6 @@ delay of section 2.
    lv_ed         ``u_cavlc.u_resid.slot_reg``       ``u_bsr.win_bits_reg``             -44.9
    lv_cabac      ``u_resid.seq_reg``                ``u_ctx`` large bank read data     -67.6
    lv_cavlc      port ``bw_bits``                   ``count_reg``                      -3.6
-   lv_ref_fetch  port ``pic_width_mbs``             ``u_layout.luma_units_reg``        -132.4
    lv_mvd        port ``ref_base``                  ``u_col.araddr_reg``               -182.3
    lv_mvd        ``nb_c_reg``                       ``cur_block_reg``                  -154.7
    lv_rec_rd     port ``ring_ack_pos``              ``u_ring.fetch_pos_reg``           -248.5

@@ -16,12 +16,18 @@ memory model at a 200-cycle read latency, 80% ready and reordering across IDs.
 Each case is decoded in context 0 with record rings of 64 KB and with the L2
 and recompression on. The CABAC I case is run again with rings of 1 MB, and
 the IBBP case again with the L2 and recompression bypassed, on a build with
-one RE, and on one RE bypassed. Probes in ``dv/perf/tb_perf.sv`` observe the
-handshakes between the stages of the REs and the own cycles of intra
-prediction. Every run also compares each picture with ffmpeg's frame and each
-status entry with the reference model, and every run listed here passed those
-checks unless its row says otherwise. Sections 2, 3.1, 3.6 and 4 give the
-RTL at commit 3e4bb2d. Sections 3.2 and 3.3 keep the figures of commit
+one RE, and on one RE bypassed. A run named with ``@l2`` (for example
+``bash dv/perf/run_perf.sh perf_ibbp_cabac@l2``) keeps the L2 on with
+recompression off. Probes in ``dv/perf/tb_perf.sv`` observe the handshakes
+between the stages of the REs and the own cycles of intra prediction, and
+``dv/perf/tb_perf_fetch.sv`` the tag check of each reference fetch lane. Every
+run also compares each picture with ffmpeg's frame and each status entry with
+the reference model, and every run listed here passed those checks unless its
+row says otherwise. The IBBP figures of sections 2, 3.1, 3.5 and 3.7 give the
+tree of commit 18645aa with the reference fetch of commit 55408d0, that is
+with the decompressor and L2 before commits f6562c0 to 39369c7 changed them.
+The other figures of sections 2, 3.1, 3.6 and 4 give the RTL at commit
+3e4bb2d. Sections 3.2 and 3.3 keep the figures of commit
 0c19b18, and ``make perf`` prints them afresh.
 
 The stream cases are listed below. They are encoded from ffmpeg's
@@ -55,30 +61,32 @@ are not changed by these results.
    Figure                                Measured Target Met    Measured
                                                                 by
    ===================================== ======== ====== ====== =========
-   RE cycles per MB, IBBP, two REs,      177.9    96     No     make perf
+   RE cycles per MB, IBBP, two REs,      174.2    96     No     make perf
    all waits, L2 and recompression on
-   RE cycles per MB, IBBP, two REs,      209.4    96     No     make perf
+   RE cycles per MB, IBBP, two REs,      206.2    96     No     make perf
    all waits, bypassed
-   RE cycles per MB, IBBP, one RE,       165.3    96     No     make perf
+   RE cycles per MB, IBBP, one RE,       159.8    96     No     make perf
    all waits, L2 and recompression on
-   Two REs against one, IBBP             1.68     1.8    No     make perf
+   RE cycles per MB, IBBP, one RE,       192.1    96     No     make perf
+   all waits, bypassed
+   Two REs against one, IBBP, L2 and     1.65     1.8    No     make perf
+   recompression on
+   Two REs against one, IBBP, bypassed   1.70     1.8    No     make perf
    CABAC bins per ED cycle, QP 18        1.022    0.9    Yes    make perf
    CABAC bins per ED cycle, QP 26        0.975    0.9    Yes    make perf
    ===================================== ======== ====== ====== =========
 
-The IBBP figures above were measured at commit 06ca6ce, after the decompressor
-was placed in the memory path and the L2 was made to work with one RE, and
-before the direct path of the MV unit was pipelined. The bypassed run also had
-the bounded miss-table reads of the L2 and the weighting argument fix of the
-commit after it. An earlier run, before the decompressor was placed in the memory path,
-gave 132.2 cycles per MB with the L2 and recompression on and 149.6 bypassed.
-With two REs the engine target is missed by 82 cycles per MB with the L2 on.
+With two REs the engine target is missed by 78 cycles per MB with the L2 and
+recompression on. The rise from the 132.2 cycles per MB of an earlier run to
+177.9 came with the decompressor in the memory path (section 3.7). It adds
+latency and a cycle per raw tile in front of the L2, so every reference miss
+now takes 450 to 600 cycles from the fetch to its fill, and the reference
+fetch waits at its read port for 94 cycles per MB on the list 0 lane. With
+the decompressor taken out of a copy of the tree the same stream runs at 125.2.
 The four EDs are not the limit: they spend 82.8 cycles per MB each, so
 together they deliver one MB every 20.7 cycles against the 48 that two
-engines at 96 need (section 4). The B pictures are the limit, at 168.7
-counted cycles per MB against 87.4 for I and 136.3 for P, and their reference
-fetch is busy or holds its jobs for 133.5 cycles per MB. The later sections
-give the figures of the earlier run.
+engines at 96 need (section 4). The B pictures are the limit, at 172.2
+counted cycles per MB against 86.8 for I and 115.8 for P.
 
 3 Reconstruction Engine
 =======================
@@ -90,22 +98,28 @@ Cycles per MB are R_PERF_RE_BUSY divided by R_PERF_MBS, averaged over both
 REs and every picture of a stream. The counted cycles are the RE cycles of the
 status entries divided by their MBs. They leave out the cycles in which an RE
 waits for records or on a fence, so they show the engine's own rate. The
-table below gives both, with the share of busy cycles spent waiting.
+table below gives both, with the share of busy cycles spent waiting. The
+IBBP rows give the tree of section 1 and the others the RTL at commit
+3e4bb2d. A run ending in _one has one RE, _l2 the L2 on with recompression
+off, and _bypass both bypassed.
 
 .. table:: RE cycles per MB (make perf)
 
-   ====================== ======= ======= ========= ========= ========= ======= =======
-   Case                   Busy    Counted Counted   Counted   Counted   Record  Fence
-                          per MB  per MB  I per MB  P per MB  B per MB  wait    wait
-   ====================== ======= ======= ========= ========= ========= ======= =======
-   perf_ibbp_cabac        132.2   101.7   94.6      94.3      107.6     11%     12%
-   perf_ibbp_cabac_bypass 149.6   119.2   94.7      103.4     133.5     10%     11%
-   perf_i_cabac           146.5   94.1    94.1      -         -         36%     0%
-   perf_i_cavlc           99.5    97.8    97.8      -         -         2%      0%
-   perf_p_cabac           138.9   91.3    93.8      90.8      -         16%     19%
-   perf_p_cavlc           100.6   92.0    100.5     90.3      -         1%      8%
-   perf_bins_qp18         818.4   171.8   171.8     -         -         79%     0%
-   ====================== ======= ======= ========= ========= ========= ======= =======
+   ========================== ======= ======= ========= ========= ========= ======= =======
+   Case                       Busy    Counted Counted   Counted   Counted   Record  Fence
+                              per MB  per MB  I per MB  P per MB  B per MB  wait    wait
+   ========================== ======= ======= ========= ========= ========= ======= =======
+   perf_ibbp_cabac            174.2   143.9   86.8      115.8     172.2     9%      9%
+   perf_ibbp_cabac_l2         156.0   123.9   85.8      95.1      148.8     10%     11%
+   perf_ibbp_cabac_bypass     206.2   175.5   86.0      134.5     218.0     7%      8%
+   perf_ibbp_cabac_one        159.8   145.5   86.1      117.2     174.3     9%      0%
+   perf_ibbp_cabac_one_bypass 192.1   177.8   85.4      138.0     220.2     7%      0%
+   perf_i_cabac               146.5   94.1    94.1      -         -         36%     0%
+   perf_i_cavlc               99.5    97.8    97.8      -         -         2%      0%
+   perf_p_cabac               138.9   91.3    93.8      90.8      -         16%     19%
+   perf_p_cavlc               100.6   92.0    100.5     90.3      -         1%      8%
+   perf_bins_qp18             818.4   171.8   171.8     -         -         79%     0%
+   ========================== ======= ======= ========= ========= ========= ======= =======
 
 The write and read stalls are R_PERF_STALL_WRITE and R_PERF_STALL_READ over
 R_PERF_MBS. With 1 MB record rings, perf_i_cabac gives the same figures to the
@@ -250,7 +264,10 @@ Each partition takes h + 5 luma rows and h/2 + 1 CbCr rows, and the group
 figure adds about seven cycles of pipeline latency spread over its 24 MBs.
 A B_8x8 MB whose quadrants are split into 8x4, 4x8 or 4x4 sub-partitions
 exceeds 96 cycles in this unit, because every sub-partition is filtered as a
-window of its own.
+window of its own. The per-partition budgets of the architecture take 32
+reference samples a cycle. A window of a 4-sample-wide partition is 9 samples
+wide, so meeting them needs two or three window rows a beat, both from the
+fetch's assembler and into the filters of this unit. That is not built.
 
 3.5 Reference fetch at full latency
 -----------------------------------
@@ -264,24 +281,28 @@ results are given below.
 
 .. table:: Reference fetch cycles per MB at 200-cycle latency (make test-ref_fetch)
 
-   ======================= ==================================== ==========
-   Group                   Vectors                              Per MB
-   ======================= ==================================== ==========
-   bi_16x16                Smooth field within 16 samples       58.3
-   bi_8x8                  Smooth field within 16 samples       82.3
-   bi_16x16_jitter         Independent within 16 samples        78.8
-   bi_8x8_jitter           Independent within 16 samples        116.3
-   bi_16x16_far            Anywhere in the picture              95.2
-   ======================= ==================================== ==========
+   ======================= ==================================== ========== ==========
+   Group                   Vectors                              Per MB     Per MB
+                                                                           before
+   ======================= ==================================== ========== ==========
+   bi_16x16                Smooth field within 16 samples       49.2       58.3
+   bi_8x8                  Smooth field within 16 samples       77.1       82.3
+   bi_16x16_jitter         Independent within 16 samples        65.7       78.8
+   bi_8x8_jitter           Independent within 16 samples        86.0       116.3
+   bi_16x16_far            Anywhere in the picture              58.7       95.2
+   ======================= ==================================== ========== ==========
 
-The fetch held 64 misses outstanding, its limit, in these runs. Every tile
-fill takes two read beats, and the memory model gives at most one beat in 80%
-of cycles, so 18 fills per MB alone take 45 cycles. The bi-predicted 16x16
-figure is above the 48 cycles of the inter budget at this latency, while both
-bi-predicted groups of smooth motion stay within the 96-cycle average. The
-testbench also prints, per lane, the cycles in which the tag check waits for
-an L1 slot that a queued read still holds or for the miss limit, and those in
-which a read waits for its fill.
+The first column gives the RTL at commit 55408d0, in which a miss into an L1
+slot that queued reads still hold is issued at once and its fill held until
+those reads are done (Lobby-VDEC Unit Interfaces, section 3.9.1). The second
+gives the figures of commit 57a7abc, before that change. The fetch held 64 misses outstanding, its
+limit, in these runs. Every tile fill takes two read beats, and the memory
+model gives at most one beat in 80% of cycles, so 18 fills per MB alone take
+45 cycles. The bi-predicted 16x16 figure is still 1.2 cycles above the 48 of
+the inter budget at this latency. The tag check of each lane now waits about
+13,000 cycles of the run on the miss limit and 21,000 on a slot that already
+has a deferred miss or no free holding entry, which the testbench prints per
+lane with the cycles in which a read waits for its fill.
 
 3.6 Intra prediction own cycles
 -------------------------------
@@ -295,6 +316,71 @@ perf_ibbp_cabac. The class figures of section 3.3 (140.7 less waits for I4x4
 on perf_i_cabac) are therefore set by the stages around it: on perf_i_cabac
 intra waits 24.6 cycles per I4x4 MB for residual and output, and the REs wait
 for records in 36% of their busy cycles.
+
+3.7 Reference memory path
+-------------------------
+
+The IBBP stream was run with the L2 and recompression on, with the L2 on and
+recompression off (``@l2``), and with both bypassed, on the tree as it was
+and on copies of it with one change each, to find what raised the engine's
+cycles per MB from 132.2 to 177.9. Each copy ran ``dv/perf/run_perf.sh``
+unchanged. The table below gives the busy cycles per MB of two REs.
+
+.. table:: IBBP busy cycles per MB by memory path (dv/perf/run_perf.sh on copies of commit 18645aa)
+
+   ================================================ ========== ========== ========
+   Tree                                             L2 and     L2 on,     Bypassed
+                                                    recomp.    recomp.
+                                                    on         off
+   ================================================ ========== ========== ========
+   Commit 18645aa as it is                          178.4      153.3      209.4
+   Decompressor taken out, engine port to the L2    125.2      -          145.7
+   Decompressor queues deepened (assembly 64,       168.7      -          -
+   data 128 beats, pending 64, headers 32)
+   As above, and a data beat taken in the cycle     169.7      124.4      -
+   a tile leaves for its decoder
+   As above, with eight tile decoders               169.2      -          -
+   ================================================ ========== ========== ========
+
+The decompressor is the cause. It sits in the path in every mode, also with
+recompression off and in bypass. Its data stage takes three cycles per raw
+tile (two beats, then a cycle to pass the tile on) against the two beats that
+arrive, and its queues hold 16 tiles. With both fixed, the raw path runs at
+124.4, as fast as without the decompressor. With recompression on, 169.7
+remain: each tile reads its header sector and then its data, two dependent
+round trips through the L2's ordered queue, and the fetch probe gives 420 to
+444 cycles from a miss to its fill against 247 bypassed without the
+decompressor. More tile decoders change nothing. At 64 misses outstanding and
+about 430 cycles, the fetch cannot take more than 0.15 tiles a cycle, which
+for the 12.5 misses of an average B MB is over 80 cycles per MB. The
+decompressor and the L2 are outside the engine's own units, and these cases
+were handed to their design.
+
+The fetch probe's figures for the tree of section 1 are given below, per
+MB over both REs. The walk waits on a fence of the other RE, and the tag check
+waits for a held slot (one that already has a deferred miss, or no free
+holding entry), for the miss limit or for the read port. A read waits for its
+fill at the head of the lane's queue.
+
+.. table:: Reference fetch lanes, perf_ibbp_cabac (make perf)
+
+   ========= ====== ===== ====== ===== ===== ===== ===== =========
+   Run       Lane   Tiles Misses Fence Slot  Port  Read  Miss to
+                                                         fill
+   ========= ====== ===== ====== ===== ===== ===== ===== =========
+   L2 and RC list 0 18.4  8.4    15.7  11.0  93.5  102.7 450
+   L2 and RC list 1 10.0  4.1    0.0   0.0   63.7  32.3  479
+   L2 only   list 0 18.4  8.4    17.4  8.8   76.2  80.5  371
+   L2 only   list 1 10.0  4.1    0.1   0.0   55.2  28.2  409
+   Bypassed  list 0 18.4  8.4    16.1  12.8  123.0 135.8 562
+   Bypassed  list 1 10.0  4.1    0.0   0.0   85.1  36.5  604
+   ========= ====== ===== ====== ===== ===== ===== ===== =========
+
+The port column counts the cycles in which a lane's miss queue is full,
+because the decompressor or the shared fill queue of 64 does not take its
+misses. It is where the fetch waits in every mode, and the probe does not
+tell the two apart. With the decompressor in the path, a miss takes 371 to
+604 cycles to its fill, two to three times the memory latency.
 
 4 Entropy Decoder
 =================
@@ -369,11 +455,16 @@ stream and the measured figure against the budget.
                                budget (38.1 cycles per MB busy and held).
    Fence        perf_p_cabac   The RE waits on a fence in 19% of its busy cycles. The P picture on
                                one RE follows the I picture on the other, which waits for its ED.
-   lv_ref_fetch perf_ibbp_     B pictures run at 107.6 counted cycles per MB (133.5 with the L2
-                cabac          and recompression bypassed). The reference fetch is busy or holds
-                               its jobs for 88.1 cycles per MB (110.2 bypassed), and intra
-                               prediction, which takes the inter prediction, holds 54.9 cycles per
-                               MB waiting for it. Deblocking's input is held 49.2 cycles per MB.
+   lv_rc_decomp perf_ibbp_     B pictures run at 172.2 counted cycles per MB (218.0 with the L2
+                cabac          and recompression bypassed). A reference miss takes 450 to 479
+                               cycles to its fill with the L2 and recompression on, and the
+                               list 0 lane waits 93.5 cycles per MB for the read port. Without the
+                               decompressor the stream runs at 125.2 busy cycles per MB
+                               (section 3.7).
+   lv_ref_fetch perf_ibbp_     At 64 misses outstanding and about 430 cycles per miss, B MBs of
+                cabac          12.5 misses cannot run faster than about 80 cycles per MB. In the
+                               testbench at 200 cycles, bi-predicted 16x16 MBs take 49.2 cycles
+                               against the 48 of the inter budget.
    lv_intra     all            Not a bottleneck. Its own cycles are 55.0 per I4x4 MB (2.3 per
                                block, section 3.6), and the class figures above 96 come from its
                                waits for residual blocks and records.
@@ -393,13 +484,6 @@ The figures below were not measured. Each remains open.
    ===================================== ===================================================
    Figure                                Reason
    ===================================== ===================================================
-   RE cycles per MB on one RE, and the   The full build with one RE (``@one`` runs) hung
-   two-RE gain (target 1.8)              on reference reads after the I picture, because the
-                                         L2 drove its second port's grants onto the first
-                                         port. The L2 now takes one port, and top_one_re_l2
-                                         and top_one_re_bypass decode p_cabac on one RE, but
-                                         the ``@one`` runs of ``make perf`` have not been
-                                         run again.
    Edge build                            Only the full build is run
    Streams of 640x368 and larger         Not run, to keep ``make perf`` within an hour
    Per-stage figures of the ED           The probes cover the REs only
