@@ -194,6 +194,7 @@ module lv_ref_lane_formal (
     always @(*) begin
         if (init_reg && pic_start) begin
             assume (!s_win_valid);
+            assume (u_dut.u_input_fifo.count_reg == 3'd0);
             assume (!u_dut.iter_valid_reg);
             assume (!u_dut.check_valid_reg);
             assume (u_dut.u_ar_fifo.count_reg == 3'd0);
@@ -273,6 +274,50 @@ module lv_ref_lane_formal (
             if (u_dut.check_valid_reg) begin
                 i_check: assert (tile_ok(check_tile, check_addr));
             end
+        end
+    end
+
+    // Window input queue entries in order from the read pointer: {window,
+    // entry, first row address, MB address}
+    localparam INPUT_W = 112 + `LV_DPB_W + `LV_ADDR_W + `LV_MBADDR_W;
+
+    genvar position;
+    generate
+        for (position = 0; position < 4; position = position + 1) begin : g_input
+            wire [1:0] age = position[1:0] - u_dut.u_input_fifo.rd_ptr_reg;
+            wire held = ({1'b0, age} < u_dut.u_input_fifo.count_reg);
+            wire [INPUT_W-1:0] word = u_dut.u_input_fifo.mem_reg[position];
+            wire [111:0] win = word[INPUT_W-1-:112];
+            wire [`LV_DPB_W-1:0] entry = word[`LV_ADDR_W+`LV_MBADDR_W+:`LV_DPB_W];
+            wire [`LV_ADDR_W-1:0] row_addr = word[`LV_MBADDR_W+:`LV_ADDR_W];
+            wire plane = win[WIN_PLANE];
+            wire [8:0] first_x = win[WIN_TILE_X+:9];
+            wire [1:0] cols = win[WIN_TILE_COLS+:2];
+            wire [10:0] row0 = win[WIN_TILE_ROW0+:11];
+            wire [10:0] row1 = win[WIN_TILE_ROW1+:11];
+            wire [9:0] last_x = {1'b0, first_x} + {7'd0, cols} - 10'd1 +
+                ((cols == 2'd0) ? 10'd4 : 10'd0);
+
+            always @(*) begin
+                if (init_reg && held) begin
+                    if (entry == watched) begin
+                        i_input_addr: assert (row_addr == watched_base_reg +
+                                              (plane ? CHROMA_OFFSET : 0) + {row0, 8'd0});
+                    end
+                    i_input_rows: assert (row0 <= row1);
+                    i_input_limit: assert (row1 < (plane ? CHROMA_ROWS : LUMA_ROWS));
+                    i_input_last: assert (last_x <= LAST_TILE_X);
+                end
+            end
+        end
+    endgenerate
+
+    always @(*) begin
+        if (init_reg) begin
+            i_input_count: assert (u_dut.u_input_fifo.count_reg <= 3'd4);
+            i_input_ptr: assert (u_dut.u_input_fifo.wr_ptr_reg ==
+                                 u_dut.u_input_fifo.rd_ptr_reg +
+                                 u_dut.u_input_fifo.count_reg[1:0]);
         end
     end
 
