@@ -121,7 +121,7 @@ TNS is the sum of the negative netlist slacks.
    lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            1e7f06f
    lv_iqit          73,821    14,590    10,529    0      +44.0     +2        0            eefec55
    lv_deblock       29,547    5,403     29,284    108    +228.8    +284      0            bd07722
-   lv_ref_fetch     142,673   27,584    26,879    44     +56.6     +15       0            55408d0
+   lv_ref_fetch     142,673   27,584    26,879    44     +56.6     +15       0            0aa1e3a
    lv_mvd           60,986    12,609    15,078    23     -182.3    +7        -19,782      c448467
    lv_rec_rd        32,211    4,903     6,433     8      -248.5    +3        -8,687       19e1b78
    lv_writeback     79,331    16,997    13,915    9      +22.3     +42       0            39369c7

@@ -24,7 +24,7 @@ between the stages of the REs and the own cycles of intra prediction, and
 run also compares each picture with ffmpeg's frame and each status entry with
 the reference model, and every run listed here passed those checks unless its
 row says otherwise. The IBBP figures of sections 2, 3.1, 3.5 and 3.7 give the
-tree of commit 18645aa with the reference fetch of commit 55408d0, that is
+tree of commit 18645aa with the reference fetch of commit 0aa1e3a, that is
 with the decompressor and L2 before commits f6562c0 to 39369c7 changed them.
 The other figures of sections 2, 3.1, 3.6 and 4 give the RTL at commit
 3e4bb2d. Sections 3.2 and 3.3 keep the figures of commit
@@ -292,7 +292,7 @@ results are given below.
    bi_16x16_far            Anywhere in the picture              58.7       95.2
    ======================= ==================================== ========== ==========
 
-The first column gives the RTL at commit 55408d0, in which a miss into an L1
+The first column gives the RTL at commit 0aa1e3a, in which a miss into an L1
 slot that queued reads still hold is issued at once and its fill held until
 those reads are done (Lobby-VDEC Unit Interfaces, section 3.9.1). The second
 gives the figures of commit 57a7abc, before that change. The fetch held 64 misses outstanding, its
