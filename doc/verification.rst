@@ -642,8 +642,9 @@ The harnesses are given in the table below.
 
 The results below were measured with ``make formal`` on a machine with a load
 average between 60 and 77. The whole list took 2 minutes 47 seconds, and its
-time limits bound a run at about 9.5 minutes. Times vary by a factor of about
-two with the load.
+time limits bound a run at about 10.5 minutes. Times vary by a factor of
+about two with the load, and the limits of F2-order and its cover task leave
+room for that.
 
 .. list-table:: Proof results
    :header-rows: 1
