@@ -766,9 +766,9 @@ Each assumption of a harness and what discharges it is listed below.
    * - A lane's misses meet the tile rule
      - F1-issue
      - F1-lane
-   * - A picture starts only with the lane's walk, tag check and miss queue empty and no window offered, and with the fetch's job register and stages empty
+   * - A picture starts only with the lane's input queue, walk, tag check and miss queue empty and no window offered, and with the fetch's job register and stages empty
      - F1-lane, F1-window, F1-base, F1-issue
-     - Engine sequencer. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, not proved
+     - Engine sequencer, not proved. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, except that ``a_f1_start_idle`` does not yet check the input queue
    * - Partner progress does not fall while the fence-active flag is set
      - F1-lane, F1-issue
      - SVA ``a_f1_progress_grows`` in every test. The rule of the interface specification, section 8.3, that no progress of a new picture is published before the fence naming the previous one clears, is not proved
