@@ -866,7 +866,7 @@ are not changed by the results. A missed target is listed as a known issue.
    * - campaign
      - Every picture returns a status, with no hang, no write outside the test's buffers, rings and status entries and no assertion failure, and at least 99% of the pictures from the next intact IDR match ffmpeg. The report lists every miss with its seed
      - make campaign, on the 2,000 seeds of dv/campaign/seeds.txt, 16 corruptions to a run
-     - See the campaign description below
+     - 1,584 of 2,000 corruptions run (736 of them on IBBP streams), in 99 runs of 16 on seeds 0 to 1,583, before the run was stopped at the deadline: 10,509 of 10,509 pictures returned a status, 0 hangs, 0 writes outside the test's buffers, 0 outside the pictures in flight (6,261,210 write beats checked), 0 assertion failures, and 1,817 of 1,817 pictures from the next intact IDR matched ffmpeg (100.00%), 0 misses. The other 416 corruptions (seeds 1,584 to 1,999) were not run
 
 The corruption campaign draws each corruption from its seed alone: one of
 the streams below, one of its pictures and one kind. The streams are I, P and

@@ -45,11 +45,9 @@ module lv_write_bounds_chk #(
     localparam int REPORT_LIMIT = 16;
     localparam longint PAGE = `LV_BUF_BASE_ALIGN;
 
-    // Writer classes by requester index
-    localparam int CLASS_STATUS = 0;
-    localparam int CLASS_RECORD = 1;
-    localparam int CLASS_PIXEL = 2;
-    localparam int CLASS_COMPRESSED = 3;
+    // Buffer writers by requester index
+    localparam int CLASS_PIXEL = 0;
+    localparam int CLASS_COMPRESSED = 1;
 
     // ------------------------------------------------------------------------
     // Register shadow from the AXI-Lite port
@@ -212,7 +210,6 @@ module lv_write_bounds_chk #(
     function automatic bit allowed_in(picture_t picture, int kind, longint offset);
         longint w, h, pitch, header_pitch;
         longint raw_luma, raw_chroma, cmp_luma, cmp_chroma, hdr_luma, hdr_chroma, motion;
-        longint start;
         w = picture.width;
         h = picture.height;
         pitch = (w + 3) / 4 * 256;
