@@ -83,6 +83,13 @@ latency and a cycle per raw tile in front of the L2, so every reference miss
 now takes 450 to 600 cycles from the fetch to its fill, and the reference
 fetch waits at its read port for 94 cycles per MB on the list 0 lane. With
 the decompressor taken out of a copy of the tree the same stream runs at 125.2.
+The decompressor and the L2 were changed after these runs (commits f6562c0
+to 39369c7), so that an L2 miss fills only the sectors the read needs. On
+commit b2489a5, just before the reference fetch change, the IBBP run gives
+221.0 busy cycles per MB with the L2 and recompression on, and on commit
+1fc4f94, with it, 208.9. Its reference bytes halve (645,920 against
+1,299,712), but its L2 fills rise from 5,121 to 14,516 and a miss now takes
+578 to 628 cycles to its fill.
 The four EDs are not the limit: they spend 82.8 cycles per MB each, so
 together they deliver one MB every 20.7 cycles against the 48 that two
 engines at 96 need (section 4). The B pictures are the limit, at 172.2
