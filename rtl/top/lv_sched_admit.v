@@ -202,6 +202,7 @@ module lv_sched_admit #(
     reg  [  TAG_W-1:0] tag_reg;
     reg  [     IW-1:0] index_reg;
     reg  [     IW-1:0] position_reg;
+    reg  [ ADDR_W-1:0] desc_base_reg;
     reg  [ ADDR_W-1:0] desc_addr_reg;
     reg  [        1:0] settle_reg;
 
@@ -561,14 +562,28 @@ module lv_sched_admit #(
     // ------------------------------------------------------------------------
     // Watchdog budget: limit times MBs, saturated
     // ------------------------------------------------------------------------
-    reg  [34:0] part_low_reg;
-    reg  [34:0] part_high_reg;
-    reg  [31:0] budget_reg;
-    wire [50:0] budget_sum = {16'd0, part_low_reg} + {part_high_reg, 16'd0};
+    // The product is taken in nibble slices and summed over three cycles.
+    // It is ready six cycles after the fields, long before the decision.
+    reg  [ 31:0] wd_limit_reg;
+    reg  [175:0] nibble_part_reg;
+    reg  [103:0] byte_part_reg;
+    reg  [ 34:0] part_low_reg;
+    reg  [ 34:0] part_high_reg;
+    reg  [ 31:0] budget_reg;
+    wire [ 50:0] budget_sum = {16'd0, part_low_reg} + {part_high_reg, 16'd0};
+    integer      nibble;
 
     always @(posedge clk) begin
-        part_low_reg  <= wd_limit[15:0] * {1'b0, size_c_reg};
-        part_high_reg <= wd_limit[31:16] * {1'b0, size_c_reg};
+        wd_limit_reg <= wd_limit;
+        for (nibble = 0; nibble < 8; nibble = nibble + 1) begin
+            nibble_part_reg[nibble*22+:22] <= wd_limit_reg[nibble*4+:4] * size_c_reg;
+        end
+        for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
+            byte_part_reg[nibble*26+:26] <= {4'd0, nibble_part_reg[nibble*44+:22]} +
+                {nibble_part_reg[nibble*44+22+:22], 4'd0};
+        end
+        part_low_reg  <= {9'd0, byte_part_reg[0+:26]} + {1'b0, byte_part_reg[26+:26], 8'd0};
+        part_high_reg <= {9'd0, byte_part_reg[52+:26]} + {1'b0, byte_part_reg[78+:26], 8'd0};
         budget_reg    <= (budget_sum[50:32] != 19'd0) ? 32'hFFFF_FFFF : budget_sum[31:0];
     end
 
@@ -666,13 +681,14 @@ module lv_sched_admit #(
             tag_reg       <= free_tag;
         end
         if (state_reg == A_ADDR) begin
-            index_reg <= ctx_desc_cons[ci*IW+:IW];
+            index_reg     <= ctx_desc_cons[ci*IW+:IW];
+            desc_base_reg <= ctx_desc_base[ci*ADDR_W+:ADDR_W];
         end
         if (state_reg == A_ADDR2) begin
             position_reg <= index_reg & (sel_size - 1'b1);
         end
         if (fetching && !addr_ready_reg) begin
-            desc_addr_reg <= ctx_desc_base[ci*ADDR_W+:ADDR_W] +
+            desc_addr_reg <= desc_base_reg +
                 {{(ADDR_W - IW - 10) {1'b0}}, position_reg, 10'd0};
         end
         if (state_reg == A_SIZE) begin

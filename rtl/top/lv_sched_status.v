@@ -151,6 +151,7 @@ module lv_sched_status #(
     reg [IW-1:0] st_index_reg;
     reg [RES_W-1:0] st_reject_reg;
     reg [IW-1:0] st_position_reg;
+    reg [ADDR_W-1:0] st_base_reg;
     reg [ADDR_W-1:0] st_addr_reg;
     reg st_aw_done_reg;
     reg [1:0] st_beat_reg;
@@ -242,6 +243,7 @@ module lv_sched_status #(
                 S_LOAD: begin
                     st_state_reg       <= S_FORM;
                     st_position_reg    <= st_stat_wr & (st_stat_size - 1'b1);
+                    st_base_reg        <= st_stat_base;
                     bt_done_ctx        <= st_ctx_reg;
                     bt_done_slot       <= info_slot;
                     bt_done_base       <= info_base;
@@ -250,7 +252,7 @@ module lv_sched_status #(
                 end
                 S_FORM: begin
                     st_state_reg <= S_TABLE;
-                    st_addr_reg  <= st_stat_base + {{(ADDR_W - IW - 6) {1'b0}}, st_position_reg, 6'd0};
+                    st_addr_reg  <= st_base_reg + {{(ADDR_W - IW - 6) {1'b0}}, st_position_reg, 6'd0};
                     bt_done_error <= (st_result != `LV_RESULT_DECODED) ||
                         (st_flags != {FLAGS_W{1'b0}});
                     if (st_pic_reg) begin

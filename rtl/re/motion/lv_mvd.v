@@ -447,6 +447,8 @@ module lv_mvd #(
     // ------------------------------------------------------------------------
     wire [VEC_W-1:0] mvp0;
     wire [VEC_W-1:0] mvp1;
+    wire [VEC_W-1:0] mv0;
+    wire [VEC_W-1:0] mv1;
 
     // Spatial direct: the minimum non-negative reference of A, B and C (C
     // replaced by D when not available); REF_NONE is above every index.
@@ -482,7 +484,9 @@ module lv_mvd #(
         .ref_idx(scomp ? sref0 : {2'b00, fetch_ref0_reg}),
         .shape  (scomp ? SHAPE_MEDIAN : fetch_shape_reg),
         .skip   (is_skip && !scomp),
-        .mvp    (mvp0)
+        .mvd    (mvd0_reg),
+        .mvp    (mvp0),
+        .mv     (mv0)
     );
 
     lv_mvd_pred u_pred1 (
@@ -501,7 +505,9 @@ module lv_mvd #(
         .ref_idx(scomp ? sref1 : {2'b00, fetch_ref1_reg}),
         .shape  (scomp ? SHAPE_MEDIAN : fetch_shape_reg),
         .skip   (1'b0),
-        .mvp    (mvp1)
+        .mvd    (mvd1_reg),
+        .mvp    (mvp1),
+        .mv     (mv1)
     );
 
     reg [5:0] sref0_reg;
@@ -519,23 +525,15 @@ module lv_mvd #(
 
     // Vectors wrap at 16 bits as the standard computes them. The reference
     // fetch clamps the sample coordinates, so no vector can leave the buffer.
-    function [VEC_W-1:0] vec_add;
-        input [VEC_W-1:0] a;
-        input [VEC_W-1:0] b;
-        begin
-            vec_add = {a[VEC_W-1:MV_W] + b[VEC_W-1:MV_W], a[MV_W-1:0] + b[MV_W-1:0]};
-        end
-    endfunction
-
     wire [1:0] out_pred = fetch_direct_reg ?
         {fetch_dir_reg[BLOCK_W-1-:6] != REF_NONE, fetch_dir_reg[LB-1-:6] != REF_NONE} :
         (is_copy || is_skip || is_p) ? 2'b01 : fetch_pred_reg;
     wire [3:0] out_ref0 = fetch_direct_reg ? fetch_dir_reg[LB-3-:4] : fetch_ref0_reg;
     wire [3:0] out_ref1 = fetch_direct_reg ? fetch_dir_reg[BLOCK_W-3-:4] : fetch_ref1_reg;
     wire [VEC_W-1:0] out_mv0 = !out_pred[0] || is_copy ? {VEC_W{1'b0}} :
-        (fetch_direct_reg ? fetch_dir_reg[VEC_W-1:0] : vec_add(mvp0, mvd0_reg));
+        (fetch_direct_reg ? fetch_dir_reg[VEC_W-1:0] : mv0);
     wire [VEC_W-1:0] out_mv1 = !out_pred[1] ? {VEC_W{1'b0}} :
-        (fetch_direct_reg ? fetch_dir_reg[LB+:VEC_W] : vec_add(mvp1, mvd1_reg));
+        (fetch_direct_reg ? fetch_dir_reg[LB+:VEC_W] : mv1);
 
     // ------------------------------------------------------------------------
     // Job output

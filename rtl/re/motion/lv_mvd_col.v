@@ -85,19 +85,41 @@ module lv_mvd_col #(
     // Layout of the co-located buffer
     // ------------------------------------------------------------------------
     wire                   layout_valid;
-    wire [           31:0] motion_offset;
     /* verilator lint_off UNUSEDSIGNAL */
+    wire [           31:0] motion_offset;
     wire [           15:0] unused_tile_pitch;
     wire [           11:0] unused_header_pitch;
     wire [           31:0] unused_offsets      [0:5];
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // The layout starts from the registered geometry a cycle after the
+    // picture start. Its valid output from the last picture is still high in
+    // that cycle, which no read can use, as the base has to settle first.
+    reg [`LV_MBX_W-1:0] width_reg;
+    reg [`LV_MBY_W-1:0] height_reg;
+    reg                 layout_start_reg;
+
+    always @(posedge clk) begin
+        if (pic_start) begin
+            width_reg  <= pic_width_mbs;
+            height_reg <= pic_height_mbs;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            layout_start_reg <= 1'b0;
+        end else begin
+            layout_start_reg <= pic_start;
+        end
+    end
+
     lv_buf_layout u_layout (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .in_valid            (pic_start),
-        .width_mbs           (pic_width_mbs),
-        .height_mbs          (pic_height_mbs),
+        .in_valid            (layout_start_reg),
+        .width_mbs           (width_reg),
+        .height_mbs          (height_reg),
         .out_valid           (layout_valid),
         .tile_pitch          (unused_tile_pitch),
         .header_pitch        (unused_header_pitch),
@@ -109,15 +131,6 @@ module lv_mvd_col #(
         .motion_offset       (motion_offset),
         .total_bytes         (unused_offsets[5])
     );
-
-    reg [`LV_MBX_W-1:0] width_reg;
-    reg [`LV_MBY_W-1:0] height_reg;
-    always @(posedge clk) begin
-        if (pic_start) begin
-            width_reg  <= pic_width_mbs;
-            height_reg <= pic_height_mbs;
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Issue
@@ -140,10 +153,18 @@ module lv_mvd_col #(
     // Beats still to be dropped count too, so the address queue of the reads
     // in flight never overflows.
     wire room = ({2'b00, stored} + {2'b00, pending_reg} + {2'b00, drop_reg} + 4) <= DEPTH;
-    wire issue = active_reg && !arvalid_reg && layout_valid && room && !fence_hold
+    // The record base of the entry is formed over two cycles after a restart
+    // or a new layout, and reads wait for it. Reference bases and the motion
+    // offset are page aligned, so only their page numbers are added.
+    localparam PAGE_W = `LV_ADDR_W - 12;
+    reg  [    PAGE_W-1:0] entry_page_reg;
+    reg  [    PAGE_W-1:0] motion_page_reg;
+    reg  [           1:0] base_age_reg;
+    wire                  base_ready = (base_age_reg == 2'd2);
+
+    wire issue = active_reg && !arvalid_reg && layout_valid && base_ready && room && !fence_hold
         && !abort_request && !restart;
     wire ar_go = m_col_arvalid && m_col_arready;
-    wire [`LV_ADDR_W-1:0] entry_base = ref_base[`LV_ADDR_W*entry_reg+:`LV_ADDR_W];
     wire [`LV_MBADDR_W-1:0] last_addr = pic_width_mbs_total(width_reg, height_reg);
 
     function [`LV_MBADDR_W-1:0] pic_width_mbs_total;
@@ -153,6 +174,25 @@ module lv_mvd_col #(
             pic_width_mbs_total = width * height - 1'b1;
         end
     endfunction
+
+    always @(posedge clk) begin
+        entry_page_reg  <= ref_base[`LV_ADDR_W*entry_reg+12+:PAGE_W];
+        motion_page_reg <= entry_page_reg + {{(PAGE_W - 20) {1'b0}}, motion_offset[31:12]};
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || restart || pic_start || !layout_valid) begin
+            base_age_reg <= 2'd0;
+        end else if (!base_ready) begin
+            base_age_reg <= base_age_reg + 1'b1;
+        end
+    end
+
+    wire [`LV_ADDR_W-1:0] record_addr = {
+        motion_page_reg + {{(PAGE_W - `LV_MBADDR_W + 5) {1'b0}}, addr_reg[`LV_MBADDR_W-1:5]},
+        addr_reg[4:0],
+        7'd0
+    };
 
     wire r_go = m_col_rvalid && m_col_rready;
     wire r_drop_now = (drop_reg != {CNT_W{1'b0}});
@@ -186,8 +226,7 @@ module lv_mvd_col #(
                     active_reg <= 1'b0;
                 end else if (issue) begin
                     arvalid_reg <= 1'b1;
-                    araddr_reg  <= entry_base + {8'd0, motion_offset}
-                        + {{(`LV_ADDR_W - `LV_MBADDR_W - 7) {1'b0}}, addr_reg, 7'd0};
+                    araddr_reg  <= record_addr;
                     addr_reg    <= addr_reg + 1'b1;
                     if (addr_reg == last_addr) begin
                         active_reg <= 1'b0;

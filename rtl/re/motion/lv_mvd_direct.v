@@ -142,10 +142,12 @@ module lv_mvd_direct (
     // ------------------------------------------------------------------------
     reg [CARRY_W-1:0] carry_reg[1:DEPTH-1];
     reg [`LV_POC_W-1:0] poc0_reg;
+    reg [`LV_POC_W-1:0] poc1_reg;
 
     always @(posedge clk) begin
         carry_reg[1] <= {q, col_inter, map_found, tref0, list_long[tref0], issue_zero, issue_vec};
         poc0_reg <= list_poc[tref0];
+        poc1_reg <= dpb_poc[`LV_POC_W*col_entry+:`LV_POC_W];
     end
 
     // ------------------------------------------------------------------------
@@ -160,7 +162,7 @@ module lv_mvd_direct (
         .clk    (clk),
         .cur_poc(cur_poc),
         .poc0   (poc0_reg),
-        .poc1   (dpb_poc[`LV_POC_W*col_entry+:`LV_POC_W]),
+        .poc1   (poc1_reg),
         .td_zero(td_zero),
         .dsf    (dsf)
     );

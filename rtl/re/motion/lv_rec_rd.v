@@ -107,13 +107,42 @@ module lv_rec_rd (
     localparam JOB_W = 3 + 1 + 17 + 9 + 9 + 16 + 1 + 1 + 16 + 3 * WORD_W;
 
     // ------------------------------------------------------------------------
+    // Ring inputs
+    // ------------------------------------------------------------------------
+    // The acknowledged position and the final flag are taken together, one
+    // cycle late, so a final flag never meets an older position. A late
+    // position only holds the prefetch back.
+    reg [`LV_ADDR_W-1:0] ring_base_reg;
+    reg [ `LV_POS_W-1:0] ring_mask_reg;
+    reg [ `LV_POS_W-1:0] ring_ack_pos_reg;
+    reg                  ring_final_reg;
+
+    always @(posedge clk) begin
+        ring_base_reg    <= ring_base;
+        ring_mask_reg    <= ~({`LV_POS_W{1'b1}} << ring_size_log2);
+        ring_ack_pos_reg <= ring_ack_pos;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ring_final_reg <= 1'b0;
+        end else begin
+            ring_final_reg <= ring_final;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Ring prefetch
     // ------------------------------------------------------------------------
+    wire                  ring_beat_valid;
+    wire                  ring_beat_ready;
+    wire [`LV_MEM_DW-1:0] ring_beat_data;
     wire                  beat_valid;
     wire                  beat_ready;
     wire [`LV_MEM_DW-1:0] beat_data;
     wire                  ring_error;
     wire                  ring_stop;
+    wire                  ring_starved;
     wire                  start_go = s_start_valid && s_start_ready;
 
     lv_rec_ring u_ring (
@@ -122,9 +151,9 @@ module lv_rec_rd (
         .start         (start_go),
         .start_pos     (s_start_pos),
         .stop          (ring_stop),
-        .ring_base     (ring_base),
-        .ring_size_log2(ring_size_log2),
-        .ring_ack_pos  (ring_ack_pos),
+        .ring_base     (ring_base_reg),
+        .ring_mask     (ring_mask_reg),
+        .ring_ack_pos  (ring_ack_pos_reg),
         .m_rec_arvalid (m_rec_arvalid),
         .m_rec_arready (m_rec_arready),
         .m_rec_araddr  (m_rec_araddr),
@@ -136,13 +165,30 @@ module lv_rec_rd (
         .m_rec_rdata   (m_rec_rdata),
         .m_rec_rresp   (m_rec_rresp),
         .m_rec_rid     (m_rec_rid),
-        .m_beat_valid  (beat_valid),
-        .m_beat_ready  (beat_ready),
-        .m_beat_data   (beat_data),
+        .m_beat_valid  (ring_beat_valid),
+        .m_beat_ready  (ring_beat_ready),
+        .m_beat_data   (ring_beat_data),
         .axi_idle      (axi_idle),
         .axi_error     (ring_error),
-        .starved       (starved)
+        .starved       (ring_starved)
     );
+
+    // The walk settles its beat take late in the cycle, so the beat buffer
+    // sees it through a register slice.
+    lv_reg_slice #(
+        .WIDTH(`LV_MEM_DW)
+    ) u_beat_slice (
+        .clk    (clk),
+        .rst_n  (rst_n && !start_go),
+        .s_valid(ring_beat_valid),
+        .s_ready(ring_beat_ready),
+        .s_data (ring_beat_data),
+        .m_valid(beat_valid),
+        .m_ready(beat_ready),
+        .m_data (beat_data)
+    );
+
+    assign starved = ring_starved && !beat_valid;
 
     // ------------------------------------------------------------------------
     // Picture state
@@ -440,7 +486,7 @@ module lv_rec_rd (
     // this picture without being consumed.
     // With the ED finished and every acknowledged word taken, no record of
     // the picture can follow, so the walk ends there as well.
-    wire exhausted = ring_final && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
+    wire exhausted = ring_final_reg && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
         && (discard || (ring_error && (mode_reg != MODE_PIC) && (phase_reg == PHASE_HEADER)));
     wire lost_end_seen = (header_phase && ring_error && (head_type == `LV_REC_PIC)
         && (head_len == 9'd46) && (word_ptr_reg == 2'd0) && (head_word[3:0] == 4'd0)
@@ -457,6 +503,23 @@ module lv_rec_rd (
     assign body_go = body_phase && (!body_needs_job || job_ready);
 
     wire [2:0] consumed = header_go ? 3'd1 : (body_go ? body_count : 3'd0);
+
+    // Every step size is added ahead, as the step itself is settled late.
+    wire [`LV_POS_W-1:0] consumed_pos_1 = consumed_pos_reg + 32'd8;
+    wire [`LV_POS_W-1:0] consumed_pos_2 = consumed_pos_reg + 32'd16;
+    wire [`LV_POS_W-1:0] consumed_pos_3 = consumed_pos_reg + 32'd24;
+    wire [`LV_POS_W-1:0] consumed_pos_4 = consumed_pos_reg + 32'd32;
+    reg  [`LV_POS_W-1:0] consumed_pos_next;
+
+    always @(*) begin
+        case (consumed)
+            3'd1:    consumed_pos_next = consumed_pos_1;
+            3'd2:    consumed_pos_next = consumed_pos_2;
+            3'd3:    consumed_pos_next = consumed_pos_3;
+            3'd4:    consumed_pos_next = consumed_pos_4;
+            default: consumed_pos_next = consumed_pos_reg;
+        endcase
+    end
     wire [2:0] word_next = {1'b0, word_ptr_reg} + consumed;
     assign beat_ready = word_next[2];
 
@@ -689,7 +752,6 @@ module lv_rec_rd (
             decoded_count    <= {`LV_MBADDR_W{1'b0}};
             concealed_count  <= {`LV_MBADDR_W{1'b0}};
             error_map        <= {`LV_ERRMAP_W{1'b0}};
-            ref_used         <= {`LV_MAX_DPB{1'b0}};
         end else if (start_go) begin
             tag_reg          <= s_start_tag;
             width_reg        <= s_start_width_mbs;
@@ -710,7 +772,6 @@ module lv_rec_rd (
             decoded_count    <= {`LV_MBADDR_W{1'b0}};
             concealed_count  <= {`LV_MBADDR_W{1'b0}};
             error_map        <= {`LV_ERRMAP_W{1'b0}};
-            ref_used         <= {`LV_MAX_DPB{1'b0}};
         end else begin
             total_reg <= width_reg * height_reg;
             // The pad words after the end of picture are consumed with it, so
@@ -718,7 +779,7 @@ module lv_rec_rd (
             if (header_go && head_eop) begin
                 consumed_pos_reg <= eop_end_pos;
             end else begin
-                consumed_pos_reg <= consumed_pos_reg + {26'd0, consumed, 3'd0};
+                consumed_pos_reg <= consumed_pos_next;
             end
 
             if (lost_end && !discard) begin
@@ -789,7 +850,6 @@ module lv_rec_rd (
                     slice_type_reg  <= rec_header_reg[`LV_SLC_TYPE];
                     nref0_reg       <= rec_header_reg[`LV_SLC_NREF0];
                     nref1_reg       <= rec_header_reg[`LV_SLC_NREF1];
-                    ref_used        <= ref_used | list_mask;
                     err_covered_reg <= err_covered_reg;
                     if (expected_reg != rec_header_reg[`LV_SLC_FIRST_MB]) begin
                         slice_no_reg <= slice_no_reg + 1'b1;
@@ -816,6 +876,31 @@ module lv_rec_rd (
                 error_map[expected_y_reg] <= 1'b1;
             end else if (job_push && (job_type == JOB_MB)) begin
                 decoded_count <= decoded_count + 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Used references
+    // ------------------------------------------------------------------------
+    // The list of a slice joins the used set a cycle after its record, which
+    // is long before the picture can end.
+    reg                   list_take_reg;
+    reg [`LV_MAX_DPB-1:0] list_mask_reg;
+
+    always @(posedge clk) begin
+        list_mask_reg <= list_mask;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n || start_go) begin
+            list_take_reg <= 1'b0;
+            ref_used      <= {`LV_MAX_DPB{1'b0}};
+        end else begin
+            list_take_reg <= body_go && body_final && rec_store_reg
+                && (rec_type_reg == `LV_REC_SLICE) && slice_final_ok;
+            if (list_take_reg) begin
+                ref_used <= ref_used | list_mask_reg;
             end
         end
     end
