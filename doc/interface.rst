@@ -840,6 +840,13 @@ With CTRL_RC_EN set, the RE writes a compressed copy of each picture beside
 the raw planes, and later pictures read their references from it. The format
 is lossless and is given here in full.
 
+CTRL_RC_EN is sampled once per picture, at its admission, and the decision
+is carried with the picture to its RE. The RE writes the compressed copy
+exactly when the output slot was marked compressed at admission, whatever
+CTRL_RC_EN holds when the RE starts. A change of CTRL_RC_EN therefore applies
+to pictures admitted after the write, and pictures already admitted keep a
+slot flag that matches the copies written.
+
 6.1 Row code
 ------------
 

@@ -283,6 +283,10 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - idr_cabac in sync pairs, whose pair of a P picture and the next IDR is eligible for RWS, at R_RWS_THRESH 0 (R_PERF_STALL_RWS must rise), then p_cabac with its pair (2,3) made eligible by dropping picture 2 from picture 3's DPB, so both engines read references (it must rise again, and pictures 3 and 4 need only be written), and idr_cabac in a third context at the largest threshold, 0x1FFFF (it must stay zero). The register keeps 17 bits. The engine of the P picture is released whenever the IDR's engine waits for records or ends, so the pictures must still match ffmpeg.
      - make test-top_rws_thresh
      - Passes: the counter rises for both eligible pairs at threshold 0 and stays zero at 0x1FFFF
+   * - top_rc_toggle
+     - p_cabac, p_cavlc, b_spatial_cabac and slices_cavlc on four contexts, queued at once, while CTRL_RC_EN is cleared and set 120 times at random intervals of 150 to 900 cycles, so pictures are admitted under one value and started under the other. Every picture must match ffmpeg and every status the model. The compressed copy is not compared, as which pictures have one depends on the timing
+     - make test-top_rc_toggle
+     - Passes. With the compressor taking CTRL_RC_EN at the RE start instead of the admission decision, pictures 9, 15, 16 and 19 differ from ffmpeg
    * - top_multi_ctx
      - 32 contexts (16 in the edge build) decoding different streams at once
      - make test-top_multi_ctx

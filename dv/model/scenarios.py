@@ -577,6 +577,30 @@ def col_concealed(bench):
     run_all(bench)
 
 
+def rc_toggle(bench, toggles=120, seed=11):
+    # CTRL_RC_EN changes every few hundred cycles while pictures wait between
+    # admission and engine start. Each picture must still match ffmpeg, and
+    # each reader of a reference must find the copy that its buffer is marked
+    # with. The compressed copy is not compared, as its presence depends on
+    # the timing.
+    for ctx, case in enumerate(("p_cabac", "p_cavlc", "b_spatial_cabac", "slices_cavlc")):
+        prepare(bench.add_job(case, ctx))
+    bench.place()
+    bench.global_setup()
+    for job in bench.jobs:
+        bench.produce(job)
+    ctrl = (1 << D["CTRL_ENABLE"]) | (1 << D["CTRL_L2_EN"])
+    draw = random.Random(seed)
+    for step in range(toggles):
+        rc_bit = (1 << D["CTRL_RC_EN"]) if step % 2 else 0
+        bench.write(D["R_CTRL"], ctrl | rc_bit)
+        bench.commands.append("IDLE %d" % draw.randint(150, 900))
+    bench.write(D["R_CTRL"], ctrl | (1 << D["CTRL_RC_EN"]))
+    for job in bench.jobs:
+        bench.wait(job)
+    bench.counters()
+
+
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
@@ -628,6 +652,7 @@ SCENARIOS = {
     "reset_mid_access": reset_mid_access,
     "random_state": simple("i_cabac"),
     "rc": simple("p_cabac", "slices_cavlc", "b_spatial_cabac", rc=True),
+    "rc_toggle": rc_toggle,
     "sync_modes": sync_modes,
     "multi_ctx": multi_ctx,
     "err_flush": err_flush,

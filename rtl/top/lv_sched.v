@@ -111,6 +111,7 @@ module lv_sched #(
     output wire [           `LV_WD_W-1:0] re_start_wd_limit,
     output wire                           re_start_fence_active,
     output wire [         `LV_SLOT_W-1:0] re_start_conceal_ref,
+    output wire                           re_start_compressed,
     output wire [             NUM_RE-1:0] re_fence_clear,
     input  wire [             NUM_RE-1:0] re_done_valid,
     output wire [             NUM_RE-1:0] re_done_ready,
@@ -573,6 +574,7 @@ module lv_sched #(
     assign re_start_wd_limit     = t_wd_reg[rd_tag_reg*`LV_WD_W+:`LV_WD_W];
     assign re_start_fence_active = rd_fence_reg;
     assign re_start_conceal_ref  = t_conceal_reg[rd_tag_reg*SLOT_W+:SLOT_W];
+    assign re_start_compressed   = t_compressed_reg[rd_tag_reg];
 
     assign l2_inval_valid        = (rd_state_reg == R_INVAL);
     assign l2_inval_base         = {rd_base, 12'd0};

@@ -309,6 +309,7 @@ module lv_vdec_core #(
     wire [           `LV_WD_W-1:0] re_start_wd_limit;
     wire                           re_start_fence_active;
     wire [         `LV_SLOT_W-1:0] re_start_conceal_ref;
+    wire                           re_start_compressed;
     wire [             NUM_RE-1:0] re_fence_clear;
     wire [             NUM_RE-1:0] re_done_valid;
     wire [             NUM_RE-1:0] re_done_ready;
@@ -433,6 +434,7 @@ module lv_vdec_core #(
         .re_start_wd_limit    (re_start_wd_limit),
         .re_start_fence_active(re_start_fence_active),
         .re_start_conceal_ref (re_start_conceal_ref),
+        .re_start_compressed  (re_start_compressed),
         .re_fence_clear       (re_fence_clear),
         .re_done_valid        (re_done_valid),
         .re_done_ready        (re_done_ready),
@@ -644,6 +646,7 @@ module lv_vdec_core #(
                 .s_start_wd_limit    (re_start_wd_limit),
                 .s_start_fence_active(re_start_fence_active),
                 .s_start_conceal_ref (re_start_conceal_ref),
+                .s_start_compressed  (re_start_compressed),
                 .ring_base           (sel_ring_base),
                 .ring_size_log2      (sel_ring_size_log2),
                 .ring_ack_pos        (sel_ring_ack_pos),
@@ -718,7 +721,6 @@ module lv_vdec_core #(
                 .m_wb_bready         (wr_bready[WB]),
                 .m_wb_bresp          (wr_bresp),
                 .m_wb_bid            (wr_bid),
-                .rc_enable           (ctrl_rc_en && (HAS_L2 != 0)),
                 .decomp_error        (re_decomp_error[g]),
                 .m_rc_awvalid        (wr_awvalid[WR]),
                 .m_rc_awready        (wr_awready[WR]),

@@ -35,6 +35,7 @@ module lv_engine #(
     input  wire [     `LV_WD_W-1:0] s_start_wd_limit,
     input  wire                     s_start_fence_active,
     input  wire [`LV_DPB_CNT_W-1:0] s_start_conceal_ref,
+    input  wire                     s_start_compressed,
 
     // Record ring of the picture's entropy decoder
     input  wire [`LV_ADDR_W-1:0] ring_base,
@@ -128,7 +129,6 @@ module lv_engine #(
     input  wire [   `LV_RESP_W-1:0] m_wb_bresp,
     input  wire [`LV_MEM_LID_W-1:0] m_wb_bid,
     // Compressed copy and size headers, bad reference tiles
-    input  wire                     rc_enable,
     input  wire                     decomp_error,
     output wire                     m_rc_awvalid,
     input  wire                     m_rc_awready,
@@ -766,7 +766,7 @@ module lv_engine #(
         .s_start_base      (s_start_out_base),
         .s_start_width_mbs (s_start_width_mbs),
         .s_start_height_mbs(s_start_height_mbs),
-        .s_start_rc        (rc_enable),
+        .s_start_rc        (s_start_compressed),
         .abort_request     (wb_abort),
         .s_tile_valid      (tile_valid),
         .s_tile_ready      (tile_ready),
