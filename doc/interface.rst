@@ -1347,9 +1347,10 @@ first. Each RE's current MB address is that of the MB whose reference reads
 it is issuing. When the two addresses differ by more than R_RWS_THRESH
 (default 2 MBs), every L2 request of the RE with the larger address is
 blocked. The block is lifted at once while the other RE is stalled by
-anything but its own L2 grants: an empty record ring, write backpressure, a
-fence, or the end of its picture. A fence stall cannot arise inside an
-eligible pair, but the rule covers it.
+anything but its own L2 grants: an empty record ring, write backpressure on
+the picture or on its compressed copy, a fence on a reference read or on a
+co-located read of the MV unit, or the end of its picture. A fence stall
+cannot arise inside an eligible pair, but the rule covers it.
 
 8.7 Stall bound
 ---------------

@@ -832,12 +832,17 @@ module lv_engine #(
 
     assign stall_rec   = busy && rec_starved;
     assign stall_fence = busy && fence_wait;
-    assign stall_write = (m_wb_awvalid && !m_wb_awready) || (m_wb_wvalid && !m_wb_wready);
+    // Writes of the compressed copy are taken at the port until the write
+    // back reports its own compressor backpressure.
+    wire   pixel_write_wait = (m_wb_awvalid && !m_wb_awready) || (m_wb_wvalid && !m_wb_wready);
+    wire   copy_write_wait = (m_rc_awvalid && !m_rc_awready) || (m_rc_wvalid && !m_rc_wready);
+
+    assign stall_write = pixel_write_wait || copy_write_wait;
     assign stall_read  = busy && ref_stall_read;
 
     // Any stall but the wait on its own reference reads lifts the partner's
     // RWS block.
-    assign rws_other_stall = !busy || rec_starved || ref_stall_fence || stall_write;
+    assign rws_other_stall = !busy || rec_starved || fence_wait || stall_write;
 
     // ------------------------------------------------------------------------
     // Sequencer
