@@ -152,23 +152,7 @@ module lv_regs #(
         {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
     };
 
-    function [DW-1:0] merge;
-        input [DW-1:0] old_value;
-        input [DW-1:0] new_value;
-        input [DW-1:0] mask;
-        begin
-            merge = (old_value & ~mask) | (new_value & mask);
-        end
-    endfunction
-
-    function [15:0] merge16;
-        input [15:0] old_value;
-        input [15:0] new_value;
-        input [15:0] mask;
-        begin
-            merge16 = (old_value & ~mask) | (new_value & mask);
-        end
-    endfunction
+    `include "lv_strobe.vh"
 
     function [15:0] ring_off;
         input [3:0] idx;

@@ -60,23 +60,7 @@ module lv_regs_ctx #(
 
     wire [DW-1:0] strb_mask = {{8{w_strb[3]}}, {8{w_strb[2]}}, {8{w_strb[1]}}, {8{w_strb[0]}}};
 
-    function [DW-1:0] merge;
-        input [DW-1:0] old_value;
-        input [DW-1:0] new_value;
-        input [DW-1:0] mask;
-        begin
-            merge = (old_value & ~mask) | (new_value & mask);
-        end
-    endfunction
-
-    function [15:0] merge16;
-        input [15:0] old_value;
-        input [15:0] new_value;
-        input [15:0] mask;
-        begin
-            merge16 = (old_value & ~mask) | (new_value & mask);
-        end
-    endfunction
+    `include "lv_strobe.vh"
 
     function is_pow2;
         input [DW-1:0] value;
