@@ -74,15 +74,16 @@ module lv_rec_ring (
     // The burst length is formed a cycle ahead. A burst always waits a cycle
     // for its address handshake, so the next one sees the moved fetch
     // position, and a picture start skips one cycle for the same reason.
-    reg [3:0] burst_beats;
+    reg [3:0] burst_beats_next;
     always @(*) begin
-        burst_beats = block_beats;
-        if (ack_beats < burst_beats) burst_beats = ack_beats;
-        if (credit_beats < burst_beats) burst_beats = credit_beats;
+        burst_beats_next = block_beats;
+        if (ack_beats < burst_beats_next) burst_beats_next = ack_beats;
+        if (credit_beats < burst_beats_next) burst_beats_next = credit_beats;
     end
 
-    reg [3:0] burst_beats_reg;
-    reg       burst_fresh_reg;
+    reg  [3:0] burst_beats_reg;
+    reg        burst_fresh_reg;
+    wire [3:0] burst_beats = burst_beats_reg;
 
     // A burst is formed into registers and held until accepted, so the credit
     // and ack inputs may move while it waits.
@@ -90,11 +91,11 @@ module lv_rec_ring (
     reg  [`LV_ADDR_W-1:0] ar_addr_reg;
     reg  [           2:0] ar_len_reg;
     wire                  form = active_reg && burst_fresh_reg && !ar_valid_reg
-        && (burst_beats_reg != 4'd0);
+        && (burst_beats != 4'd0);
     wire                  issue = ar_valid_reg && m_rec_arready;
 
     always @(posedge clk) begin
-        burst_beats_reg <= burst_beats;
+        burst_beats_reg <= burst_beats_next;
     end
 
     always @(posedge clk) begin
@@ -113,7 +114,7 @@ module lv_rec_ring (
     always @(posedge clk) begin
         if (form) begin
             ar_addr_reg <= ring_base + {8'd0, fetch_pos_reg & ring_mask};
-            ar_len_reg  <= burst_beats_reg[2:0] - 1'b1;
+            ar_len_reg  <= burst_beats[2:0] - 1'b1;
         end
     end
 
@@ -134,8 +135,8 @@ module lv_rec_ring (
                     active_reg <= 1'b0;
                 end
                 if (form) begin
-                    fetch_pos_reg   <= fetch_pos_reg + {23'd0, burst_beats_reg, 5'd0};
-                    reserve_ptr_reg <= reserve_ptr_reg + {3'd0, burst_beats_reg};
+                    fetch_pos_reg   <= fetch_pos_reg + {23'd0, burst_beats, 5'd0};
+                    reserve_ptr_reg <= reserve_ptr_reg + {3'd0, burst_beats};
                 end
             end
             if (form) begin
