@@ -5,6 +5,7 @@ lv_inter_chroma.v
 lv_inter_weight.v
 lv_inter.v
 lv_mvd_pred.v
+lv_mvd_out.v
 lv_mvd_dsf.v
 lv_mvd_tables.v
 lv_mvd_weight.v
