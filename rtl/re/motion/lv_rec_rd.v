@@ -107,53 +107,27 @@ module lv_rec_rd (
     localparam JOB_W = 3 + 1 + 17 + 9 + 9 + 16 + 1 + 1 + 16 + 3 * WORD_W;
 
     // ------------------------------------------------------------------------
-    // Ring inputs
-    // ------------------------------------------------------------------------
-    // The acknowledged position and the final flag are taken together, one
-    // cycle late, so a final flag never meets an older position. A late
-    // position only holds the prefetch back.
-    reg [`LV_ADDR_W-1:0] ring_base_reg;
-    reg [ `LV_POS_W-1:0] ring_mask_reg;
-    reg [ `LV_POS_W-1:0] ring_ack_pos_reg;
-    reg                  ring_final_reg;
-
-    always @(posedge clk) begin
-        ring_base_reg    <= ring_base;
-        ring_mask_reg    <= ~({`LV_POS_W{1'b1}} << ring_size_log2);
-        ring_ack_pos_reg <= ring_ack_pos;
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            ring_final_reg <= 1'b0;
-        end else begin
-            ring_final_reg <= ring_final;
-        end
-    end
-
-    // ------------------------------------------------------------------------
     // Ring prefetch
     // ------------------------------------------------------------------------
-    wire                  ring_beat_valid;
-    wire                  ring_beat_ready;
-    wire [`LV_MEM_DW-1:0] ring_beat_data;
     wire                  beat_valid;
     wire                  beat_ready;
     wire [`LV_MEM_DW-1:0] beat_data;
     wire                  ring_error;
     wire                  ring_stop;
-    wire                  ring_starved;
+    wire                  ring_final_taken;
     wire                  start_go = s_start_valid && s_start_ready;
 
-    lv_rec_ring u_ring (
+    lv_rec_fetch u_fetch (
         .clk           (clk),
         .rst_n         (rst_n),
         .start         (start_go),
         .start_pos     (s_start_pos),
         .stop          (ring_stop),
-        .ring_base     (ring_base_reg),
-        .ring_mask     (ring_mask_reg),
-        .ring_ack_pos  (ring_ack_pos_reg),
+        .ring_base     (ring_base),
+        .ring_size_log2(ring_size_log2),
+        .ring_ack_pos  (ring_ack_pos),
+        .ring_final    (ring_final),
+        .final_taken   (ring_final_taken),
         .m_rec_arvalid (m_rec_arvalid),
         .m_rec_arready (m_rec_arready),
         .m_rec_araddr  (m_rec_araddr),
@@ -165,30 +139,13 @@ module lv_rec_rd (
         .m_rec_rdata   (m_rec_rdata),
         .m_rec_rresp   (m_rec_rresp),
         .m_rec_rid     (m_rec_rid),
-        .m_beat_valid  (ring_beat_valid),
-        .m_beat_ready  (ring_beat_ready),
-        .m_beat_data   (ring_beat_data),
+        .m_beat_valid  (beat_valid),
+        .m_beat_ready  (beat_ready),
+        .m_beat_data   (beat_data),
         .axi_idle      (axi_idle),
         .axi_error     (ring_error),
-        .starved       (ring_starved)
+        .starved       (starved)
     );
-
-    // The walk settles its beat take late in the cycle, so the beat buffer
-    // sees it through a register slice.
-    lv_reg_slice #(
-        .WIDTH(`LV_MEM_DW)
-    ) u_beat_slice (
-        .clk    (clk),
-        .rst_n  (rst_n && !start_go),
-        .s_valid(ring_beat_valid),
-        .s_ready(ring_beat_ready),
-        .s_data (ring_beat_data),
-        .m_valid(beat_valid),
-        .m_ready(beat_ready),
-        .m_data (beat_data)
-    );
-
-    assign starved = ring_starved && !beat_valid;
 
     // ------------------------------------------------------------------------
     // Picture state
@@ -234,7 +191,6 @@ module lv_rec_rd (
     wire [`LV_POS_W-1:0] eop_sum = consumed_pos_reg + 32'd39;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [`LV_POS_W-1:0] eop_end_pos = {eop_sum[31:5], 5'd0};
-    wire [2:0] words_left_in_beat = 3'd4 - {1'b0, word_ptr_reg};
 
     // ------------------------------------------------------------------------
     // Record in progress
@@ -251,104 +207,64 @@ module lv_rec_rd (
     reg [8:0] next_block_reg;
     reg [15:0] nz_reg;
 
-    wire [8:0] body_left = rec_len_reg - rec_index_reg;
-    wire [         2:0] body_take = (body_left < {6'd0, words_left_in_beat}) ?
-        body_left[2:0] : words_left_in_beat;
-    wire body_end = (body_left == {6'd0, body_take});
-
-    // Word k of the body chunk
-    // Offsets past the beat never occur, so the high bits are ignored.
-    /* verilator lint_off UNUSEDSIGNAL */
-    function [WORD_W-1:0] chunk_word;
-        input [`LV_MEM_DW-1:0] data;
-        input [1:0] pointer;
-        input [8:0] offset;
-        reg [2:0] position;
-        begin
-            position   = {1'b0, pointer} + offset[2:0];
-            chunk_word = data[WORD_W*position[1:0]+:WORD_W];
-        end
-    endfunction
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // ------------------------------------------------------------------------
-    // Checks
-    // ------------------------------------------------------------------------
+    // The MB header under test is the new header word in the header phase.
+    wire [WORD_W-1:0] check_header = (phase_reg == PHASE_HEADER) ? head_word : rec_header_reg;
+    wire [2:0] body_count;
+    wire body_end;
+    wire word1_here;
+    wire word2_here;
+    wire word3_here;
+    wire word4_here;
+    wire [WORD_W-1:0] word1_now;
+    wire [WORD_W-1:0] word2_now;
+    wire [WORD_W-1:0] word3_now;
+    wire [WORD_W-1:0] word4_now;
     wire header_ok;
     wire word1_ok;
     wire [8:0] first_block;
     wire is_pcm;
-    wire block_a_ok;
-    wire [8:0] block_a_words;
-    wire [15:0] block_a_nz;
-    wire block_b_ok;
-    wire [8:0] block_b_words;
-    wire [15:0] block_b_nz;
-    wire unused_header_b;
-    wire unused_word1_b;
-    wire [8:0] unused_first_b;
-    wire unused_pcm_b;
+    wire walk_ok;
+    wire [8:0] walk_next;
+    wire walk_split;
+    wire [15:0] walk_nz;
+    reg [WORD_W-1:0] rec_word3_reg;
+    reg [WORD_W-1:0] rec_word4_reg;
 
-    wire [8:0] block_a_offset = next_block_reg - rec_index_reg;
-    wire block_a_here = (next_block_reg >= rec_index_reg) && (block_a_offset < {6'd0, body_take});
-    wire [8:0] block_b_index = next_block_reg + block_a_words;
-    wire [8:0] block_b_offset = block_b_index - rec_index_reg;
-    wire block_b_here = block_a_here && (block_b_offset < {6'd0, body_take});
-    wire [8:0] word1_offset = 9'd1 - rec_index_reg;
-    wire word1_here = (rec_index_reg <= 9'd1) && (word1_offset < {6'd0, body_take});
-    wire [8:0] word2_offset = 9'd2 - rec_index_reg;
-    wire word2_here = (rec_index_reg <= 9'd2) && (word2_offset < {6'd0, body_take});
-    wire [WORD_W-1:0] word1_now = word1_here ? chunk_word(
-        beat_data, word_ptr_reg, word1_offset
-    ) : rec_word1_reg;
-
-    // The MB header under test is the new header word in the header phase.
-    wire [WORD_W-1:0] check_header = (phase_reg == PHASE_HEADER) ? head_word : rec_header_reg;
-
-    lv_rec_check u_check_a (
-        .header     (check_header),
-        .slice_type (slice_type_reg),
-        .nref0      (nref0_reg),
-        .nref1      (nref1_reg),
-        .word1      (word1_now),
-        .header_ok  (header_ok),
-        .word1_ok   (word1_ok),
-        .first_block(first_block),
-        .is_pcm     (is_pcm),
-        .block      (chunk_word(beat_data, word_ptr_reg, block_a_offset)),
-        .block_ok   (block_a_ok),
-        .block_words(block_a_words),
-        .block_nz   (block_a_nz)
+    lv_rec_walk u_walk (
+        .beat_data     (beat_data),
+        .word_ptr_reg  (word_ptr_reg),
+        .rec_type_reg  (rec_type_reg),
+        .rec_store_reg (rec_store_reg),
+        .rec_len_reg   (rec_len_reg),
+        .rec_index_reg (rec_index_reg),
+        .next_block_reg(next_block_reg),
+        .rec_word1_reg (rec_word1_reg),
+        .rec_word2_reg (rec_word2_reg),
+        .rec_word3_reg (rec_word3_reg),
+        .rec_word4_reg (rec_word4_reg),
+        .check_header  (check_header),
+        .slice_type    (slice_type_reg),
+        .nref0         (nref0_reg),
+        .nref1         (nref1_reg),
+        .body_count    (body_count),
+        .body_end      (body_end),
+        .word1_here    (word1_here),
+        .word2_here    (word2_here),
+        .word3_here    (word3_here),
+        .word4_here    (word4_here),
+        .word1_now     (word1_now),
+        .word2_now     (word2_now),
+        .word3_now     (word3_now),
+        .word4_now     (word4_now),
+        .header_ok     (header_ok),
+        .word1_ok      (word1_ok),
+        .first_block   (first_block),
+        .is_pcm        (is_pcm),
+        .walk_ok       (walk_ok),
+        .walk_next     (walk_next),
+        .walk_split    (walk_split),
+        .walk_nz       (walk_nz)
     );
-
-    lv_rec_check u_check_b (
-        .header     (check_header),
-        .slice_type (slice_type_reg),
-        .nref0      (nref0_reg),
-        .nref1      (nref1_reg),
-        .word1      (word1_now),
-        .header_ok  (unused_header_b),
-        .word1_ok   (unused_word1_b),
-        .first_block(unused_first_b),
-        .is_pcm     (unused_pcm_b),
-        .block      (chunk_word(beat_data, word_ptr_reg, block_b_offset)),
-        .block_ok   (block_b_ok),
-        .block_words(block_b_words),
-        .block_nz   (block_b_nz)
-    );
-
-    // A block header in the chunk beyond the two checked ones holds the chunk
-    // back by ending it early, so every header is checked.
-    wire [8:0] block_c_index = block_b_index + block_b_words;
-    wire block_c_here = block_b_here && (block_c_index - rec_index_reg < {6'd0, body_take});
-
-    wire mb_body = (rec_type_reg == `LV_REC_MB) && rec_store_reg && !is_pcm;
-    wire walk_ok = !mb_body || ((!block_a_here || block_a_ok) && (!block_b_here || block_b_ok));
-    wire [  8:0] walk_next = !mb_body ? next_block_reg :
-        (block_b_here ? block_c_index : (block_a_here ? block_b_index : next_block_reg));
-    wire walk_split = mb_body && block_c_here;
-    wire [15:0] walk_nz = !mb_body ? 16'd0 :
-        ((block_a_here ? block_a_nz : 16'd0) | (block_b_here ? block_b_nz : 16'd0));
 
     // ------------------------------------------------------------------------
     // Slice and picture record checks
@@ -358,19 +274,9 @@ module lv_rec_rd (
     // List entries 0 to NREF name used entries below D_NUM_DPB, list 0 in
     // P and B slices and list 1 in B slices. The list words may arrive in
     // the last chunk of the record.
-    wire [8:0] word3_offset = 9'd3 - rec_index_reg;
-    wire word3_here = (rec_index_reg <= 9'd3) && (word3_offset < {6'd0, body_take});
-    wire [8:0] word4_offset = 9'd4 - rec_index_reg;
-    wire word4_here = (rec_index_reg <= 9'd4) && (word4_offset < {6'd0, body_take});
-    reg [WORD_W-1:0] rec_word3_reg;
-    reg [WORD_W-1:0] rec_word4_reg;
-    wire [127:0] list0 = {
-        word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg, word1_now
-    };
-    wire [127:0] list1 = {
-        word4_here ? chunk_word(beat_data, word_ptr_reg, word4_offset) : rec_word4_reg,
-        word3_here ? chunk_word(beat_data, word_ptr_reg, word3_offset) : rec_word3_reg
-    };
+    wire [127:0] list0 = {word2_now, word1_now};
+    wire [127:0] list1 = {word4_now, word3_now};
+
     // ------------------------------------------------------------------------
     // Record buffer: two halves of 256 words in four word banks
     // ------------------------------------------------------------------------
@@ -381,7 +287,6 @@ module lv_rec_rd (
     wire release_half;
 
     wire body_go;
-    wire [2:0] body_count = walk_split ? (block_c_index[2:0] - rec_index_reg[2:0]) : body_take;
     wire [3:0] bank_rd_en;
     wire [4*ROW_W-1:0] bank_rd_row;
     wire [4*WORD_W-1:0] bank_rd_data;
@@ -486,7 +391,7 @@ module lv_rec_rd (
     // this picture without being consumed.
     // With the ED finished and every acknowledged word taken, no record of
     // the picture can follow, so the walk ends there as well.
-    wire exhausted = ring_final_reg && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
+    wire exhausted = ring_final_taken && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
         && (discard || (ring_error && (mode_reg != MODE_PIC) && (phase_reg == PHASE_HEADER)));
     wire lost_end_seen = (header_phase && ring_error && (head_type == `LV_REC_PIC)
         && (head_len == 9'd46) && (word_ptr_reg == 2'd0) && (head_word[3:0] == 4'd0)
@@ -509,7 +414,7 @@ module lv_rec_rd (
     wire [`LV_POS_W-1:0] consumed_pos_2 = consumed_pos_reg + 32'd16;
     wire [`LV_POS_W-1:0] consumed_pos_3 = consumed_pos_reg + 32'd24;
     wire [`LV_POS_W-1:0] consumed_pos_4 = consumed_pos_reg + 32'd32;
-    reg  [`LV_POS_W-1:0] consumed_pos_next;
+    reg [`LV_POS_W-1:0] consumed_pos_next;
 
     always @(*) begin
         case (consumed)
@@ -571,8 +476,8 @@ module lv_rec_rd (
             concealed_last,
             (nz_reg | walk_nz),
             rec_header_reg,
-            word1_here ? word1_now : rec_word1_reg,
-            word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg
+            word1_now,
+            word2_now
         };
     end
 
@@ -827,13 +732,13 @@ module lv_rec_rd (
                     word1_ok_reg  <= word1_ok;
                 end
                 if (word2_here) begin
-                    rec_word2_reg <= chunk_word(beat_data, word_ptr_reg, word2_offset);
+                    rec_word2_reg <= word2_now;
                 end
                 if (word3_here) begin
-                    rec_word3_reg <= chunk_word(beat_data, word_ptr_reg, word3_offset);
+                    rec_word3_reg <= word3_now;
                 end
                 if (word4_here) begin
-                    rec_word4_reg <= chunk_word(beat_data, word_ptr_reg, word4_offset);
+                    rec_word4_reg <= word4_now;
                 end
                 if (!walk_ok) begin
                     rec_ok_reg <= 1'b0;
