@@ -432,40 +432,29 @@ module lv_sched_admit #(
     end
 
     // ------------------------------------------------------------------------
-    // Buffer size in 4 KB pages and the address range checks
+    // Buffer size in 4 KB pages, range ends and watchdog budget
     // ------------------------------------------------------------------------
-    // With a = H*ceil(W/4), b = H*ceil(W/32) and c = W*H the seven sections
-    // take 2*ceil(a/4) + 2*ceil(a/8) + ceil(b/8) + ceil(b/16) + ceil(c/32).
-    reg [17:0] size_a_reg;
-    reg [14:0] size_b_reg;
-    reg [17:0] size_c_reg;
-    reg [PAGES_W-1:0] pages_reg;
-    reg [ADDR_W:0] out_end_reg;
-    reg [ADDR_W:0] bs_end_reg;
-
-
-    wire [9:0] w_round4 = {1'b0, f_width[8:0]} + 10'd3;
-    wire [9:0] w_round32 = {1'b0, f_width[8:0]} + 10'd31;
-    wire [7:0] w_quads = w_round4[9:2];
-    wire [4:0] w_rows32 = w_round32[9:5];
-    wire [18:0] a_pages4 = ({1'b0, size_a_reg} + 19'd3) >> 2;
-    wire [18:0] a_pages8 = ({1'b0, size_a_reg} + 19'd7) >> 3;
-    wire [18:0] b_pages8 = ({4'd0, size_b_reg} + 19'd7) >> 3;
-    wire [18:0] b_pages16 = ({4'd0, size_b_reg} + 19'd15) >> 4;
-    wire [18:0] c_pages32 = ({1'b0, size_c_reg} + 19'd31) >> 5;
-    wire [19:0] pages_sum = {a_pages4, 1'b0} + {a_pages8, 1'b0} + {1'b0, b_pages8} +
-        {1'b0, b_pages16} + {1'b0, c_pages32};
+    wire [PAGES_W-1:0] buffer_pages;
+    wire [ADDR_W:0] out_end;
+    wire [ADDR_W:0] bs_end;
+    wire [31:0] wd_budget;
     wire [BASE_W-1:0] out_base = {d_out_hi_reg[ADDR_W-33:0], d_out_lo_reg[31:12]};
 
-    always @(posedge clk) begin
-        size_a_reg <= f_height[8:0] * w_quads;
-        size_b_reg <= f_height[8:0] * w_rows32;
-        size_c_reg <= f_width[8:0] * f_height[8:0];
-        pages_reg <= pages_sum[PAGES_W-1:0];
-        out_end_reg <= {1'b0, d_out_hi_reg[7:0], d_out_lo_reg} +
-            {{(ADDR_W + 1 - PAGES_W - 12) {1'b0}}, pages_reg, 12'd0};
-        bs_end_reg <= {1'b0, d_bs_hi_reg[7:0], d_bs_lo_reg} + {9'd0, d_bs_len_reg};
-    end
+    lv_sched_size #(
+        .PAGES_W(PAGES_W)
+    ) u_size (
+        .clk        (clk),
+        .width      (f_width[8:0]),
+        .height     (f_height[8:0]),
+        .out_addr   ({d_out_hi_reg[ADDR_W-33:0], d_out_lo_reg}),
+        .bs_addr    ({d_bs_hi_reg[ADDR_W-33:0], d_bs_lo_reg}),
+        .bs_len     (d_bs_len_reg),
+        .wd_limit   (wd_limit),
+        .pages_reg  (buffer_pages),
+        .out_end_reg(out_end),
+        .bs_end_reg (bs_end),
+        .budget_reg (wd_budget)
+    );
 
     // ------------------------------------------------------------------------
     // Buffer table
@@ -491,7 +480,7 @@ module lv_sched_admit #(
     wire [BT_AW-1:0] bt_wr_addr = bt_admit_write ? {ci, out_slot} :
         {bt_done_ctx[CI_W-1:0], bt_done_slot};
     wire [BT_W-1:0] bt_wr_data = bt_admit_write ?
-        {pages_reg, out_base, out_compressed, 1'b0, 1'b1, tag_reg} :
+        {buffer_pages, out_base, out_compressed, 1'b0, 1'b1, tag_reg} :
         {bt_done_pages, bt_done_base[ADDR_W-1:12], bt_done_compressed, bt_done_error, 1'b0,
          bt_done_tag};
 
@@ -526,7 +515,7 @@ module lv_sched_admit #(
     wire bt_error = bt_rd_data[TAG_W+1];
     wire bt_pending = bt_rd_data[TAG_W];
     wire [TAG_W-1:0] bt_writer = bt_rd_data[TAG_W-1:0];
-    wire scan_good = scan_slot_valid && (bt_pages == pages_reg);
+    wire scan_good = scan_slot_valid && (bt_pages == buffer_pages);
     wire scan_ref = scan_present && scan_good && (scan_slot != out_slot);
 
     assign ref_wr_en   = scan_valid_reg && !scan_step_reg[4];
@@ -557,34 +546,6 @@ module lv_sched_admit #(
                 end
             end
         end
-    end
-
-    // ------------------------------------------------------------------------
-    // Watchdog budget: limit times MBs, saturated
-    // ------------------------------------------------------------------------
-    // The product is taken in nibble slices and summed over three cycles.
-    // It is ready six cycles after the fields, long before the decision.
-    reg  [ 31:0] wd_limit_reg;
-    reg  [175:0] nibble_part_reg;
-    reg  [103:0] byte_part_reg;
-    reg  [ 34:0] part_low_reg;
-    reg  [ 34:0] part_high_reg;
-    reg  [ 31:0] budget_reg;
-    wire [ 50:0] budget_sum = {16'd0, part_low_reg} + {part_high_reg, 16'd0};
-    integer      nibble;
-
-    always @(posedge clk) begin
-        wd_limit_reg <= wd_limit;
-        for (nibble = 0; nibble < 8; nibble = nibble + 1) begin
-            nibble_part_reg[nibble*22+:22] <= wd_limit_reg[nibble*4+:4] * size_c_reg;
-        end
-        for (nibble = 0; nibble < 4; nibble = nibble + 1) begin
-            byte_part_reg[nibble*26+:26] <= {4'd0, nibble_part_reg[nibble*44+:22]} +
-                {nibble_part_reg[nibble*44+22+:22], 4'd0};
-        end
-        part_low_reg  <= {9'd0, byte_part_reg[0+:26]} + {1'b0, byte_part_reg[26+:26], 8'd0};
-        part_high_reg <= {9'd0, byte_part_reg[52+:26]} + {1'b0, byte_part_reg[78+:26], 8'd0};
-        budget_reg    <= (budget_sum[50:32] != 19'd0) ? 32'hFFFF_FFFF : budget_sum[31:0];
     end
 
     // ------------------------------------------------------------------------
@@ -651,12 +612,12 @@ module lv_sched_admit #(
     assign pic_out_base     = {out_base, 12'd0};
     assign pic_width        = f_width[8:0];
     assign pic_height       = f_height[8:0];
-    assign pic_wd_budget    = budget_reg;
+    assign pic_wd_budget    = wd_budget;
     assign pic_conceal      = f_conceal;
     assign pic_sync         = sync_ctx;
     assign pic_pair_first   = first_sync;
     assign pic_compressed   = out_compressed;
-    assign pic_pages        = pages_reg;
+    assign pic_pages        = buffer_pages;
     assign pic_ref_error    = ref_error_reg;
     assign pic_depends      = depends_reg;
 
@@ -688,13 +649,12 @@ module lv_sched_admit #(
             position_reg <= index_reg & (sel_size - 1'b1);
         end
         if (fetching && !addr_ready_reg) begin
-            desc_addr_reg <= desc_base_reg +
-                {{(ADDR_W - IW - 10) {1'b0}}, position_reg, 10'd0};
+            desc_addr_reg <= desc_base_reg + {{(ADDR_W - IW - 10) {1'b0}}, position_reg, 10'd0};
         end
         if (state_reg == A_SIZE) begin
-            chk_out_align_reg <= (d_out_lo_reg[11:0] != 12'd0) || out_end_reg[ADDR_W] ||
+            chk_out_align_reg <= (d_out_lo_reg[11:0] != 12'd0) || out_end[ADDR_W] ||
                 (d_out_hi_reg[31:ADDR_W-32] != 0);
-            chk_bitstream_reg <= (d_bs_len_reg == 32'd0) || bs_end_reg[ADDR_W] ||
+            chk_bitstream_reg <= (d_bs_len_reg == 32'd0) || bs_end[ADDR_W] ||
                 (d_bs_hi_reg[31:ADDR_W-32] != 0);
         end
     end
@@ -828,7 +788,6 @@ module lv_sched_admit #(
 
     wire unused_admit = &{1'b0, m_desc_rlast, m_desc_rid, position_reg[IW-1], bt_done_base[11:0],
         bt_done_ctx, d_flags_reg, d_sps_reg, d_pps_reg, d_qpofs_reg, d_conceal_reg, d_out_lo_reg,
-        d_bs_lo_reg, d_geometry_reg, f_width[15:9], f_height[15:9], pages_sum[19:PAGES_W], w_round4[1:0],
-        w_round32[4:0]};
+        d_bs_lo_reg, d_geometry_reg, f_width[15:9], f_height[15:9]};
 
 endmodule

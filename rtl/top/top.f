@@ -2,6 +2,7 @@
 lv_regs_perf.v
 lv_regs_ctx.v
 lv_regs.v
+lv_sched_size.v
 lv_sched_admit.v
 lv_sched_status.v
 lv_sched.v
