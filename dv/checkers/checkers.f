@@ -9,3 +9,4 @@ lv_top_chk.sv
 lv_formal_motion_chk.sv
 lv_formal_pixel_chk.sv
 lv_formal_top_chk.sv
+lv_mvd_pw_chk.sv
