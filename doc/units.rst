@@ -274,6 +274,9 @@ the table below, and is taken only with the valid of the bin's copy.
    s_start_wd_limit        in    32   Watchdog budget in counted cycles
    s_start_fence_active    in    1    Fence-active flag
    s_start_conceal_ref     in    5    Concealment DPB entry or DC_NONE
+   s_start_compressed      in    1    Write the compressed copy of this
+                                        picture, as its slot was marked at
+                                        admission (full build)
    ring_base               in    40   Base of the selected ring
    ring_size_log2          in    5    Size of the selected ring
    ring_ack_pos            in    32   Acknowledged position of the selected ring
@@ -305,8 +308,6 @@ the table below, and is taken only with the valid of the bin's copy.
    m_wb_*                  --    --   Write port: pixels and motion
    m_rc_*                  --    --   Write port: compressed copy and size
                                         headers (full build)
-   rc_enable               in    1    Write the compressed copy of the
-                                        pictures started while it is high
    decomp_error            in    1    Pulse: the decompressor returned a
                                         gray tile (ERRF_DECOMP)
    ======================= ===== ==== ==========================================
@@ -503,17 +504,19 @@ with their partitions. A B_Skip or B_Direct_16x16 MB, and a direct sub-MB of
 B_8x8, take the spatial or temporal direct motion of section 3.11.
 
 The MV unit (``lv_mvd``) keeps the MB sequence, the vector differences and
-the compute stage, and is built from ``lv_mvd_tables`` (picture and slice
+the walk control, and is built from ``lv_mvd_tables`` (picture and slice
 tables from the MVS_DPB and MVS_SLICE groups), ``lv_mvd_nbr`` (line buffer,
 left column and neighbours A to D), ``lv_mvd_part`` (partition geometry,
-lists and reference indices), ``lv_mvd_pred`` (one predictor per list),
-``lv_mvd_col`` (co-located prefetch and collection), ``lv_mvd_direct`` and
-``lv_mvd_dsf`` (direct motion and DistScaleFactor), ``lv_mvd_weight``
-(partition weights) and ``lv_mvd_emit`` (motion information and records).
-The record reader (``lv_rec_rd``) keeps the sequencer and is built from
-``lv_rec_ring`` (ring prefetch), ``lv_rec_check`` (MB and block checks),
-``lv_rec_hdr`` (picture, slice and list checks), ``lv_rec_buf`` (record
-buffer) and ``lv_rec_emit`` (output streams).
+lists and reference indices), ``lv_mvd_out`` (partition datapath, section
+3.15), ``lv_mvd_col`` (co-located prefetch and collection), ``lv_mvd_direct``
+and ``lv_mvd_dsf`` (direct motion and DistScaleFactor) and ``lv_mvd_emit``
+(motion information and records). ``lv_mvd_out`` holds ``lv_mvd_pred`` (one
+predictor per list) and ``lv_mvd_weight`` (partition weights). The record
+reader (``lv_rec_rd``) keeps the sequencer and is built from ``lv_rec_fetch``
+(ring inputs, prefetch by ``lv_rec_ring`` and the beat slice, section 3.16),
+``lv_rec_walk`` (body chunk and block walk with two ``lv_rec_check``, section
+3.17), ``lv_rec_hdr`` (picture, slice and list checks), ``lv_rec_buf``
+(record buffer) and ``lv_rec_emit`` (output streams).
 
 The MV unit sends the reference fetch one transfer per partition or
 sub-partition, and one 16x16 transfer with a zero vector for an MB concealed
@@ -814,6 +817,125 @@ last-beat flag of its tile or record, the data and the MB address. Every
 acknowledged or dropped burst reports its kind, tile row and number of units
 to ``lv_wb_progress`` in one cycle.
 
+3.15 Partition datapath (lv_mvd_out)
+------------------------------------
+
+``lv_mvd_out`` takes one partition in the fetch step and computes it in the
+next, while the following partition is fetched. A computed partition is
+forwarded into the neighbours being fetched when it covers one of them. In the
+compute step both predictors pick their median or directional candidate, and
+the vector difference is added to every candidate while the pick settles. The
+step writes the covered blocks of the current MB and pushes one job and, four
+cycles later, one weight entry. The walk control of ``lv_mvd`` starts a
+compute step only when the job FIFO has room and the weight FIFO has room for
+every entry in the weight pipe. Its ports are given in the table below.
+
+.. table:: Partition datapath ports
+
+   ======================= ===== ==== ==========================================
+   Port                    Dir   Bits Meaning
+   ======================= ===== ==== ==========================================
+   mb_start                in    1    Clear the blocks of the current MB
+   is_p, is_skip, is_copy  in    1    MB kind (P, P_Skip, concealed by copy)
+   conceal_ref             in    5    Concealment DPB entry
+   mb_x, mb_y              in    9    MB position, for the jobs
+   fetch_go                in    1    Take the partition and its neighbours
+   compute_go              in    1    Compute the fetched partition
+   scomp                   in    1    Spatial direct predictor step
+   fetch_a .. fetch_d      in    77   Neighbours A to D: available, then a block
+   part_*                  in    --   Geometry, lists, references, direct flag,
+                                        shape and last flag of the partition
+   mvd0_next, mvd1_next    in    32   Vector differences of the partition, zero
+                                        for a list it does not use
+   dir_block               in    76   Direct motion of the partition's block
+   list0, list1            in    128  Reference lists of the slice
+   wmode .. cur_poc        in    --   Weight tables and POCs for the weights
+   cur_flat                out   1216 Blocks of the current MB in raster order
+   decoded_reg             out   16   Blocks written in this MB
+   fetch_last_reg          out   1    The fetched partition is the MB's last
+   sref0_reg .. smv1_reg   out   --   Spatial direct references and predictors
+   job_in_ready            out   1    The job FIFO takes a job
+   pw_count, pw_pending    out   4, 3 Weight FIFO fill and entries in the pipe
+   m_job_*                 --    --   Partition motion (section 3.8)
+   m_pw_*                  --    --   Partition weights (section 3.3)
+   ======================= ===== ==== ==========================================
+
+3.16 Record ring front end (lv_rec_fetch)
+-----------------------------------------
+
+``lv_rec_fetch`` registers the ring inputs at the unit boundary, so the ring
+that the engine selects is seen a cycle after its start. The acknowledged
+position and the final flag are registered together, so a final flag is never
+seen with an older position. The prefetch forms each burst length a cycle
+ahead and skips one cycle after a picture start for it. Beats leave through a
+register slice, which is cleared at a picture start. Its ports are given in
+the table below.
+
+.. table:: Record ring front end ports
+
+   ======================= ===== ==== ==========================================
+   Port                    Dir   Bits Meaning
+   ======================= ===== ==== ==========================================
+   start                   in    1    Picture start
+   start_pos               in    32   Ring position of the PIC record
+   stop                    in    1    The picture's last record is consumed
+   ring_base               in    40   Base of the selected ring
+   ring_size_log2          in    5    Size of the selected ring
+   ring_ack_pos            in    32   Acknowledged position of the ring
+   ring_final              in    1    The ring's ED is idle or finished
+   final_taken             out   1    ring_final, a cycle late with the position
+   m_rec_*                 --    --   Read port: records
+   m_beat_valid            out   1    Beat valid, in ring order
+   m_beat_ready            in    1    Beat consumed
+   m_beat_data             out   256  Beat
+   axi_idle                out   1    No read outstanding
+   axi_error               out   1    A read of this picture had an error
+   starved                 out   1    No acknowledged beat is left to fetch,
+                                        buffered or in the slice
+   ======================= ===== ==== ==========================================
+
+3.17 Record body walk (lv_rec_walk)
+-----------------------------------
+
+``lv_rec_walk`` is combinational. From the word pointer in the current beat
+and the record in progress it forms the chunk of body words that the cycle can
+take, picks record words 1 to 4 where the chunk holds them and checks the MB
+header and at most two block headers of the chunk. A third block header in
+the chunk ends the chunk before it, so every block header is checked. Its
+ports are given in the table below.
+
+.. table:: Record body walk ports
+
+   ======================= ===== ==== ==========================================
+   Port                    Dir   Bits Meaning
+   ======================= ===== ==== ==========================================
+   beat_data               in    256  Current beat
+   word_ptr_reg            in    2    First word of the beat not yet taken
+   rec_type_reg            in    4    Type of the record in progress
+   rec_store_reg           in    1    The record is stored
+   rec_len_reg             in    9    Length of the record in words
+   rec_index_reg           in    9    Next word of the record
+   next_block_reg          in    9    Word of the next block header
+   rec_word1_reg ..        in    64   Record words 1 to 4 taken so far
+   rec_word4_reg
+   check_header            in    64   MB header under test
+   slice_type, nref0,      in    2, 5 Slice of the MB
+   nref1
+   body_count              out   3    Words taken by the chunk
+   body_end                out   1    The chunk ends the record
+   word1_here ..           out   1    The chunk holds record word 1 to 4
+   word4_here
+   word1_now .. word4_now  out   64   Record words 1 to 4, from the chunk or
+                                        the register
+   header_ok, word1_ok     out   1    MB header and word 1 checks
+   first_block             out   9    Word of the MB's first block header
+   is_pcm                  out   1    The MB is I_PCM
+   walk_ok                 out   1    The block headers of the chunk are valid
+   walk_next               out   9    Word of the next block header
+   walk_split              out   1    The chunk is ended at a third header
+   walk_nz                 out   16   Blocks with coefficients in the chunk
+   ======================= ===== ==== ==========================================
+
 4 Reference memory path
 =======================
 
@@ -886,8 +1008,9 @@ below, with ``NP`` the number of engines.
    ======================= ===== ======== =========================================
 
 ``rws_other_stall`` is high while the engine has no picture, waits for
-records, waits on a fence or is held by write backpressure. The engine counts
-no watchdog cycle while ``rws_block`` is high.
+records, waits on a fence of a reference read or of a co-located read, or is
+held by write backpressure on the picture or on its compressed copy. The
+engine counts no watchdog cycle while ``rws_block`` is high.
 
 4.3 Organization
 ----------------
@@ -1368,3 +1491,33 @@ below.
    idct8_zero     in    1    All residuals are zero
    m_res_*        --    --   Residual stream (section 3.7)
    ============== ===== ==== ===================================================
+
+7 Admission size unit (lv_sched_size)
+=====================================
+
+The admission unit of the scheduler (``lv_sched_admit``) takes the buffer
+size in pages, the ends of the output buffer and the bitstream, and the
+watchdog budget from ``lv_sched_size``. The unit registers every result and
+needs no handshake, because the descriptor fields are held from the field
+cycle to the decision. The page count and the range ends are ready within
+the four cycles of the size state, and the budget six cycles after the
+fields, while the decision comes more than 20 cycles after them. The budget is
+R_WD_LIMIT times the MBs of the picture, saturated to 32 bits. It is built
+from nibble slices of R_WD_LIMIT, summed over three cycles. The ports are
+given in the table below.
+
+.. table:: Admission size unit ports
+
+   ======================= ===== ==== ==========================================
+   Port                    Dir   Bits Meaning
+   ======================= ===== ==== ==========================================
+   width, height           in    9    Picture size in MBs
+   out_addr                in    40   Output buffer base
+   bs_addr                 in    40   Bitstream start
+   bs_len                  in    32   Bitstream length in bytes
+   wd_limit                in    32   R_WD_LIMIT
+   pages_reg               out   16   Buffer size in 4,096-byte pages
+   out_end_reg             out   41   End of the output buffer, carry in bit 40
+   bs_end_reg              out   41   End of the bitstream, carry in bit 40
+   budget_reg              out   32   Watchdog budget in counted cycles
+   ======================= ===== ==== ==========================================
