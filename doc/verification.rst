@@ -33,6 +33,12 @@ Bound checkers carry concurrent assertions on every handshake, on the memory
 port rules (256-byte blocks, ID ranges), on the AXI protocol at the top, on
 ring flow control and on progress. They are bound in every unit test and,
 through the top-level file list, in every top-level test.
+The weight FIFO of the MV unit has a checker of its own, ``lv_mvd_pw_chk``.
+It checks that no push is refused, that the FIFO and the weight pipe stay
+within the FIFO depth, that every computed partition pushes exactly one
+weight entry four cycles later and that the output holds while it waits. On
+a copy whose weight pipe was one cycle short, top_b_weightb failed on the
+push checks.
 
 A test passes when the simulator exits 0 and its log reports
 ``TEST PASSED checks=N`` with N above zero. A new test that fails stays in the
