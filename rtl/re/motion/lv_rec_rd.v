@@ -114,10 +114,9 @@ module lv_rec_rd (
     wire [`LV_MEM_DW-1:0] beat_data;
     wire                  ring_error;
     wire                  ring_stop;
-    wire                  ring_final_taken;
     wire                  start_go = s_start_valid && s_start_ready;
 
-    lv_rec_fetch u_fetch (
+    lv_rec_ring u_ring (
         .clk           (clk),
         .rst_n         (rst_n),
         .start         (start_go),
@@ -126,8 +125,6 @@ module lv_rec_rd (
         .ring_base     (ring_base),
         .ring_size_log2(ring_size_log2),
         .ring_ack_pos  (ring_ack_pos),
-        .ring_final    (ring_final),
-        .final_taken   (ring_final_taken),
         .m_rec_arvalid (m_rec_arvalid),
         .m_rec_arready (m_rec_arready),
         .m_rec_araddr  (m_rec_araddr),
@@ -191,6 +188,7 @@ module lv_rec_rd (
     wire [`LV_POS_W-1:0] eop_sum = consumed_pos_reg + 32'd39;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [`LV_POS_W-1:0] eop_end_pos = {eop_sum[31:5], 5'd0};
+    wire [2:0] words_left_in_beat = 3'd4 - {1'b0, word_ptr_reg};
 
     // ------------------------------------------------------------------------
     // Record in progress
@@ -207,64 +205,104 @@ module lv_rec_rd (
     reg [8:0] next_block_reg;
     reg [15:0] nz_reg;
 
-    // The MB header under test is the new header word in the header phase.
-    wire [WORD_W-1:0] check_header = (phase_reg == PHASE_HEADER) ? head_word : rec_header_reg;
-    wire [2:0] body_count;
-    wire body_end;
-    wire word1_here;
-    wire word2_here;
-    wire word3_here;
-    wire word4_here;
-    wire [WORD_W-1:0] word1_now;
-    wire [WORD_W-1:0] word2_now;
-    wire [WORD_W-1:0] word3_now;
-    wire [WORD_W-1:0] word4_now;
+    wire [8:0] body_left = rec_len_reg - rec_index_reg;
+    wire [         2:0] body_take = (body_left < {6'd0, words_left_in_beat}) ?
+        body_left[2:0] : words_left_in_beat;
+    wire body_end = (body_left == {6'd0, body_take});
+
+    // Word k of the body chunk
+    // Offsets past the beat never occur, so the high bits are ignored.
+    /* verilator lint_off UNUSEDSIGNAL */
+    function [WORD_W-1:0] chunk_word;
+        input [`LV_MEM_DW-1:0] data;
+        input [1:0] pointer;
+        input [8:0] offset;
+        reg [2:0] position;
+        begin
+            position   = {1'b0, pointer} + offset[2:0];
+            chunk_word = data[WORD_W*position[1:0]+:WORD_W];
+        end
+    endfunction
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ------------------------------------------------------------------------
+    // Checks
+    // ------------------------------------------------------------------------
     wire header_ok;
     wire word1_ok;
     wire [8:0] first_block;
     wire is_pcm;
-    wire walk_ok;
-    wire [8:0] walk_next;
-    wire walk_split;
-    wire [15:0] walk_nz;
-    reg [WORD_W-1:0] rec_word3_reg;
-    reg [WORD_W-1:0] rec_word4_reg;
+    wire block_a_ok;
+    wire [8:0] block_a_words;
+    wire [15:0] block_a_nz;
+    wire block_b_ok;
+    wire [8:0] block_b_words;
+    wire [15:0] block_b_nz;
+    wire unused_header_b;
+    wire unused_word1_b;
+    wire [8:0] unused_first_b;
+    wire unused_pcm_b;
 
-    lv_rec_walk u_walk (
-        .beat_data     (beat_data),
-        .word_ptr_reg  (word_ptr_reg),
-        .rec_type_reg  (rec_type_reg),
-        .rec_store_reg (rec_store_reg),
-        .rec_len_reg   (rec_len_reg),
-        .rec_index_reg (rec_index_reg),
-        .next_block_reg(next_block_reg),
-        .rec_word1_reg (rec_word1_reg),
-        .rec_word2_reg (rec_word2_reg),
-        .rec_word3_reg (rec_word3_reg),
-        .rec_word4_reg (rec_word4_reg),
-        .check_header  (check_header),
-        .slice_type    (slice_type_reg),
-        .nref0         (nref0_reg),
-        .nref1         (nref1_reg),
-        .body_count    (body_count),
-        .body_end      (body_end),
-        .word1_here    (word1_here),
-        .word2_here    (word2_here),
-        .word3_here    (word3_here),
-        .word4_here    (word4_here),
-        .word1_now     (word1_now),
-        .word2_now     (word2_now),
-        .word3_now     (word3_now),
-        .word4_now     (word4_now),
-        .header_ok     (header_ok),
-        .word1_ok      (word1_ok),
-        .first_block   (first_block),
-        .is_pcm        (is_pcm),
-        .walk_ok       (walk_ok),
-        .walk_next     (walk_next),
-        .walk_split    (walk_split),
-        .walk_nz       (walk_nz)
+    wire [8:0] block_a_offset = next_block_reg - rec_index_reg;
+    wire block_a_here = (next_block_reg >= rec_index_reg) && (block_a_offset < {6'd0, body_take});
+    wire [8:0] block_b_index = next_block_reg + block_a_words;
+    wire [8:0] block_b_offset = block_b_index - rec_index_reg;
+    wire block_b_here = block_a_here && (block_b_offset < {6'd0, body_take});
+    wire [8:0] word1_offset = 9'd1 - rec_index_reg;
+    wire word1_here = (rec_index_reg <= 9'd1) && (word1_offset < {6'd0, body_take});
+    wire [8:0] word2_offset = 9'd2 - rec_index_reg;
+    wire word2_here = (rec_index_reg <= 9'd2) && (word2_offset < {6'd0, body_take});
+    wire [WORD_W-1:0] word1_now = word1_here ? chunk_word(
+        beat_data, word_ptr_reg, word1_offset
+    ) : rec_word1_reg;
+
+    // The MB header under test is the new header word in the header phase.
+    wire [WORD_W-1:0] check_header = (phase_reg == PHASE_HEADER) ? head_word : rec_header_reg;
+
+    lv_rec_check u_check_a (
+        .header     (check_header),
+        .slice_type (slice_type_reg),
+        .nref0      (nref0_reg),
+        .nref1      (nref1_reg),
+        .word1      (word1_now),
+        .header_ok  (header_ok),
+        .word1_ok   (word1_ok),
+        .first_block(first_block),
+        .is_pcm     (is_pcm),
+        .block      (chunk_word(beat_data, word_ptr_reg, block_a_offset)),
+        .block_ok   (block_a_ok),
+        .block_words(block_a_words),
+        .block_nz   (block_a_nz)
     );
+
+    lv_rec_check u_check_b (
+        .header     (check_header),
+        .slice_type (slice_type_reg),
+        .nref0      (nref0_reg),
+        .nref1      (nref1_reg),
+        .word1      (word1_now),
+        .header_ok  (unused_header_b),
+        .word1_ok   (unused_word1_b),
+        .first_block(unused_first_b),
+        .is_pcm     (unused_pcm_b),
+        .block      (chunk_word(beat_data, word_ptr_reg, block_b_offset)),
+        .block_ok   (block_b_ok),
+        .block_words(block_b_words),
+        .block_nz   (block_b_nz)
+    );
+
+    // A block header in the chunk beyond the two checked ones holds the chunk
+    // back by ending it early, so every header is checked.
+    wire [8:0] block_c_index = block_b_index + block_b_words;
+    wire block_c_here = block_b_here && (block_c_index - rec_index_reg < {6'd0, body_take});
+
+    wire mb_body = (rec_type_reg == `LV_REC_MB) && rec_store_reg && !is_pcm;
+    wire walk_ok = !mb_body || ((!block_a_here || block_a_ok) && (!block_b_here || block_b_ok));
+    wire [  8:0] walk_next = !mb_body ? next_block_reg :
+        (block_b_here ? block_c_index : (block_a_here ? block_b_index : next_block_reg));
+    wire walk_split = mb_body && block_c_here;
+    wire [15:0] walk_nz = !mb_body ? 16'd0 :
+        ((block_a_here ? block_a_nz : 16'd0) | (block_b_here ? block_b_nz : 16'd0));
 
     // ------------------------------------------------------------------------
     // Slice and picture record checks
@@ -274,9 +312,19 @@ module lv_rec_rd (
     // List entries 0 to NREF name used entries below D_NUM_DPB, list 0 in
     // P and B slices and list 1 in B slices. The list words may arrive in
     // the last chunk of the record.
-    wire [127:0] list0 = {word2_now, word1_now};
-    wire [127:0] list1 = {word4_now, word3_now};
-
+    wire [8:0] word3_offset = 9'd3 - rec_index_reg;
+    wire word3_here = (rec_index_reg <= 9'd3) && (word3_offset < {6'd0, body_take});
+    wire [8:0] word4_offset = 9'd4 - rec_index_reg;
+    wire word4_here = (rec_index_reg <= 9'd4) && (word4_offset < {6'd0, body_take});
+    reg [WORD_W-1:0] rec_word3_reg;
+    reg [WORD_W-1:0] rec_word4_reg;
+    wire [127:0] list0 = {
+        word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg, word1_now
+    };
+    wire [127:0] list1 = {
+        word4_here ? chunk_word(beat_data, word_ptr_reg, word4_offset) : rec_word4_reg,
+        word3_here ? chunk_word(beat_data, word_ptr_reg, word3_offset) : rec_word3_reg
+    };
     // ------------------------------------------------------------------------
     // Record buffer: two halves of 256 words in four word banks
     // ------------------------------------------------------------------------
@@ -287,6 +335,7 @@ module lv_rec_rd (
     wire release_half;
 
     wire body_go;
+    wire [2:0] body_count = walk_split ? (block_c_index[2:0] - rec_index_reg[2:0]) : body_take;
     wire [3:0] bank_rd_en;
     wire [4*ROW_W-1:0] bank_rd_row;
     wire [4*WORD_W-1:0] bank_rd_data;
@@ -391,7 +440,7 @@ module lv_rec_rd (
     // this picture without being consumed.
     // With the ED finished and every acknowledged word taken, no record of
     // the picture can follow, so the walk ends there as well.
-    wire exhausted = ring_final_taken && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
+    wire exhausted = ring_final && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
         && (discard || (ring_error && (mode_reg != MODE_PIC) && (phase_reg == PHASE_HEADER)));
     wire lost_end_seen = (header_phase && ring_error && (head_type == `LV_REC_PIC)
         && (head_len == 9'd46) && (word_ptr_reg == 2'd0) && (head_word[3:0] == 4'd0)
@@ -408,23 +457,6 @@ module lv_rec_rd (
     assign body_go = body_phase && (!body_needs_job || job_ready);
 
     wire [2:0] consumed = header_go ? 3'd1 : (body_go ? body_count : 3'd0);
-
-    // Every step size is added ahead, as the step itself is settled late.
-    wire [`LV_POS_W-1:0] consumed_pos_1 = consumed_pos_reg + 32'd8;
-    wire [`LV_POS_W-1:0] consumed_pos_2 = consumed_pos_reg + 32'd16;
-    wire [`LV_POS_W-1:0] consumed_pos_3 = consumed_pos_reg + 32'd24;
-    wire [`LV_POS_W-1:0] consumed_pos_4 = consumed_pos_reg + 32'd32;
-    reg [`LV_POS_W-1:0] consumed_pos_next;
-
-    always @(*) begin
-        case (consumed)
-            3'd1:    consumed_pos_next = consumed_pos_1;
-            3'd2:    consumed_pos_next = consumed_pos_2;
-            3'd3:    consumed_pos_next = consumed_pos_3;
-            3'd4:    consumed_pos_next = consumed_pos_4;
-            default: consumed_pos_next = consumed_pos_reg;
-        endcase
-    end
     wire [2:0] word_next = {1'b0, word_ptr_reg} + consumed;
     assign beat_ready = word_next[2];
 
@@ -476,8 +508,8 @@ module lv_rec_rd (
             concealed_last,
             (nz_reg | walk_nz),
             rec_header_reg,
-            word1_now,
-            word2_now
+            word1_here ? word1_now : rec_word1_reg,
+            word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg
         };
     end
 
@@ -657,6 +689,7 @@ module lv_rec_rd (
             decoded_count    <= {`LV_MBADDR_W{1'b0}};
             concealed_count  <= {`LV_MBADDR_W{1'b0}};
             error_map        <= {`LV_ERRMAP_W{1'b0}};
+            ref_used         <= {`LV_MAX_DPB{1'b0}};
         end else if (start_go) begin
             tag_reg          <= s_start_tag;
             width_reg        <= s_start_width_mbs;
@@ -677,6 +710,7 @@ module lv_rec_rd (
             decoded_count    <= {`LV_MBADDR_W{1'b0}};
             concealed_count  <= {`LV_MBADDR_W{1'b0}};
             error_map        <= {`LV_ERRMAP_W{1'b0}};
+            ref_used         <= {`LV_MAX_DPB{1'b0}};
         end else begin
             total_reg <= width_reg * height_reg;
             // The pad words after the end of picture are consumed with it, so
@@ -684,7 +718,7 @@ module lv_rec_rd (
             if (header_go && head_eop) begin
                 consumed_pos_reg <= eop_end_pos;
             end else begin
-                consumed_pos_reg <= consumed_pos_next;
+                consumed_pos_reg <= consumed_pos_reg + {26'd0, consumed, 3'd0};
             end
 
             if (lost_end && !discard) begin
@@ -732,13 +766,13 @@ module lv_rec_rd (
                     word1_ok_reg  <= word1_ok;
                 end
                 if (word2_here) begin
-                    rec_word2_reg <= word2_now;
+                    rec_word2_reg <= chunk_word(beat_data, word_ptr_reg, word2_offset);
                 end
                 if (word3_here) begin
-                    rec_word3_reg <= word3_now;
+                    rec_word3_reg <= chunk_word(beat_data, word_ptr_reg, word3_offset);
                 end
                 if (word4_here) begin
-                    rec_word4_reg <= word4_now;
+                    rec_word4_reg <= chunk_word(beat_data, word_ptr_reg, word4_offset);
                 end
                 if (!walk_ok) begin
                     rec_ok_reg <= 1'b0;
@@ -755,6 +789,7 @@ module lv_rec_rd (
                     slice_type_reg  <= rec_header_reg[`LV_SLC_TYPE];
                     nref0_reg       <= rec_header_reg[`LV_SLC_NREF0];
                     nref1_reg       <= rec_header_reg[`LV_SLC_NREF1];
+                    ref_used        <= ref_used | list_mask;
                     err_covered_reg <= err_covered_reg;
                     if (expected_reg != rec_header_reg[`LV_SLC_FIRST_MB]) begin
                         slice_no_reg <= slice_no_reg + 1'b1;
@@ -781,31 +816,6 @@ module lv_rec_rd (
                 error_map[expected_y_reg] <= 1'b1;
             end else if (job_push && (job_type == JOB_MB)) begin
                 decoded_count <= decoded_count + 1'b1;
-            end
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Used references
-    // ------------------------------------------------------------------------
-    // The list of a slice joins the used set a cycle after its record, which
-    // is long before the picture can end.
-    reg                   list_take_reg;
-    reg [`LV_MAX_DPB-1:0] list_mask_reg;
-
-    always @(posedge clk) begin
-        list_mask_reg <= list_mask;
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n || start_go) begin
-            list_take_reg <= 1'b0;
-            ref_used      <= {`LV_MAX_DPB{1'b0}};
-        end else begin
-            list_take_reg <= body_go && body_final && rec_store_reg
-                && (rec_type_reg == `LV_REC_SLICE) && slice_final_ok;
-            if (list_take_reg) begin
-                ref_used <= ref_used | list_mask_reg;
             end
         end
     end

@@ -14,7 +14,7 @@ module lv_rec_ring (
 
     // Ring
     input wire [`LV_ADDR_W-1:0] ring_base,
-    input wire [ `LV_POS_W-1:0] ring_mask,
+    input wire [           4:0] ring_size_log2,
     input wire [ `LV_POS_W-1:0] ring_ack_pos,
 
     // Record read port
@@ -71,40 +71,21 @@ module lv_rec_ring (
     wire [3:0] ack_beats = ack_gap[31] ? 4'd0 : ((ack_gap[30:5] > 26'd8) ? 4'd8 : ack_gap[8:5]);
     wire [3:0] credit_beats = (credits > 7'd8) ? 4'd8 : credits[3:0];
 
-    // The burst length is formed a cycle ahead. A burst always waits a cycle
-    // for its address handshake, so the next one sees the moved fetch
-    // position, and a picture start skips one cycle for the same reason.
-    reg [3:0] burst_beats_next;
+    reg [3:0] burst_beats;
     always @(*) begin
-        burst_beats_next = block_beats;
-        if (ack_beats < burst_beats_next) burst_beats_next = ack_beats;
-        if (credit_beats < burst_beats_next) burst_beats_next = credit_beats;
+        burst_beats = block_beats;
+        if (ack_beats < burst_beats) burst_beats = ack_beats;
+        if (credit_beats < burst_beats) burst_beats = credit_beats;
     end
-
-    reg  [3:0] burst_beats_reg;
-    reg        burst_fresh_reg;
-    wire [3:0] burst_beats = burst_beats_reg;
 
     // A burst is formed into registers and held until accepted, so the credit
     // and ack inputs may move while it waits.
+    wire [ `LV_POS_W-1:0] ring_mask = ~({`LV_POS_W{1'b1}} << ring_size_log2);
     reg                   ar_valid_reg;
     reg  [`LV_ADDR_W-1:0] ar_addr_reg;
     reg  [           2:0] ar_len_reg;
-    wire                  form = active_reg && burst_fresh_reg && !ar_valid_reg
-        && (burst_beats != 4'd0);
+    wire                  form = active_reg && !ar_valid_reg && (burst_beats != 4'd0);
     wire                  issue = ar_valid_reg && m_rec_arready;
-
-    always @(posedge clk) begin
-        burst_beats_reg <= burst_beats_next;
-    end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            burst_fresh_reg <= 1'b0;
-        end else begin
-            burst_fresh_reg <= !start && !form;
-        end
-    end
 
     assign m_rec_arvalid = ar_valid_reg;
     assign m_rec_araddr  = ar_addr_reg;
