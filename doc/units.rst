@@ -512,11 +512,10 @@ lists and reference indices), ``lv_mvd_out`` (partition datapath, section
 and ``lv_mvd_dsf`` (direct motion and DistScaleFactor) and ``lv_mvd_emit``
 (motion information and records). ``lv_mvd_out`` holds ``lv_mvd_pred`` (one
 predictor per list) and ``lv_mvd_weight`` (partition weights). The record
-reader (``lv_rec_rd``) keeps the sequencer and is built from ``lv_rec_fetch``
-(ring inputs, prefetch by ``lv_rec_ring`` and the beat slice, section 3.16),
-``lv_rec_walk`` (body chunk and block walk with two ``lv_rec_check``, section
-3.17), ``lv_rec_hdr`` (picture, slice and list checks), ``lv_rec_buf``
-(record buffer) and ``lv_rec_emit`` (output streams).
+reader (``lv_rec_rd``) keeps the sequencer and is built from ``lv_rec_ring``
+(ring prefetch), ``lv_rec_check`` (MB and block checks), ``lv_rec_hdr``
+(picture, slice and list checks), ``lv_rec_buf`` (record buffer) and
+``lv_rec_emit`` (output streams).
 
 The MV unit sends the reference fetch one transfer per partition or
 sub-partition, and one 16x16 transfer with a zero vector for an MB concealed
@@ -858,82 +857,6 @@ every entry in the weight pipe. Its ports are given in the table below.
    pw_count, pw_pending    out   4, 3 Weight FIFO fill and entries in the pipe
    m_job_*                 --    --   Partition motion (section 3.8)
    m_pw_*                  --    --   Partition weights (section 3.3)
-   ======================= ===== ==== ==========================================
-
-3.16 Record ring front end (lv_rec_fetch)
------------------------------------------
-
-``lv_rec_fetch`` registers the ring inputs at the unit boundary, so the ring
-that the engine selects is seen a cycle after its start. The acknowledged
-position and the final flag are registered together, so a final flag is never
-seen with an older position. The prefetch forms each burst length a cycle
-ahead and skips one cycle after a picture start for it. Beats leave through a
-register slice, which is cleared at a picture start. Its ports are given in
-the table below.
-
-.. table:: Record ring front end ports
-
-   ======================= ===== ==== ==========================================
-   Port                    Dir   Bits Meaning
-   ======================= ===== ==== ==========================================
-   start                   in    1    Picture start
-   start_pos               in    32   Ring position of the PIC record
-   stop                    in    1    The picture's last record is consumed
-   ring_base               in    40   Base of the selected ring
-   ring_size_log2          in    5    Size of the selected ring
-   ring_ack_pos            in    32   Acknowledged position of the ring
-   ring_final              in    1    The ring's ED is idle or finished
-   final_taken             out   1    ring_final, a cycle late with the position
-   m_rec_*                 --    --   Read port: records
-   m_beat_valid            out   1    Beat valid, in ring order
-   m_beat_ready            in    1    Beat consumed
-   m_beat_data             out   256  Beat
-   axi_idle                out   1    No read outstanding
-   axi_error               out   1    A read of this picture had an error
-   starved                 out   1    No acknowledged beat is left to fetch,
-                                        buffered or in the slice
-   ======================= ===== ==== ==========================================
-
-3.17 Record body walk (lv_rec_walk)
------------------------------------
-
-``lv_rec_walk`` is combinational. From the word pointer in the current beat
-and the record in progress it forms the chunk of body words that the cycle can
-take, picks record words 1 to 4 where the chunk holds them and checks the MB
-header and at most two block headers of the chunk. A third block header in
-the chunk ends the chunk before it, so every block header is checked. Its
-ports are given in the table below.
-
-.. table:: Record body walk ports
-
-   ======================= ===== ==== ==========================================
-   Port                    Dir   Bits Meaning
-   ======================= ===== ==== ==========================================
-   beat_data               in    256  Current beat
-   word_ptr_reg            in    2    First word of the beat not yet taken
-   rec_type_reg            in    4    Type of the record in progress
-   rec_store_reg           in    1    The record is stored
-   rec_len_reg             in    9    Length of the record in words
-   rec_index_reg           in    9    Next word of the record
-   next_block_reg          in    9    Word of the next block header
-   rec_word1_reg ..        in    64   Record words 1 to 4 taken so far
-   rec_word4_reg
-   check_header            in    64   MB header under test
-   slice_type, nref0,      in    2, 5 Slice of the MB
-   nref1
-   body_count              out   3    Words taken by the chunk
-   body_end                out   1    The chunk ends the record
-   word1_here ..           out   1    The chunk holds record word 1 to 4
-   word4_here
-   word1_now .. word4_now  out   64   Record words 1 to 4, from the chunk or
-                                        the register
-   header_ok, word1_ok     out   1    MB header and word 1 checks
-   first_block             out   9    Word of the MB's first block header
-   is_pcm                  out   1    The MB is I_PCM
-   walk_ok                 out   1    The block headers of the chunk are valid
-   walk_next               out   9    Word of the next block header
-   walk_split              out   1    The chunk is ended at a third header
-   walk_nz                 out   16   Blocks with coefficients in the chunk
    ======================= ===== ==== ==========================================
 
 4 Reference memory path
