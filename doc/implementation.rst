@@ -122,17 +122,17 @@ TNS is the sum of the negative netlist slacks.
    lv_iqit          73,821    14,590    10,529    0      +44.0     +2        0            eefec55
    lv_deblock       29,547    5,403     29,284    108    +228.8    +284      0            bd07722
    lv_ref_fetch     142,673   27,584    26,879    44     +56.6     +15       0            0aa1e3a
-   lv_mvd           60,986    12,609    15,078    23     -182.3    +7        -19,782      c448467
+   lv_mvd           61,103    12,694    15,065    23     +71.1     +68       0            96d19c7
    lv_rec_rd        32,211    4,903     6,433     8      -248.5    +3        -8,687       19e1b78
    lv_writeback     79,331    16,997    13,915    9      +22.3     +42       0            39369c7
    lv_l2            106,404   18,055    113,634   288    +65.9     +81       0            39369c7
    lv_rc_decomp     86,466    16,034    13,639    5      +67.7     +5        0            39369c7
-   lv_sched         44,000    8,186     9,602     19     -231.3    +4        -2,553       19e1b78
-   lv_regs          36,218    8,145     5,100     0      -117.1    +67       -625         64ae75c
+   lv_sched         44,570    8,580     9,733     19     +3.8      +17       0            96d19c7
+   lv_regs          36,690    8,277     5,163     0      +67.5     +7        0            96d19c7
    lv_axi_fabric    6,731     1,478     998       0      +131.2    +81       0            64ae75c
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
-Nine of the seventeen units meet the clock in the netlist timing. The worst
+Twelve of the seventeen units meet the clock in the netlist timing. The worst
 paths of ``lv_engine`` are those of ``lv_mvd`` (section 5.4). The three
 entropy decoder units were changed for timing at commit ba45c08, and the MB
 parser of ``lv_cabac`` was split into modules at commit 08559ba (section 5.1).
@@ -357,11 +357,7 @@ delay of section 2.
    lv_ed         ``u_cavlc.u_resid.slot_reg``       ``u_bsr.win_bits_reg``             -44.9
    lv_cabac      ``u_resid.seq_reg``                ``u_ctx`` large bank read data     -67.6
    lv_cavlc      port ``bw_bits``                   ``count_reg``                      -3.6
-   lv_mvd        port ``ref_base``                  ``u_col.araddr_reg``               -182.3
-   lv_mvd        ``nb_c_reg``                       ``cur_block_reg``                  -154.7
    lv_rec_rd     port ``ring_ack_pos``              ``u_ring.fetch_pos_reg``           -248.5
-   lv_sched      port ``wd_limit``                  ``u_admit.part_high_reg``          -231.3
-   lv_regs       port ``perf_bins``                 ``perf_bins_reg``                  -117.1
    ============= ================================== ================================== ========
 
 The first nine rows are entropy decoder paths, from the runs at 08559ba and,
@@ -376,8 +372,9 @@ coeff_token and the CAVLC Exp-Golomb paths end in the window of ``lv_bsr``
 or in the CAVLC state. The reference list sort met the clock in the earlier
 runs and was not changed. The ``lv_cavlc`` path is the element count after
 the state change, from the window port. The other rows are in other units.
-All of them but ``lv_mvd`` start at a port and need a register at the unit
-input.
+All of them start at a port and need a register at the unit input. The paths
+of ``lv_mvd``, ``lv_sched`` and ``lv_regs`` that were in this table now meet
+the clock, and the changes to ``lv_rec_rd`` were taken back (section 5.6).
 
 5.5 Memory path
 ---------------
@@ -439,6 +436,83 @@ the registered RAM commands, the wider output FIFOs and the miss-entry order
 and ages that fills of requested sectors need (Lobby-VDEC Interface
 Specification, section 6.6). The write-back unit's extra registers are the
 tile input slice and the beat register.
+
+5.6 Scheduler, registers and MV unit
+------------------------------------
+
+The three units were changed as listed in the table below. Each path that
+started at a port now starts at a register at the unit input, and the longer
+paths inside were cut. The adders that synthesis builds are ripple adders of
+about 57 ps a bit at the slow corner, so no path holds a wide sum after other
+logic.
+
+.. table:: Path changes of the three units
+
+   ============ ================================ ===============================================
+   Unit         Path                             Change
+   ============ ================================ ===============================================
+   lv_sched     Watchdog limit to budget         Registered at the input, and the product built
+                product                          from nibble slices summed over three cycles
+   lv_sched     Context bases to descriptor and  The selected base is registered a state ahead
+                status addresses                 of the add
+   lv_regs      Event inputs to counters         Registered with the run bit. The 64-bit
+                                                 counters carry between 32-bit halves through a
+                                                 register, and a read adds the pending carry
+   lv_mvd       Neighbour C to current block     The vector difference is added to every
+                                                 predictor candidate while the median is picked
+   lv_mvd       Reference base to co-located     The record base of the entry is formed from
+                read address                     page numbers over two cycles after a restart
+   lv_mvd       Picture width to layout          The layout starts a cycle after the picture
+                                                 start, from the registered geometry
+   lv_mvd       POC of the co-located entry to   The POC is registered beside the POC of the
+                DistScaleFactor                  mapped reference
+   ============ ================================ ===============================================
+
+None of the changes lowers a rate. The MV unit still computes one partition a
+cycle while the next is fetched, so an MB keeps the cycle count it had before,
+within the engine's 96-cycle budget. The co-located reader waits two more
+cycles after the first MB of a B slice and one more after a picture start.
+``make perf`` was not run on these changes. The fence rules are not changed,
+and the co-located reader judges its fence wait on the same entry and row as
+before.
+
+The table below gives the worst netlist slack of each unit before and after
+the changes, from ``make synth-unit-NAME`` at 2,350 ps with SYNTH_THREADS=1.
+The first column is the figure of section 4 before this change, and the
+second a new run of the same target at commit 18645aa, the commit the
+changes start from. Synthesis trades any spare time for area, so a slack a
+few picoseconds above zero is a met path and not a margin.
+
+.. table:: Worst netlist slack before and after (make synth-unit-NAME)
+
+   ============ ============ ============ ============ ===========
+   Unit         Before (ps)  At 18645aa   After (ps)   After at
+                              (ps)                      commit
+   ============ ============ ============ ============ ===========
+   lv_rec_rd    -248.5       -186.8       see below    --
+   lv_sched     -231.3       -208.7       +3.8         96d19c7
+   lv_mvd       -182.3       -182.3       +71.1        96d19c7
+   lv_regs      -117.1       -263.2       +67.5        96d19c7
+   ============ ============ ============ ============ ===========
+
+The runs of the same target on intermediate commits gave +213.8 ps
+(``lv_sched``) and +66.9 ps (``lv_mvd``), which shows how far the figure
+moves between runs.
+
+The record reader was changed in the same way, and one run of the same
+target gave +18.9 ps (cells 33,241, registers 5,539). Its ring inputs were registered at the unit
+input, the burst length was formed a cycle ahead, every step size was added
+to the consumed position ahead, the beats reached the record walk through a
+register slice and the used references were taken a cycle after the slice
+record. With these changes top_abort_drain failed. After the RE abort of a
+picture, the next picture on the same engine counted one motion record too
+many, and its write-back progress ran ahead of the acknowledged rows (the F1
+checker of the write-back). Neither the registered ring inputs nor the slice
+alone caused it, and the cause was not found, so the record reader was
+returned to its previous form and its failing path of section 5.4 remains.
+
+``lv_engine``, which holds ``lv_mvd`` and ``lv_rec_rd``, and the full build
+were not synthesized again.
 
 6 Layout
 ========
