@@ -816,6 +816,11 @@ last-beat flag of its tile or record, the data and the MB address. Every
 acknowledged or dropped burst reports its kind, tile row and number of units
 to ``lv_wb_progress`` in one cycle.
 
+The output ``stall_rc_write`` is high, a cycle late, while the tile or motion
+record input is held because the next tile beat waits for room in the
+compressor. The engine counts it as a stall on anything but its own L2 grant
+(interface specification, section 8.6).
+
 3.15 Partition datapath (lv_mvd_out)
 ------------------------------------
 

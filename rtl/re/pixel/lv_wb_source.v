@@ -18,6 +18,7 @@ module lv_wb_source (
     input  wire [     `LV_TROW_W-1:0] luma_done,
     input  wire [     `LV_TROW_W-1:0] chroma_done,
     output wire                       fill_end,
+    output wire                       comp_wait,
     // Tiles
     input  wire                       s_tile_valid,
     output wire                       s_tile_ready,
@@ -208,6 +209,9 @@ module lv_wb_source (
     end
 
     assign tile_ready = (running && take_tile && m_beat_ready) || sinking;
+
+    // The next tile beat waits for the compressor's buffer room
+    assign comp_wait = running && rc && tile_valid && tile_in_window && !m_comp_ready;
     assign s_mrec_ready = (running && take_mrec && m_beat_ready) || sinking;
 
     // The compressor sees every tile beat taken, and a beat is taken only

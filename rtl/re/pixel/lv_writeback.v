@@ -62,6 +62,7 @@ module lv_writeback (
     input  wire [  `LV_MEM_LID_W-1:0] m_rc_bid,
     // Progress and completion
     output wire [     `LV_TROW_W-1:0] progress,
+    output wire                       stall_rc_write,
     output wire                       mb_done,
     output wire                       m_done_valid,
     input  wire                       m_done_ready,
@@ -175,6 +176,8 @@ module lv_writeback (
     wire [     `LV_TROW_W-1:0] chroma_done;
     wire                       all_done;
     wire                       fill_end;
+    wire                       comp_wait;
+    reg                        stall_rc_write_reg;
 
     wire idle_pipe = burst_idle && comp_idle;
     wire fill_start = (state_reg == S_DRAIN) && idle_pipe;
@@ -193,6 +196,7 @@ module lv_writeback (
         .luma_done       (luma_done),
         .chroma_done     (chroma_done),
         .fill_end        (fill_end),
+        .comp_wait       (comp_wait),
         .s_tile_valid    (s_tile_valid),
         .s_tile_ready    (s_tile_ready),
         .s_tile_data     (s_tile_data),
@@ -343,6 +347,21 @@ module lv_writeback (
         .m_rc_bresp          (m_rc_bresp),
         .m_rc_bid            (m_rc_bid)
     );
+
+    // ------------------------------------------------------------------------
+    // Compressed-copy backpressure: an input is held while the next tile
+    // beat waits for the compressor, registered
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            stall_rc_write_reg <= 1'b0;
+        end else begin
+            stall_rc_write_reg <= comp_wait && ((s_tile_valid && !s_tile_ready) ||
+                                                (s_mrec_valid && !s_mrec_ready));
+        end
+    end
+
+    assign stall_rc_write = stall_rc_write_reg;
 
     // ------------------------------------------------------------------------
     // Picture sequencing
