@@ -757,6 +757,8 @@ module lv_engine #(
     wire                   wb_mb_done;
     wire                   wb_abort = (state_reg == STATE_ABORT_FILL);
     wire                   wb_done_ready = !wb_done_reg;
+    // Compressor backpressure on the write-back input, for the RWS lift
+    wire                   copy_write_wait;
 
     lv_writeback u_writeback (
         .clk               (clk),
@@ -815,7 +817,8 @@ module lv_engine #(
         .m_done_valid      (wb_done_valid),
         .m_done_ready      (wb_done_ready),
         .m_done_flags      (wb_done_flags),
-        .m_done_aborted    (wb_done_aborted)
+        .m_done_aborted    (wb_done_aborted),
+        .stall_rc_write    (copy_write_wait)
     );
 
     assign mb_done = wb_mb_done;
@@ -832,10 +835,7 @@ module lv_engine #(
 
     assign stall_rec   = busy && rec_starved;
     assign stall_fence = busy && fence_wait;
-    // Writes of the compressed copy are taken at the port until the write
-    // back reports its own compressor backpressure.
     wire   pixel_write_wait = (m_wb_awvalid && !m_wb_awready) || (m_wb_wvalid && !m_wb_wready);
-    wire   copy_write_wait = (m_rc_awvalid && !m_rc_awready) || (m_rc_wvalid && !m_rc_wready);
 
     assign stall_write = pixel_write_wait || copy_write_wait;
     assign stall_read  = busy && ref_stall_read;
