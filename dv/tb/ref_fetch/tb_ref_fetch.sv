@@ -335,8 +335,9 @@ module tb_ref_fetch;
     // Fence: the fenced entry is the partner's output, released row by row
     // once the group that reads it has started
     // ------------------------------------------------------------------------
+    // Past the last job the job memory holds no group, so progress only grows.
     always @(posedge clk) begin
-        if (!rst_n || group_timed[group_of_job(job_index)]) begin
+        if (!rst_n || (job_index < n_jobs && group_timed[group_of_job(job_index)])) begin
             partner_progress <= 0;
         end else if (cycle % 64 == 0 && partner_progress < 4 * height_mbs + 1) begin
             partner_progress <= partner_progress + 1'b1;
