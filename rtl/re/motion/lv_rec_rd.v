@@ -422,6 +422,9 @@ module lv_rec_rd (
     // Step decision
     // ------------------------------------------------------------------------
     wire discard = (mode_reg == MODE_DISCARD);
+    // A record stored before an abort is walked to its end but acts no
+    // further, so that no job of it reaches the emitter after the flush.
+    wire store_live = rec_store_reg && !discard;
     // After a read error record lengths are no longer trusted: every word is
     // taken alone until an end-of-picture record with the picture's tag.
     wire scan = ring_error;
@@ -453,7 +456,7 @@ module lv_rec_rd (
 
     wire body_phase = (phase_reg == PHASE_BODY) && beat_valid;
     wire body_final = body_end && !walk_split;
-    wire body_needs_job = body_final && rec_store_reg && (rec_type_reg != `LV_REC_SLICE);
+    wire body_needs_job = body_final && store_live && (rec_type_reg != `LV_REC_SLICE);
     assign body_go = body_phase && (!body_needs_job || job_ready);
 
     wire [2:0] consumed = header_go ? 3'd1 : (body_go ? body_count : 3'd0);
@@ -479,7 +482,7 @@ module lv_rec_rd (
         if (conceal_go) begin
             job_push = 1'b1;
             job_type = JOB_CONCEAL;
-        end else if (body_go && body_final && rec_store_reg) begin
+        end else if (body_go && body_final && store_live) begin
             case (rec_type_reg)
                 `LV_REC_PIC: begin
                     job_push = rec_good;
@@ -614,7 +617,7 @@ module lv_rec_rd (
                 // Record body
                 if (body_go && body_final) begin
                     phase_reg <= PHASE_HEADER;
-                    if (rec_store_reg) begin
+                    if (store_live) begin
                         case (rec_type_reg)
                             `LV_REC_PIC: begin
                                 mode_reg <= MODE_SKIP;
@@ -779,10 +782,10 @@ module lv_rec_rd (
                 end
 
                 // Picture record: DPB entry words 2 to 17
-                if ((rec_type_reg == `LV_REC_PIC) && rec_store_reg) begin
+                if ((rec_type_reg == `LV_REC_PIC) && store_live) begin
                     dpb_valid_reg <= (dpb_valid_reg & ~dpb_set_mask) | dpb_set_value;
                 end
-                if (body_final && rec_store_reg && (rec_type_reg == `LV_REC_SLICE)
+                if (body_final && store_live && (rec_type_reg == `LV_REC_SLICE)
                         && slice_final_ok) begin
                     target_reg      <= rec_header_reg[`LV_SLC_FIRST_MB];
                     follow_reg      <= FOLLOW_SLICE;
