@@ -876,7 +876,7 @@ are not changed by the results. A missed target is listed as a known issue.
    * - campaign
      - Every picture returns a status, with no hang, no write outside the test's buffers, rings and status entries and no assertion failure, and at least 99% of the pictures from the next intact IDR match ffmpeg. The report lists every miss with its seed
      - make campaign, on the 2,000 seeds of dv/campaign/seeds.txt, 16 corruptions to a run
-     - 1,584 of 2,000 corruptions run (736 of them on IBBP streams), in 99 runs of 16 on seeds 0 to 1,583, before the run was stopped at the deadline: 10,509 of 10,509 pictures returned a status, 0 hangs, 0 writes outside the test's buffers, 0 outside the pictures in flight (6,261,210 write beats checked), 0 assertion failures, and 1,817 of 1,817 pictures from the next intact IDR matched ffmpeg (100.00%), 0 misses. The other 416 corruptions (seeds 1,584 to 1,999) were not run
+     - All 2,000 corruptions run (933 of them on IBBP streams), in 125 runs of 16, on one model of the RTL at commit 18645aa: 13,262 of 13,262 pictures returned a status, 0 hangs, 0 writes outside the test's buffers, 0 outside the pictures in flight (7,872,510 write beats checked), 0 assertion failures, and 2,370 of 2,370 pictures from the next intact IDR matched ffmpeg (100.00%), 0 misses. Seeds 0 to 1,583 and 1,584 to 1,999 ran as two parts into one output folder, and the report covers both. The RTL changed after that commit (timing, L2 sector fills, decompressor rate, reference fetch, record reader abort), and the campaign was not run again on it. err_campaign_sample runs 20 corruptions on every commit in make test
 
 The corruption campaign draws each corruption from its seed alone: one of
 the streams below, one of its pictures and one kind. The streams are I, P and
