@@ -977,8 +977,10 @@ by a later fix and replaced by a further draw. A second draw took 20 lines
 row and tile coders, ``lv_mvd_nbr``, ``lv_mvd_part``, ``lv_mvd_col``,
 ``lv_mvd_direct``, ``lv_mvd_dsf``, ``lv_mvd_weight``, ``lv_ref_lane`` and
 ``lv_inter_weight``. Five of these drew no line, so each got one control and
-one data row of its own in a third draw. The table therefore holds 60 rows,
-ids 1 to 61.
+one data row of its own in a third draw. The table held 60 rows, ids 1 to
+61. Rows 36, 40 and 42 (``lv_rc_decomp``) and 47 (``lv_l2_bank``) then left
+it, because the decompressor's rate change and the L2's sector fills
+rewrote their lines, so the table holds 56 rows.
 
 A survivor whose note starts with ``equivalent:`` is compared with the
 original module by eqy before its test runs, with the configuration
