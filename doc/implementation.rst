@@ -138,29 +138,41 @@ entropy decoder units were changed for timing at commit ba45c08, and the MB
 parser of ``lv_cabac`` was split into modules at commit 08559ba (section 5.1).
 Their figures at each step are given there.
 
-The edge build (``lv_vdec_edge``) was synthesized once by ``make synth-edge``
-with two threads, at commit a8cd06d. Its results are given in the table below.
+The edge build (``lv_vdec_edge``) was synthesized by ``make synth-edge`` with
+two threads at commit a810d88, after the timing changes of section 5. Its
+results are given in the table below, beside the earlier run at commit a8cd06d.
 
 .. table:: Edge build at the slow corner, 2350 ps (make synth-edge)
 
-   ========================= ==================================================
-   Item                      Result
-   ========================= ==================================================
-   Cells                     774,522
-   Registers                 141,982
-   Area                      133,429 um2
-   Macros                    116 (75 of 128 x 64, 15 of 64 x 64, 26 of 32 x 46)
-   Netlist slack             -1894.6 ps
-   Estimate after layout     -1248 ps
-   Worst endpoints           All 300 listed lie in ``lv_mvd`` (``u_direct``
-                             from ``u_tables``)
-   ========================= ==================================================
+   ========================= ========================= =========================
+   Item                      Commit a810d88            Commit a8cd06d
+   ========================= ========================= =========================
+   Cells                     727,162                   774,522
+   Registers                 145,078                   141,982
+   Area                      134,768 um2               133,429 um2
+   Netlist slack             -335.4 ps                 -1894.6 ps
+   Estimate after layout     +11 ps                    -1248 ps
+   ========================= ========================= =========================
 
-The full build was started by ``make synth`` at commit a8cd06d with two threads
-and had not finished when this document was written. The last full-build
-result is that of commit 9b6affe: -864.6 ps netlist slack and -159 ps
-estimated after layout, all 20 worst endpoints on the CABAC context loop, which
-the design no longer has (section 5.1).
+At commit a810d88 the failing endpoints lie in ``lv_ref_fetch`` (-335.4 ps),
+``lv_cavlc`` (-292.1), ``lv_slice_hdr`` (-230.5), ``lv_writeback`` (-225.6),
+``lv_cabac`` (-223.8), ``lv_rec_rd`` (-217.0) and ``lv_intra`` (-187.5).
+``lv_ref_fetch``, ``lv_writeback`` and ``lv_intra`` meet the clock in their
+own unit runs, so these paths depend on how the larger netlist is buffered.
+The run at commit 18645aa, before these changes, gave -400.7 ps with the worst
+path in the CABAC context banks.
+
+The full build was synthesized whole by ``make synth`` with four threads at
+commit a810d88. It has 1,940,845 cells (372,267 registers) and 509,208 um2,
+of which the macros are 899 (32 of 128 x 64 and 256 of 256 x 32 RAM, 428 of
+128 x 64, 141 of 32 x 46 and 42 of 64 x 64 register files). Its netlist slack
+is -360.4 ps, and the synthesis estimate after layout meets the clock by
+37 ps. The failing endpoints lie in ``lv_cabac`` (-360.4 ps, from the
+residual parser into the context banks), ``lv_bsr`` (-280.7), ``lv_mvd``
+(-250.7), ``lv_cavlc`` (-247.7) and ``lv_slice_hdr`` (-156.7). The -864.6 ps
+through the CABAC context loop of the run at commit 9b6affe is gone.
+``lv_mvd`` meets the clock in its own unit run, so its path depends on how the
+larger netlist is buffered.
 
 5 Timing Changes and Failing Paths
 ==================================
