@@ -587,8 +587,8 @@ module lv_l2_bank #(
                 // An error on an older fill of the block is this fill's too,
                 // since its reads may need the older fill's sectors.
                 m_err_reg[free_index] <= |(pend_match & m_err_reg) ||
-                    (fill_valid && fill_err && ({1'b0, fill_write_mshr} < NM_END) &&
-                     pend_match[fill_write_mshr]);
+                    (fill_valid && fill_err &&
+                     (({1'b0, fill_write_mshr} < NM_END) ? pend_match[fill_write_mshr] : 1'b0));
                 if (|need_alloc) begin
                     victim_reg <= victim_reg + 1'b1;
                 end
@@ -605,7 +605,8 @@ module lv_l2_bank #(
                 if (fill_err) begin
                     m_err_reg[fill_write_mshr] <= 1'b1;
                     for (i = 0; i < NM; i = i + 1) begin
-                        if (!m_free[i] && m_older_reg[i][fill_write_mshr]) begin
+                        if (!m_free[i] && (({1'b0, fill_write_mshr} < NM_END) ?
+                                m_older_reg[i][fill_write_mshr] : 1'b0)) begin
                             m_err_reg[i] <= 1'b1;
                         end
                     end
