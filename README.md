@@ -72,9 +72,10 @@ review findings and the tests that cover them.
 | Reference read bytes, L2 and recompression on against both bypassed, 80x48 IPPPP | 0.661 | at most 0.75 | `make test-top_ref_bandwidth` |
 | Corruptions run, pictures with a status, hangs, writes outside the pictures in flight | 2,000 of 2,000, 13,262 of 13,262, 0, 0 | 2,000, all, 0, 0 | `make campaign` |
 | Pictures matching ffmpeg from the next intact IDR on | 2,370 of 2,370 | 99% | `make campaign` |
-| RTL lines and branches covered | 99.0% and 97.1% | 90% each | `make coverage` |
+| RTL lines and branches covered | 99.0% and 97.5% | 90% each | `make coverage` |
 | Test-plan cover points hit | 9 of 25 | 25 | `make coverage` |
-| Mutants (deliberate test bugs) | 56 rows: the outcome of the last CI run is in `doc/verification.rst`, section 10 | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| Mutants (deliberate test bugs), 56 rows | 50 killed, 3 proved equivalent, 2 waived, 1 known issue | every row killed or proved equivalent, at most 2 waived | `make mutants` |
+| Proofs | 16 passed, 3 listed failures undecided | all proved | `make formal` |
 
 The IBBP stream is libx264 High Profile at 320x240 with CABAC, 8x8 transforms,
 a B pyramid and weighted prediction, at a 200-cycle read latency and 80% ready
@@ -86,14 +87,15 @@ after the later RTL changes, except for the 20 corruptions of
 err_campaign_sample in `make test`.
 Synthesis and layout figures are in `doc/implementation.rst`, performance
 details in `doc/performance.rst`, formal results in `doc/verification.rst`.
-The coverage figures were measured at commit 00b15eb, before the last timing
-and rate changes.
+The coverage, mutant and proof figures come from the last CI run on a clean
+clone.
 
 ## Running
 
 CI runs `make lint test elab coverage mutants formal` through `.ci/run`, which
-installs what it uses; coverage runs beside the other stages. The other targets
-run outside CI.
+installs what it uses; coverage runs beside the other stages (27 minutes on a
+clean clone of an 8-core machine under light other load). The other targets run
+outside CI.
 
 | Target | What it does |
 |---|---|
@@ -138,7 +140,7 @@ Each line gives the issue and its reason or measured figure.
 6. Clock, whole builds: the edge build misses by -335.4 ps of netlist slack, while the synthesis estimate after layout meets the clock by 11 ps (727,162 cells, `make synth-edge` at a810d88), with failing paths inside lv_ref_fetch, lv_cavlc, lv_slice_hdr, lv_writeback, lv_cabac, lv_rec_rd and lv_intra, several of which meet the clock in their own unit runs. The full build misses by -360.4 ps of netlist slack, with the estimate after layout meeting the clock by 37 ps (1,940,845 cells, `make synth` at a810d88), with failing paths in lv_cabac, lv_bsr, lv_mvd, lv_cavlc and lv_slice_hdr. The -864.6 ps through the CABAC context loop of the earlier full-build run is gone.
 7. Layout: `make pnr` (lv_cavlc at 120 MBs wide) was not run again and still ends with router DRC violations at the register-file macro pins, so no slack after detailed routing exists.
 8. Formal (`make formal`): three proofs are listed failures, each undecided within its limit: F1-progress (write-back publishes progress only over acknowledged rows; its SVA twin passes in the top-level tests), F2-dispatch (the 44-cycle dispatch bound; its twin passes in the top-level tests) and F4 (tile round trip; its twin passes on 400 random tiles in rc_decomp). The compressor's own compressed-copy writes have no bound proof. The proofs assume that an engine starts a picture with the fetch idle, that the partner's progress does not fall while a fence is active, that admission never reuses a tag in flight and that ring registers stay fixed while in use; these are checked in simulation only.
-9. Coverage (`make coverage`): 9 of the 25 test-plan cover points are hit. Six are not written because their events show on no port, five are written in part and five are not hit, all listed in `dv/coverage/known_misses`. The tests rc, rc_row_limit and rc_decomp end in their cycle watchdog under Verilator and l2 fails an assertion there, while all pass under the simulator (cause not found, and a register that relies on its start value would explain the first three). ref_fetch failed one there until its testbench stopped reading past its job memory, and is still listed. top_one_re_l2 and top_one_re_bypass do not build under Verilator (a defparam on NUM_RE). These stay out of the coverage figures.
+9. Coverage (`make coverage`): 9 of the 25 test-plan cover points are hit. Six are not written because their events show on no port, five are written in part and five are not hit, all listed in `dv/coverage/known_misses`. The tests rc, rc_row_limit and rc_decomp end in their cycle watchdog under Verilator and l2 fails an assertion there, while all pass under the simulator (cause not found, and a register that relies on its start value would explain the first three). top_one_re_l2 and top_one_re_bypass do not build under Verilator (a defparam on NUM_RE). These stay out of the coverage figures.
 10. Corruption campaign: it ran on the RTL of commit 18645aa, and the timing, L2, decompressor, reference fetch and record reader changes since were not put through it again (only err_campaign_sample). The write monitor checks each write against every picture in flight, not the writing picture, because the memory port's IDs name the engine. Pictures are compared, not the compressed copy. The campaign model is built with Verilator, because the simulator's compiled mode stepped down to its slower form on this testbench.
 11. The default watchdog limit (8,192 cycles per MB, interface specification, section 9.3) is derived from the standard's bin and bit limits per MB and passes I pictures at QP 1 to 10 (`make test-top_wd_low_qp`), but the rule does not bound very short slices with large headers.
 12. Record reader after an abort: a record stored before the abort went on to push its job after the engine's flush, so the next picture on that engine counted one motion record too many and could publish progress ahead of its acknowledged rows. This was found by reading after a timing rework exposed it, and is fixed; no test on the present RTL reaches that order, and the abort tests pass.
@@ -147,4 +149,4 @@ Each line gives the issue and its reason or measured figure.
 15. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; top_rws_thresh checks the pictures after its DPB change as written, not against ffmpeg; co-located pictures in the B tests keep one list setup across their slices, because ffmpeg takes temporal direct lists from the co-located picture's last slice; top_rc_toggle compares pictures, not which buffers got a compressed copy; top_missing_fence shows that a fence wait took place, not which pair waited; lv_l2_chk is bound in the l2, l2_uncached and rc_comp_idle tests and the campaign, not in every top-level test.
 16. When every way of an L2 set half is held, a read is passed to the fabric only at the head of its queue, which costs latency. No test measures how often this happens.
 17. Deblocking under heavy tile back-pressure runs at 132.1 cycles per MB against 124.8 before its block store moved into RAM arrays (`make test-deblock`), because each output job reads its slot before sending. That no block array gets two reads or two writes in a cycle rests on the slot role order and is checked by assertions in simulation only.
-18. CI's time with coverage and formal has not been measured on an idle machine. A run on a clean clone at a load near 65 took 48 minutes before it stopped on the mutant rows whose lines had moved (since taken out).
+18. Mutant row 9 (lv_cabac_mb_next) survives its test and is believed equivalent, but no proof has been run (`make mutants`, listed).
