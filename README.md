@@ -80,8 +80,8 @@ review findings and the tests that cover them.
 The IBBP stream is libx264 High Profile at 320x240 with CABAC, 8x8 transforms,
 a B pyramid and weighted prediction, at a 200-cycle read latency and 80% ready
 (`doc/performance.rst` gives the commits). The rows marked "before that
-change" were measured on the RTL at the start of this work with the present
-reference fetch, and were not measured again after the L2 sector fills. The
+change" were measured on the RTL of commit 18645aa with the present reference
+fetch, and were not measured again after the L2 sector fills. The
 campaign ran on one model of the RTL at commit 18645aa and was not run again
 after the later RTL changes, except for the 20 corruptions of
 err_campaign_sample in `make test`.
