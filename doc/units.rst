@@ -547,8 +547,8 @@ by copy, on ``job_valid`` and ``job_ready`` with the fields below.
 ---------------------------
 
 The reference fetch sends the inter prediction unit, for every partition,
-the luma window and then the CbCr window of its reference area, one window
-row a beat, with the rows of both lists side by side in one beat. Samples
+the luma window and then the CbCr window of its reference area, one to three
+window rows a beat, with the rows of both lists side by side in one beat. Samples
 outside the picture are replaced by the nearest edge sample. A luma window
 for a partition of width w and height h covers w + 5 by h + 5 samples
 starting two samples left of and above the integer position of the vector.
@@ -556,6 +556,15 @@ A CbCr window covers w/2 + 1 pairs by h/2 + 1 rows starting at the integer
 chroma position, Cb and Cr interleaved. Beats that a window does not fill,
 and the row of a list that ``rw_pred`` does not name, carry don't-care
 samples. The rows of a window are contiguous.
+
+A window row of at most 10 bytes (a luma window of a 4-wide partition, or
+the CbCr window of a partition 8 or 4 samples wide) is sent three rows a
+beat, row k of the beat in bytes 10k to 10k + 9 of each list's data. A row of
+11 to 16 bytes (a luma window of an 8-wide partition) is sent two rows a
+beat, row k in bytes 16k to 16k + 15. Wider rows are sent one a beat. The
+last beat of a window carries the rows that remain, and ``rw_rows`` gives
+the count of every beat. The same rule holds for both lists of a beat, which
+have one window size.
 
 .. table:: Reference window signals
 
@@ -568,6 +577,7 @@ samples. The rows of a window are contiguous.
    rw_data0       256  List 0 row, 32 samples, column i in bits 8i+7:8i
    rw_data1       256  List 1 row, as rw_data0
    rw_plane       1    0 luma, 1 interleaved CbCr
+   rw_rows        2    Window rows in the beat, 1 to 3
    rw_first       1    First row of a window
    rw_last        1    Last row of a window
    rw_mb_last     1    Last row of the MB's last CbCr window
@@ -877,8 +887,15 @@ reads the fabric. In the edge build the port goes to the fabric directly.
 Every read on an engine's ``m_ref_*`` port is one whole tile: ``arlen`` is 1,
 ``araddr`` is the address of the tile in its raw plane (picture buffer,
 section 5.2 of the interface specification) and ``m_ref_artile`` (RT_W bits)
-names it, as below. The decompressor answers reads in the order it accepts
-them, with two beats each.
+names it, as below. The read's ID, ``m_ref_arid`` of REF_ID_W (8) bits,
+names the L1 reservation that the fill will write. It is unique among the
+reads of the port in flight, and at most REF_MISSES reads are in flight on a
+port. The answer to a read is two consecutive beats, bytes 0 to 31 then 32
+to 63, both with the read's ID in ``m_ref_rid`` and the second with
+``m_ref_rlast``. Answers to different reads may return in any order. In the
+edge build the port reaches the fabric through ``lv_ref_order``, which keeps
+the IDs of the reads in flight in issue order, issues every read on one local
+ID and gives each answer its ID back.
 
 .. table:: Reference tile fields
 

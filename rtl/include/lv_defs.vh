@@ -608,6 +608,8 @@
 `define LV_RT_PLANE             20
 `define LV_RT_ENTRY             24:21
 `define LV_RT_W                 25
+// Reference read IDs: the L1 reservation a fill writes, unique in flight
+`define LV_REF_ID_W             8
 // Tile stream: half a tile a beat
 `define LV_TILE_BEAT_W          256
 
