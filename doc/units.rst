@@ -603,28 +603,54 @@ derived motion allows (section 3.11), each with its own lists.
 3.9.1 Reference fetch lanes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reference fetch has one lane per list. A lane walks the tiles of its
-list's windows, checks them against its half of the L1 (128 tiles of 64
-bytes), issues misses and assembles window rows. Both lanes share the tile
-read port, which takes misses from the two lanes in turn, and a fill queue of
-64 entries, which bounds the misses outstanding of the engine at 64. A
-partition's windows enter both lanes at once when it uses both lists, through
-an input queue of four windows per lane, so one lane's tag check can wait
-without holding the other's. The window geometry takes one window a cycle.
-The lanes keep up to 64 windows each between the tag check and the window
-rows, so the tag check runs ahead of interpolation by the miss latency rather
-than by a count of MBs. A tile used by both lists is held in both halves.
+The reference fetch has one lane per list and one L1 that both lanes share.
+A lane walks the tiles of its list's windows, checks each against the L1,
+queues the line that holds it and assembles window rows from the lines in
+request order. A partition's windows enter both lanes at once when it uses
+both lists, through an input queue of four windows per lane, so one lane's
+tag check can wait without holding the other's. The window geometry takes
+one window a cycle. The lanes keep up to 64 windows each between the tag
+check and the window rows, and up to 128 queued line reads each, so the tag
+check runs ahead of interpolation by the miss latency rather than by a count
+of MBs.
 
-The L1 half is direct mapped. A miss into a slot whose tile still has queued
-reads is issued at once when the slot has no other such miss and one of the
-lane's 32 holding entries is free. Fills return in miss order, so the lane
-tells the older tile's fill from the deferred one. A deferred fill is written
-to the L1 directly if the older tile's reads are done when it arrives.
-Otherwise it waits in its holding entry (two 32-word RAMs, one per beat) until
-the last of those reads, and is then written in the first cycle without a
-fill beat. The reads of the older tile, which are ahead in the queue, never
-wait for the deferred fill. Any other miss into a slot with queued reads
-waits for them.
+The L1 holds 256 tiles of 64 bytes, four ways of 64 sets. Its organization
+is given below.
+
+.. table:: Reference L1
+
+   ============== ==============================================================
+   Item           Value
+   ============== ==============================================================
+   Set            Tile row bits 2:0 XOR {entry bit 1, plane, 0}, then tile
+                  column bits 2:0 XOR {entry bit 0, tile row bit 3, plane}
+   Tag            Entry, plane, tile column bits 8:3, tile row bits 10:3
+                  (19 bits)
+   Line name      {way, set}, 8 bits, also the read ID of its miss
+   Line state     Valid, fill outstanding, queued reads (9 bits)
+   Data           One RAM pair per way (rows 0 and 1, rows 2 and 3), 64 words
+                  of 256 bits each
+   Misses         At most REF_MISSES (section 4.1) outstanding per engine
+   Tiles held     Tag checks wait while 224 or more lines have queued reads
+   Invalidation   Every line at each picture start
+   ============== ==============================================================
+
+Each lane checks one tile a cycle. A hit queues the line's name. A miss
+takes a victim among the ways of its set that no queued read holds,
+preferring an invalid one and otherwise starting from a way that advances
+with every miss. It writes the tag, marks the line valid with its fill
+outstanding, queues the line's name and issues the read with that name as
+its ID. One miss is taken a cycle, the lanes in turn. A way that the other
+lane hits in the same cycle is no victim. When every way of the set is
+held, the tag check waits, which always ends because the oldest queued read
+of the set has its fill issued already.
+
+No fill ever has to wait for older reads, because a line is taken only when
+no queued read holds it. Fills may therefore return in any order and are
+written to their line as they arrive, the first beat to rows 0 and 1 and the
+beat with ``m_ref_rlast`` to rows 2 and 3. The read at the head of a lane's
+queue waits while its line's fill is outstanding. Two lanes read in the same
+cycle unless their lines are in the same way.
 
 The engine's ``cur_mb_addr`` is the address of the MB of the last tile
 request that passed the tag check in either lane, and is zero from the start
@@ -895,7 +921,15 @@ to 63, both with the read's ID in ``m_ref_rid`` and the second with
 ``m_ref_rlast``. Answers to different reads may return in any order. In the
 edge build the port reaches the fabric through ``lv_ref_order``, which keeps
 the IDs of the reads in flight in issue order, issues every read on one local
-ID and gives each answer its ID back.
+ID and gives each answer its ID back. The full build places ``lv_ref_order``
+in front of the decompressor as well, as long as the decompressor answers in
+request order on the ID it is given.
+
+REF_MISSES (``LV_REF_MISSES``) is 96. It follows from Little's law: a
+bi-predicted MB of the IBBP streams misses on about 17 tiles, and a miss took
+479 cycles to its fill with the L2 and recompression on (the fetch probe of
+``make perf``), so 17 x 479 / 96 = 85 misses must be outstanding to hold 96
+cycles per MB. The figure is rounded up to 96 and is never below 64.
 
 .. table:: Reference tile fields
 

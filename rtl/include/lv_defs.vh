@@ -610,6 +610,11 @@
 `define LV_RT_W                 25
 // Reference read IDs: the L1 reservation a fill writes, unique in flight
 `define LV_REF_ID_W             8
+// Reference L1: four ways of 64 sets, and the misses outstanding per engine
+`define LV_REF_SET_W            6
+`define LV_REF_TAG_W            19
+`define LV_REF_MISSES           96
+`define LV_REF_MISS_W           8
 // Tile stream: half a tile a beat
 `define LV_TILE_BEAT_W          256
 

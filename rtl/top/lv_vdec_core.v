@@ -107,7 +107,7 @@ module lv_vdec_core #(
     // Outstanding bursts per read requester
     localparam [OST_W-1:0] OST_SCHED = 7'd4;
     localparam [OST_W-1:0] OST_PORT = 7'd8;
-    localparam [OST_W-1:0] OST_REF = 7'd64;
+    localparam [OST_W-1:0] OST_REF = `LV_REF_MISSES;
     localparam [OST_W-1:0] OST_L2 = 7'd48;
 
     genvar g;
@@ -571,7 +571,7 @@ module lv_vdec_core #(
     wire [       NUM_RE-1:0] ref_arready;
     wire [NUM_RE*ADDR_W-1:0] ref_araddr;
     wire [ NUM_RE*LEN_W-1:0] ref_arlen;
-    wire [ NUM_RE*LID_W-1:0] ref_arid;
+    wire [NUM_RE*`LV_REF_ID_W-1:0] ref_arid;
     wire [NUM_RE*`LV_RT_W-1:0] ref_artile;
     wire [       NUM_RE-1:0] re_decomp_error;
     wire [       NUM_RE-1:0] ref_rvalid;
@@ -579,7 +579,7 @@ module lv_vdec_core #(
     wire [       NUM_RE-1:0] ref_rlast;
     wire [   NUM_RE*MDW-1:0] ref_rdata;
     wire [NUM_RE*RESP_W-1:0] ref_rresp;
-    wire [ NUM_RE*LID_W-1:0] ref_rid;
+    wire [NUM_RE*`LV_REF_ID_W-1:0] ref_rid;
     wire [       NUM_RE-1:0] re_rws_other_stall;
     wire [       NUM_RE-1:0] re_rws_block;
 
@@ -699,14 +699,14 @@ module lv_vdec_core #(
                 .m_ref_arready       (ref_arready[g]),
                 .m_ref_araddr        (ref_araddr[g*ADDR_W+:ADDR_W]),
                 .m_ref_arlen         (ref_arlen[g*LEN_W+:LEN_W]),
-                .m_ref_arid          (ref_arid[g*LID_W+:LID_W]),
+                .m_ref_arid          (ref_arid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
                 .m_ref_artile        (ref_artile[g*`LV_RT_W+:`LV_RT_W]),
                 .m_ref_rvalid        (ref_rvalid[g]),
                 .m_ref_rready        (ref_rready[g]),
                 .m_ref_rlast         (ref_rlast[g]),
                 .m_ref_rdata         (ref_rdata[g*MDW+:MDW]),
                 .m_ref_rresp         (ref_rresp[g*RESP_W+:RESP_W]),
-                .m_ref_rid           (ref_rid[g*LID_W+:LID_W]),
+                .m_ref_rid           (ref_rid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
                 .m_wb_awvalid        (wr_awvalid[WB]),
                 .m_wb_awready        (wr_awready[WB]),
                 .m_wb_awaddr         (wr_awaddr[WB*ADDR_W+:ADDR_W]),
@@ -791,18 +791,36 @@ module lv_vdec_core #(
                 localparam RF = RID_REF0 + g;
 
                 if (g < NUM_RE) begin : g_direct
-                    assign rd_arvalid[RF]               = ref_arvalid[g];
-                    assign ref_arready[g]               = rd_arready[RF];
-                    assign rd_araddr[RF*ADDR_W+:ADDR_W] = ref_araddr[g*ADDR_W+:ADDR_W];
-                    assign rd_arlen[RF*LEN_W+:LEN_W]    = ref_arlen[g*LEN_W+:LEN_W];
-                    assign rd_arid[RF*LID_W+:LID_W]     = ref_arid[g*LID_W+:LID_W];
-                    assign ref_rvalid[g]                = rd_rvalid[RF];
-                    assign rd_rready[RF]                = ref_rready[g];
-                    assign rd_limit[RF*OST_W+:OST_W]    = OST_REF;
-                    assign ref_rlast[g]                 = rd_rlast;
-                    assign ref_rdata[g*MDW+:MDW]        = rd_rdata;
-                    assign ref_rresp[g*RESP_W+:RESP_W]  = rd_rresp;
-                    assign ref_rid[g*LID_W+:LID_W]      = rd_rid;
+                    // The fabric answers one local ID in order, so the
+                    // engine's line IDs wait beside it.
+                    lv_ref_order u_order (
+                        .clk      (clk),
+                        .rst_n    (rst_n),
+                        .s_arvalid(ref_arvalid[g]),
+                        .s_arready(ref_arready[g]),
+                        .s_araddr (ref_araddr[g*ADDR_W+:ADDR_W]),
+                        .s_arlen  (ref_arlen[g*LEN_W+:LEN_W]),
+                        .s_arid   (ref_arid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                        .s_rvalid (ref_rvalid[g]),
+                        .s_rready (ref_rready[g]),
+                        .s_rlast  (ref_rlast[g]),
+                        .s_rdata  (ref_rdata[g*MDW+:MDW]),
+                        .s_rresp  (ref_rresp[g*RESP_W+:RESP_W]),
+                        .s_rid    (ref_rid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                        .m_arvalid(rd_arvalid[RF]),
+                        .m_arready(rd_arready[RF]),
+                        .m_araddr (rd_araddr[RF*ADDR_W+:ADDR_W]),
+                        .m_arlen  (rd_arlen[RF*LEN_W+:LEN_W]),
+                        .m_arid   (rd_arid[RF*LID_W+:LID_W]),
+                        .m_rvalid (rd_rvalid[RF]),
+                        .m_rready (rd_rready[RF]),
+                        .m_rlast  (rd_rlast),
+                        .m_rdata  (rd_rdata),
+                        .m_rresp  (rd_rresp),
+                        .m_rid    (rd_rid)
+                    );
+
+                    assign rd_limit[RF*OST_W+:OST_W] = OST_REF;
                 end else begin : g_none
                     assign rd_arvalid[RF]               = 1'b0;
                     assign rd_araddr[RF*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
@@ -846,6 +864,47 @@ module lv_vdec_core #(
             wire [ NUM_RE*LID_W-1:0] l2p_rid;
 
             for (g = 0; g < NUM_RE; g = g + 1) begin : g_decomp
+                // The decompressor answers in request order on the ID it was
+                // given, so the engine's line IDs wait beside it.
+                wire                     dec_arvalid;
+                wire                     dec_arready;
+                wire [       ADDR_W-1:0] dec_araddr;
+                wire [        LEN_W-1:0] dec_arlen;
+                wire [        LID_W-1:0] dec_arid;
+                wire                     dec_rvalid;
+                wire                     dec_rready;
+                wire                     dec_rlast;
+                wire [          MDW-1:0] dec_rdata;
+                wire [       RESP_W-1:0] dec_rresp;
+                wire [        LID_W-1:0] dec_rid;
+
+                lv_ref_order u_order (
+                    .clk      (clk),
+                    .rst_n    (rst_n),
+                    .s_arvalid(ref_arvalid[g]),
+                    .s_arready(ref_arready[g]),
+                    .s_araddr (ref_araddr[g*ADDR_W+:ADDR_W]),
+                    .s_arlen  (ref_arlen[g*LEN_W+:LEN_W]),
+                    .s_arid   (ref_arid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                    .s_rvalid (ref_rvalid[g]),
+                    .s_rready (ref_rready[g]),
+                    .s_rlast  (ref_rlast[g]),
+                    .s_rdata  (ref_rdata[g*MDW+:MDW]),
+                    .s_rresp  (ref_rresp[g*RESP_W+:RESP_W]),
+                    .s_rid    (ref_rid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                    .m_arvalid(dec_arvalid),
+                    .m_arready(dec_arready),
+                    .m_araddr (dec_araddr),
+                    .m_arlen  (dec_arlen),
+                    .m_arid   (dec_arid),
+                    .m_rvalid (dec_rvalid),
+                    .m_rready (dec_rready),
+                    .m_rlast  (dec_rlast),
+                    .m_rdata  (dec_rdata),
+                    .m_rresp  (dec_rresp),
+                    .m_rid    (dec_rid)
+                );
+
                 lv_rc_decomp u_decomp (
                     .clk              (clk),
                     .rst_n            (rst_n),
@@ -858,18 +917,18 @@ module lv_vdec_core #(
                     .ref_wr_base      (re_ref_wr_base),
                     .ref_wr_present   (re_ref_wr_present),
                     .ref_wr_compressed(re_ref_wr_compressed),
-                    .s_ref_arvalid    (ref_arvalid[g]),
-                    .s_ref_arready    (ref_arready[g]),
-                    .s_ref_araddr     (ref_araddr[g*ADDR_W+:ADDR_W]),
-                    .s_ref_arlen      (ref_arlen[g*LEN_W+:LEN_W]),
-                    .s_ref_arid       (ref_arid[g*LID_W+:LID_W]),
+                    .s_ref_arvalid    (dec_arvalid),
+                    .s_ref_arready    (dec_arready),
+                    .s_ref_araddr     (dec_araddr),
+                    .s_ref_arlen      (dec_arlen),
+                    .s_ref_arid       (dec_arid),
                     .s_ref_artile     (ref_artile[g*`LV_RT_W+:`LV_RT_W]),
-                    .s_ref_rvalid     (ref_rvalid[g]),
-                    .s_ref_rready     (ref_rready[g]),
-                    .s_ref_rlast      (ref_rlast[g]),
-                    .s_ref_rdata      (ref_rdata[g*MDW+:MDW]),
-                    .s_ref_rresp      (ref_rresp[g*RESP_W+:RESP_W]),
-                    .s_ref_rid        (ref_rid[g*LID_W+:LID_W]),
+                    .s_ref_rvalid     (dec_rvalid),
+                    .s_ref_rready     (dec_rready),
+                    .s_ref_rlast      (dec_rlast),
+                    .s_ref_rdata      (dec_rdata),
+                    .s_ref_rresp      (dec_rresp),
+                    .s_ref_rid        (dec_rid),
                     .m_l2_arvalid     (l2p_arvalid[g]),
                     .m_l2_arready     (l2p_arready[g]),
                     .m_l2_araddr      (l2p_araddr[g*ADDR_W+:ADDR_W]),

@@ -120,14 +120,14 @@ module tb_mc;
     logic                     arready;
     logic [`LV_ADDR_W-1:0]    araddr;
     logic [`LV_MEM_LEN_W-1:0] arlen;
-    logic [`LV_MEM_LID_W-1:0] arid;
+    logic [`LV_REF_ID_W-1:0] arid;
     logic [`LV_RT_W-1:0]      artile;
     logic                     rvalid;
     logic                     rready;
     logic                     rlast;
     logic [`LV_MEM_DW-1:0]    rdata;
     logic [`LV_RESP_W-1:0]    rresp;
-    logic [`LV_MEM_LID_W-1:0] rid;
+    logic [`LV_REF_ID_W-1:0] rid;
 
     logic         rw_valid;
     logic         rw_ready;
@@ -340,7 +340,7 @@ module tb_mc;
         longint address;
         int     beats;
         longint due;
-        logic [`LV_MEM_LID_W-1:0] id;
+        logic [`LV_REF_ID_W-1:0] id;
     } read_t;
 
     read_t reads[$];

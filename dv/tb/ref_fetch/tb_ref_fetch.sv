@@ -78,12 +78,13 @@ module tb_ref_fetch;
     reg                      ar_ready;
     wire [   `LV_ADDR_W-1:0] ar_addr;
     wire [`LV_MEM_LEN_W-1:0] ar_len;
-    wire [`LV_MEM_LID_W-1:0] ar_id;
+    wire [ `LV_REF_ID_W-1:0] ar_id;
     wire [     `LV_RT_W-1:0] ar_tile;
     reg                      r_valid;
     wire                     r_ready;
     reg                      r_last;
     reg  [  `LV_MEM_DW-1:0]  r_data;
+    reg  [ `LV_REF_ID_W-1:0] r_id;
 
     wire         rw_valid;
     reg          rw_ready;
@@ -145,7 +146,7 @@ module tb_ref_fetch;
         .m_ref_rlast     (r_last),
         .m_ref_rdata     (r_data),
         .m_ref_rresp     (`LV_RESP_OKAY),
-        .m_ref_rid       ({`LV_MEM_LID_W{1'b0}}),
+        .m_ref_rid       (r_id),
         .rw_valid        (rw_valid),
         .rw_ready        (rw_ready),
         .rw_pred         (rw_pred),
@@ -221,15 +222,28 @@ module tb_ref_fetch;
     end
 
     // ------------------------------------------------------------------------
-    // Memory: in-order reads after the latency, ready and valid at random
+    // Memory: reads answered after the latency, ready and valid at random
     // ------------------------------------------------------------------------
+    // +fill_order=reverse answers the youngest due read first and
+    // +fill_order=random any due read, so fills land out of request order.
+    // Both beats of a read stay together.
     integer read_due [$];
     reg [`LV_ADDR_W-1:0] read_addr [$];
+    reg [`LV_REF_ID_W-1:0] read_id [$];
+    reg [`LV_REF_ID_W-1:0] id_busy [0:(1<<`LV_REF_ID_W)-1];
     integer beat = 0;
+    integer pick = 0;
     integer outstanding = 0;
     integer max_outstanding = 0;
-    integer max_fill_count = 0;
+    integer max_misses = 0;
     integer reads = 0;
+    integer out_of_order = 0;
+    string fill_order;
+
+    initial begin
+        if (!$value$plusargs("fill_order=%s", fill_order)) fill_order = "order";
+        for (int i = 0; i < (1 << `LV_REF_ID_W); i++) id_busy[i] = 0;
+    end
 
     assign r_ready = 1'b1;
 
@@ -248,6 +262,17 @@ module tb_ref_fetch;
         tile_of[`LV_RT_X] = (offset % ((width_mbs + 3) / 4 * 256)) / 64;
     endfunction
 
+    // Index of the read to answer next, -1 when none is due
+    function automatic integer next_read();
+        integer due[$];
+        for (int i = 0; i < read_due.size(); i++)
+            if (read_due[i] <= cycle) due.push_back(i);
+        if (due.size() == 0) return -1;
+        if (fill_order == "reverse") return due[due.size()-1];
+        if (fill_order == "random") return due[$urandom % due.size()];
+        return (read_due[0] <= cycle) ? 0 : -1;
+    endfunction
+
     always @(posedge clk) begin
         if (!rst_n) begin
             ar_ready <= 1'b0;
@@ -264,6 +289,11 @@ module tb_ref_fetch;
                         $error("read %h: length %0d tile %h, expected tile %h", ar_addr, ar_len,
                                ar_tile, tile);
                 end
+                if (id_busy[ar_id]) begin
+                    errors = errors + 1;
+                    $error("read %h reuses ID %0d still in flight", ar_addr, ar_id);
+                end
+                id_busy[ar_id] = 1;
                 need = tile[`LV_RT_PLANE] ? 2 * tile[`LV_RT_ROW] + 1 : tile[`LV_RT_ROW];
                 if (fence_active && ref_fenced[tile[`LV_RT_ENTRY]] && !(partner_progress > need)) begin
                     errors = errors + 1;
@@ -272,29 +302,35 @@ module tb_ref_fetch;
                 end
                 read_due.push_back(cycle + LATENCY);
                 read_addr.push_back(ar_addr);
+                read_id.push_back(ar_id);
                 reads = reads + 1;
             end
             ar_ready <= ($urandom % 100) < READY_RATE;
 
             if (r_valid && r_ready) begin
                 if (r_last) begin
-                    void'(read_due.pop_front());
-                    void'(read_addr.pop_front());
+                    if (pick != 0) out_of_order = out_of_order + 1;
+                    id_busy[read_id[pick]] = 0;
+                    read_due.delete(pick);
+                    read_addr.delete(pick);
+                    read_id.delete(pick);
                     beat = 0;
                 end else begin
                     beat = 1;
                 end
             end
-            if (read_due.size() > 0 && read_due[0] <= cycle && ($urandom % 100) < READY_RATE) begin
+            if (($urandom % 100) < READY_RATE && (beat == 1 || next_read() >= 0)) begin
+                if (beat == 0) pick = next_read();
                 r_valid <= 1'b1;
                 r_last  <= (beat == 1);
-                r_data  <= mem[read_addr[0] / 32 + beat];
+                r_id    <= read_id[pick];
+                r_data  <= mem[read_addr[pick] / 32 + beat];
             end else begin
                 r_valid <= 1'b0;
             end
             outstanding = read_due.size();
             if (outstanding > max_outstanding) max_outstanding = outstanding;
-            if (u_dut.fill_count > max_fill_count) max_fill_count = u_dut.fill_count;
+            if (u_dut.misses > max_misses) max_misses = u_dut.misses;
         end
     end
 
@@ -303,29 +339,25 @@ module tb_ref_fetch;
     // ------------------------------------------------------------------------
     integer wait_slot [0:1];
     integer wait_misses[0:1];
+    integer wait_port [0:1];
     integer wait_fill [0:1];
     integer wait_window[0:1];
     initial for (int l = 0; l < 2; l++) begin
         wait_slot[l] = 0;
         wait_misses[l] = 0;
+        wait_port[l] = 0;
         wait_fill[l] = 0;
         wait_window[l] = 0;
     end
 
     always @(posedge clk) begin
         if (rst_n) begin
-            if (u_dut.g_lane[0].u_lane.check_valid_reg && !u_dut.g_lane[0].u_lane.check_go) begin
-                if (u_dut.g_lane[0].u_lane.slot_refs_reg[u_dut.g_lane[0].u_lane.check_slot_reg] != 0)
-                    wait_slot[0]++;
-                else wait_misses[0]++;
+            for (int l = 0; l < 2; l++) begin
+                if (u_dut.lane_wait_slot[l]) wait_slot[l]++;
+                if (u_dut.lane_wait_limit[l]) wait_misses[l]++;
+                if (u_dut.lane_wait_port[l]) wait_port[l]++;
+                if (u_dut.lane_stall_read[l]) wait_fill[l]++;
             end
-            if (u_dut.g_lane[1].u_lane.check_valid_reg && !u_dut.g_lane[1].u_lane.check_go) begin
-                if (u_dut.g_lane[1].u_lane.slot_refs_reg[u_dut.g_lane[1].u_lane.check_slot_reg] != 0)
-                    wait_slot[1]++;
-                else wait_misses[1]++;
-            end
-            if (u_dut.g_lane[0].u_lane.stall_read) wait_fill[0]++;
-            if (u_dut.g_lane[1].u_lane.stall_read) wait_fill[1]++;
             if (!u_dut.g_lane[0].u_lane.win_in_ready) wait_window[0]++;
             if (!u_dut.g_lane[1].u_lane.win_in_ready) wait_window[1]++;
         end
@@ -454,11 +486,11 @@ module tb_ref_fetch;
                          group_name[g], LATENCY, WARM_MBS,
                          real'(group_end[g] - group_warm[g]) / (group_mbs[g] - WARM_MBS));
         end
-        $display("tile reads %0d, most misses outstanding %0d (memory %0d)", reads,
-                 max_fill_count, max_outstanding);
+        $display("tile reads %0d, most misses outstanding %0d (memory %0d), fills out of order %0d (%s)",
+                 reads, max_misses, max_outstanding, out_of_order, fill_order);
         for (int l = 0; l < 2; l++)
-            $display("lane %0d cycles: tag check on a held slot %0d, on the miss limit %0d, read on a fill %0d, window queue full %0d",
-                     l, wait_slot[l], wait_misses[l], wait_fill[l], wait_window[l]);
+            $display("lane %0d cycles: tag check on a held set %0d, on the miss or held limit %0d, on the port %0d, read on a fill %0d, window queue full %0d",
+                     l, wait_slot[l], wait_misses[l], wait_port[l], wait_fill[l], wait_window[l]);
         if (errors == 0 && checks > 0) begin
             $display("TEST PASSED checks=%0d", checks);
         end else begin

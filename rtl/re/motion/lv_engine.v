@@ -104,14 +104,14 @@ module lv_engine #(
     input  wire                     m_ref_arready,
     output wire [   `LV_ADDR_W-1:0] m_ref_araddr,
     output wire [`LV_MEM_LEN_W-1:0] m_ref_arlen,
-    output wire [`LV_MEM_LID_W-1:0] m_ref_arid,
+    output wire [ `LV_REF_ID_W-1:0] m_ref_arid,
     output wire [     `LV_RT_W-1:0] m_ref_artile,
     input  wire                     m_ref_rvalid,
     output wire                     m_ref_rready,
     input  wire                     m_ref_rlast,
     input  wire [   `LV_MEM_DW-1:0] m_ref_rdata,
     input  wire [   `LV_RESP_W-1:0] m_ref_rresp,
-    input  wire [`LV_MEM_LID_W-1:0] m_ref_rid,
+    input  wire [ `LV_REF_ID_W-1:0] m_ref_rid,
 
     // Write-back port
     output wire                     m_wb_awvalid,

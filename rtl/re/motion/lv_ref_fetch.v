@@ -35,21 +35,19 @@ module lv_ref_fetch (
     input  wire [          1:0] s_job_height,
     input  wire                 s_job_mb_last,
 
-    // Tile read port. Every read uses ID 0, so fills return in order.
+    // Tile read port, by L1 line
     output wire                     m_ref_arvalid,
     input  wire                     m_ref_arready,
     output wire [   `LV_ADDR_W-1:0] m_ref_araddr,
     output wire [`LV_MEM_LEN_W-1:0] m_ref_arlen,
-    output wire [`LV_MEM_LID_W-1:0] m_ref_arid,
+    output wire [ `LV_REF_ID_W-1:0] m_ref_arid,
     output wire [     `LV_RT_W-1:0] m_ref_artile,
     input  wire                     m_ref_rvalid,
     output wire                     m_ref_rready,
     input  wire                     m_ref_rlast,
     input  wire [   `LV_MEM_DW-1:0] m_ref_rdata,
     input  wire [   `LV_RESP_W-1:0] m_ref_rresp,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`LV_MEM_LID_W-1:0] m_ref_rid,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ `LV_REF_ID_W-1:0] m_ref_rid,
 
     // Window rows, both lists side by side
     output wire         rw_valid,
@@ -80,8 +78,6 @@ module lv_ref_fetch (
     // Constants
     // ------------------------------------------------------------------------
     localparam LANES = 2;
-    localparam SLOT_W = 7;
-    localparam MAX_MISSES = 64;
     localparam ORDER_DEPTH = 128;
     localparam WIN_W = 112;
 
@@ -408,35 +404,47 @@ module lv_ref_fetch (
     end
 
     // ------------------------------------------------------------------------
-    // One lane per list, each with its half of the L1
+    // One lane per list
     // ------------------------------------------------------------------------
-    wire [       LANES-1:0] lane_req_take;
-    wire [`LV_MBADDR_W-1:0] lane_mb_addr     [0:LANES-1];
-    wire [       LANES-1:0] lane_stall_fence;
-    wire [       LANES-1:0] lane_stall_read;
-    wire [       LANES-1:0] lane_ar_valid;
-    wire [       LANES-1:0] lane_ar_ready;
-    wire [  `LV_ADDR_W-1:0] lane_ar_addr     [0:LANES-1];
-    wire [      SLOT_W-1:0] lane_ar_slot     [0:LANES-1];
-    wire [    `LV_RT_W-1:0] lane_ar_tile     [0:LANES-1];
-    wire [       LANES-1:0] lane_fill_write;
-    wire [       LANES-1:0] lane_rw_valid;
-    wire [       LANES-1:0] lane_rw_ready;
-    wire [           255:0] lane_rw_data     [0:LANES-1];
-    wire [       LANES-1:0] lane_rw_plane;
-    wire [       LANES-1:0] lane_rw_first;
-    wire [       LANES-1:0] lane_rw_last;
-    wire [       LANES-1:0] lane_rw_mb_last;
-    wire [             2:0] lane_rw_frac_x   [0:LANES-1];
-    wire [             2:0] lane_rw_frac_y   [0:LANES-1];
-    wire [             1:0] lane_rw_blk_x    [0:LANES-1];
-    wire [             1:0] lane_rw_blk_y    [0:LANES-1];
-    wire [             1:0] lane_rw_width    [0:LANES-1];
-
-    reg                     fill_beat_reg;
-    wire [      SLOT_W-1:0] fill_slot;
-    wire                    fill_lane;
-    wire [           255:0] fill_data;
+    wire [                LANES-1:0] lane_req_take;
+    wire [         `LV_MBADDR_W-1:0] lane_mb_addr    [0:LANES-1];
+    wire [                LANES-1:0] lane_stall_fence;
+    wire [                LANES-1:0] lane_stall_read;
+    wire [  LANES*`LV_REF_SET_W-1:0] lane_look_set;
+    wire [                LANES-1:0] lane_check_valid;
+    wire [  LANES*`LV_REF_SET_W-1:0] lane_check_set;
+    wire [  LANES*`LV_REF_TAG_W-1:0] lane_check_tag;
+    wire [     LANES*`LV_ADDR_W-1:0] lane_check_addr;
+    wire [       LANES*`LV_RT_W-1:0] lane_check_tile;
+    wire [                LANES-1:0] lane_queue_ready;
+    wire [                LANES-1:0] lane_check_go;
+    // Hits, tag check waits, tiles held and misses are read by the
+    // performance probe.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [                LANES-1:0] lane_check_hit;
+    wire [   LANES*`LV_REF_ID_W-1:0] lane_check_id;
+    wire [                LANES-1:0] lane_wait_slot;
+    wire [                LANES-1:0] lane_wait_limit;
+    wire [                LANES-1:0] lane_wait_port;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire [                LANES-1:0] lane_read_valid;
+    wire [   LANES*`LV_REF_ID_W-1:0] lane_read_id;
+    wire [                LANES-1:0] lane_read_room;
+    wire [                LANES-1:0] lane_read_take;
+    wire [                LANES-1:0] lane_read_wait;
+    wire [            LANES*512-1:0] lane_read_data;
+    wire [                LANES-1:0] lane_rw_valid;
+    wire [                LANES-1:0] lane_rw_ready;
+    wire [                    255:0] lane_rw_data    [0:LANES-1];
+    wire [                LANES-1:0] lane_rw_plane;
+    wire [                LANES-1:0] lane_rw_first;
+    wire [                LANES-1:0] lane_rw_last;
+    wire [                LANES-1:0] lane_rw_mb_last;
+    wire [                      2:0] lane_rw_frac_x  [0:LANES-1];
+    wire [                      2:0] lane_rw_frac_y  [0:LANES-1];
+    wire [                      1:0] lane_rw_blk_x   [0:LANES-1];
+    wire [                      1:0] lane_rw_blk_y   [0:LANES-1];
+    wire [                      1:0] lane_rw_width   [0:LANES-1];
 
     genvar list;
     generate
@@ -461,15 +469,21 @@ module lv_ref_fetch (
                 .s_win_base      (addr_base_reg[list]),
                 .s_win_offset    (addr_offset_reg[list]),
                 .s_win_mb_addr   (addr_mb_reg),
-                .m_ar_valid      (lane_ar_valid[list]),
-                .m_ar_ready      (lane_ar_ready[list]),
-                .m_ar_addr       (lane_ar_addr[list]),
-                .m_ar_slot       (lane_ar_slot[list]),
-                .m_ar_tile       (lane_ar_tile[list]),
-                .fill_write      (lane_fill_write[list]),
-                .fill_high       (fill_beat_reg),
-                .fill_slot       (fill_slot),
-                .fill_data       (fill_data),
+                .look_set        (lane_look_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
+                .check_valid_reg (lane_check_valid[list]),
+                .check_set       (lane_check_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
+                .check_tag       (lane_check_tag[list*`LV_REF_TAG_W+:`LV_REF_TAG_W]),
+                .check_addr_reg  (lane_check_addr[list*`LV_ADDR_W+:`LV_ADDR_W]),
+                .check_tile_reg  (lane_check_tile[list*`LV_RT_W+:`LV_RT_W]),
+                .queue_in_ready  (lane_queue_ready[list]),
+                .check_go        (lane_check_go[list]),
+                .check_id        (lane_check_id[list*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                .queue_valid     (lane_read_valid[list]),
+                .read_id         (lane_read_id[list*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                .read_room       (lane_read_room[list]),
+                .read_en         (lane_read_take[list]),
+                .read_wait       (lane_read_wait[list]),
+                .read_data       (lane_read_data[list*512+:512]),
                 .rw_valid        (lane_rw_valid[list]),
                 .rw_ready        (lane_rw_ready[list]),
                 .rw_data         (lane_rw_data[list]),
@@ -507,78 +521,87 @@ module lv_ref_fetch (
     end
 
     // ------------------------------------------------------------------------
-    // Miss issue, the lanes in turn
+    // Shared L1
+    // ------------------------------------------------------------------------
+    wire                      ar_valid;
+    wire                      ar_ready;
+    wire                      fill_write;
+    wire [            255:0]  fill_data;
+    wire [`LV_REF_MISS_W-1:0] misses;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [              8:0]  held_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    lv_ref_l1 u_l1 (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .pic_start     (pic_start),
+        .look_set      (lane_look_set),
+        .check_valid   (lane_check_valid),
+        .check_set     (lane_check_set),
+        .check_tag     (lane_check_tag),
+        .check_addr    (lane_check_addr),
+        .check_tile    (lane_check_tile),
+        .queue_ready   (lane_queue_ready),
+        .check_go      (lane_check_go),
+        .check_hit     (lane_check_hit),
+        .check_id      (lane_check_id),
+        .wait_slot     (lane_wait_slot),
+        .wait_limit    (lane_wait_limit),
+        .wait_port     (lane_wait_port),
+        .read_valid    (lane_read_valid),
+        .read_id       (lane_read_id),
+        .read_room     (lane_read_room),
+        .read_take     (lane_read_take),
+        .read_wait     (lane_read_wait),
+        .read_data     (lane_read_data),
+        .m_ar_valid    (ar_valid),
+        .m_ar_ready    (ar_ready),
+        .m_ar_addr     (m_ref_araddr),
+        .m_ar_tile     (m_ref_artile),
+        .m_ar_id       (m_ref_arid),
+        .fill_write    (fill_write),
+        .fill_high     (m_ref_rlast),
+        .fill_id       (m_ref_rid),
+        .fill_data     (fill_data),
+        .misses_reg    (misses),
+        .held_count_reg(held_count)
+    );
+
+    // ------------------------------------------------------------------------
+    // Miss issue
     // ------------------------------------------------------------------------
     // A read once presented stays until accepted, also across an abort.
     reg ar_hold_reg;
-    reg ar_lane_reg;
-    reg ar_last_reg;
-    wire fill_in_ready;
-    wire ar_lane = ar_hold_reg ? ar_lane_reg :
-        (lane_ar_valid[1] && (!lane_ar_valid[0] || !ar_last_reg));
-    wire ar_take = m_ref_arvalid && m_ref_arready;
 
-    assign m_ref_arvalid = lane_ar_valid[ar_lane]
-        && (ar_hold_reg || (!abort_request && fill_in_ready));
-    assign m_ref_araddr = lane_ar_addr[ar_lane];
-    assign m_ref_artile = lane_ar_tile[ar_lane];
-    assign m_ref_arlen = 3'd1;
-    assign m_ref_arid = {`LV_MEM_LID_W{1'b0}};
-    assign lane_ar_ready = {ar_take && ar_lane, ar_take && !ar_lane};
+    assign m_ref_arvalid = ar_valid && (ar_hold_reg || !abort_request);
+    assign m_ref_arlen   = 3'd1;
+    assign ar_ready      = m_ref_arvalid && m_ref_arready;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             ar_hold_reg <= 1'b0;
-            ar_lane_reg <= 1'b0;
-            ar_last_reg <= 1'b0;
         end else begin
             ar_hold_reg <= m_ref_arvalid && !m_ref_arready;
-            ar_lane_reg <= ar_lane;
-            if (ar_take) begin
-                ar_last_reg <= ar_lane;
-            end
         end
     end
 
     // ------------------------------------------------------------------------
-    // Fills, in request order on one ID
+    // Fills by read ID, two beats each
     // ------------------------------------------------------------------------
-    wire       fill_valid;
-    wire [6:0] fill_count;
-
-    lv_fifo #(
-        .WIDTH(1 + SLOT_W),
-        .DEPTH(MAX_MISSES)
-    ) u_fill_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(ar_take),
-        .s_ready(fill_in_ready),
-        .s_data ({ar_lane, lane_ar_slot[ar_lane]}),
-        .m_valid(fill_valid),
-        .m_ready(m_ref_rvalid && m_ref_rlast),
-        .m_data ({fill_lane, fill_slot}),
-        .count  (fill_count)
-    );
+    wire fill_error = m_ref_rresp != `LV_RESP_OKAY;
 
     assign m_ref_rready = 1'b1;
-    assign axi_idle     = (fill_count == 7'd0) && !m_ref_arvalid;
-
-    wire fill_write = m_ref_rvalid && fill_valid;
-    wire fill_error = m_ref_rresp != `LV_RESP_OKAY;
-    assign fill_data       = fill_error ? 256'd0 : m_ref_rdata;
-    assign lane_fill_write = {fill_write && fill_lane, fill_write && !fill_lane};
+    assign axi_idle     = (misses == {`LV_REF_MISS_W{1'b0}});
+    assign fill_write   = m_ref_rvalid;
+    assign fill_data    = fill_error ? 256'd0 : m_ref_rdata;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            fill_beat_reg <= 1'b0;
-            axi_error     <= 1'b0;
+            axi_error <= 1'b0;
         end else begin
-            if (fill_write) begin
-                fill_beat_reg <= !m_ref_rlast;
-                if (fill_error) begin
-                    axi_error <= 1'b1;
-                end
+            if (fill_write && fill_error) begin
+                axi_error <= 1'b1;
             end
             if (pic_start) begin
                 axi_error <= 1'b0;

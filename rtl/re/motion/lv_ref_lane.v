@@ -1,5 +1,5 @@
 // ============================================================================
-// lv_ref_lane.v : tile walk, L1 half and window rows of one list
+// lv_ref_lane.v : tile walk, tag check and window rows of one list
 // ============================================================================
 `include "lv_defs.vh"
 
@@ -31,18 +31,24 @@ module lv_ref_lane #(
     input  wire [            27:0] s_win_offset,
     input  wire [`LV_MBADDR_W-1:0] s_win_mb_addr,
 
-    // Tile misses
-    output wire                  m_ar_valid,
-    input  wire                  m_ar_ready,
-    output wire [`LV_ADDR_W-1:0] m_ar_addr,
-    output wire [           6:0] m_ar_slot,
-    output wire [  `LV_RT_W-1:0] m_ar_tile,
+    // Tag check in the shared L1
+    output wire [`LV_REF_SET_W-1:0] look_set,
+    output reg                      check_valid_reg,
+    output wire [`LV_REF_SET_W-1:0] check_set,
+    output wire [`LV_REF_TAG_W-1:0] check_tag,
+    output reg  [   `LV_ADDR_W-1:0] check_addr_reg,
+    output reg  [     `LV_RT_W-1:0] check_tile_reg,
+    output wire                     queue_in_ready,
+    input  wire                     check_go,
+    input  wire [ `LV_REF_ID_W-1:0] check_id,
 
-    // Fill beats of this lane's misses
-    input wire         fill_write,
-    input wire         fill_high,
-    input wire [  6:0] fill_slot,
-    input wire [255:0] fill_data,
+    // Tile reads from the shared L1
+    output wire                    queue_valid,
+    output wire [`LV_REF_ID_W-1:0] read_id,
+    output wire                    read_room,
+    input  wire                    read_en,
+    input  wire                    read_wait,
+    input  wire [           511:0] read_data,
 
     // Window rows
     output wire         rw_valid,
@@ -67,16 +73,10 @@ module lv_ref_lane #(
     // ------------------------------------------------------------------------
     // Constants
     // ------------------------------------------------------------------------
-    localparam SLOTS = 128;
-    localparam SLOT_W = 7;
-    localparam TAG_W = 18;
-    localparam MAX_MISSES = 64;
     localparam QUEUE_DEPTH = 128;
     localparam WIN_DEPTH = 64;
     localparam INPUT_DEPTH = 4;
     localparam TILE_FIFO_DEPTH = 4;
-    localparam HELD_FILLS = 32;
-    localparam HELD_W = 5;
 
     // Window descriptor fields
     localparam WIN_PLANE = 111;
@@ -238,305 +238,60 @@ module lv_ref_lane #(
     // ------------------------------------------------------------------------
     // Tag check
     // ------------------------------------------------------------------------
-    // The entry moves the slot by four tile rows and four tile columns, so the
-    // same area of two references does not collide. Tile rows eight apart
-    // land four columns apart, because a miss into a slot that a queued read
-    // still holds waits for that read, and the windows of one MB can span
-    // more than eight tile rows.
-    wire [SLOT_W-1:0] req_slot = {
-        iter_plane,
-        iter_tile_row_reg[2] ^ iter_entry_reg[1],
-        iter_tile_row_reg[1:0],
-        iter_tile_x_reg[2] ^ iter_entry_reg[0] ^ iter_tile_row_reg[3],
-        iter_tile_x_reg[1:0]
+    // The set takes the low tile coordinates, with the entry, the plane and
+    // tile row bit 3 folded in, so that the two lists, both planes and
+    // vertically adjacent MBs spread over the sets. The tag keeps every bit
+    // folded in, so the tile stays unique.
+    wire [`LV_REF_SET_W-1:0] req_set = {
+        iter_tile_row_reg[2:0] ^ {iter_entry_reg[1], iter_plane, 1'b0},
+        iter_tile_x_reg[2:0] ^ {iter_entry_reg[0], iter_tile_row_reg[3], iter_plane}
     };
-    wire [TAG_W-1:0] req_tag = {iter_entry_reg, iter_tile_x_reg[8:3], iter_tile_row_reg[10:3]};
+    wire [`LV_REF_TAG_W-1:0] req_tag = {
+        iter_entry_reg, iter_plane, iter_tile_x_reg[8:3], iter_tile_row_reg[10:3]
+    };
 
-    reg check_valid_reg;
-    reg [SLOT_W-1:0] check_slot_reg;
-    reg [TAG_W-1:0] check_tag_reg;
-    reg [`LV_ADDR_W-1:0] check_addr_reg;
-    reg [`LV_RT_W-1:0] check_tile_reg;
-    reg bypass_valid_reg;
-    reg [TAG_W-1:0] bypass_tag_reg;
-
-    reg [SLOTS-1:0] slot_valid_reg;
-    reg [SLOTS-1:0] slot_pending_reg;
-    reg [SLOTS-1:0] slot_deferred_reg;
-    reg [6:0] slot_refs_reg[0:SLOTS-1];
-    reg [6:0] slot_older_reg[0:SLOTS-1];
-    reg [6:0] misses_reg;
-    reg [HELD_W:0] deferrals_reg;
-
-    wire [TAG_W-1:0] tag_rd_data;
-    wire tag_wr_en;
-
-    wire [TAG_W-1:0] stored_tag = bypass_valid_reg ? bypass_tag_reg : tag_rd_data;
-    wire check_hit = slot_valid_reg[check_slot_reg] && (stored_tag == check_tag_reg);
-    wire queue_in_ready;
-    wire ar_in_ready;
-    // A miss into a slot whose tile still has queued reads is issued at once
-    // unless the slot already has such a miss. Its fill is held beside the
-    // L1 until those reads are done, so the tag check does not wait a fill
-    // latency for a conflict.
-    wire slot_free = (slot_refs_reg[check_slot_reg] == 7'd0);
-    wire slot_deferrable = !slot_deferred_reg[check_slot_reg]
-        && (deferrals_reg != HELD_FILLS[HELD_W:0]);
-    wire miss_room = (slot_free || slot_deferrable)
-        && (misses_reg != MAX_MISSES[6:0]) && ar_in_ready;
-    wire check_go = check_valid_reg && queue_in_ready && (check_hit || miss_room);
-    wire check_miss = check_go && !check_hit;
-    wire check_defer = check_miss && !slot_free;
-    wire fill_done = fill_write && fill_high;
+    reg [`LV_REF_SET_W-1:0] check_set_reg;
+    reg [`LV_REF_TAG_W-1:0] check_tag_reg;
 
     assign req_take  = req_valid && (!check_valid_reg || check_go);
-    assign tag_wr_en = check_miss;
-
-    lv_ram_tp #(
-        .WIDTH(TAG_W),
-        .DEPTH(SLOTS)
-    ) u_tags (
-        .clk    (clk),
-        .wr_en  (tag_wr_en),
-        .wr_addr(check_slot_reg),
-        .wr_data(check_tag_reg),
-        .rd_en  (req_take),
-        .rd_addr(req_slot),
-        .rd_data(tag_rd_data)
-    );
+    assign look_set  = req_take ? req_set : check_set_reg;
+    assign check_set = check_set_reg;
+    assign check_tag = check_tag_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            check_valid_reg  <= 1'b0;
-            bypass_valid_reg <= 1'b0;
-        end else begin
-            if (req_take) begin
-                check_valid_reg <= 1'b1;
-            end else if (check_go) begin
-                check_valid_reg <= 1'b0;
-            end
-            // A tag written in the cycle the next request reads it is
-            // forwarded, because the RAM returns the old word.
-            bypass_valid_reg <= req_take && tag_wr_en && (req_slot == check_slot_reg);
+            check_valid_reg <= 1'b0;
+        end else if (req_take) begin
+            check_valid_reg <= 1'b1;
+        end else if (check_go) begin
+            check_valid_reg <= 1'b0;
         end
     end
 
     always @(posedge clk) begin
         if (req_take) begin
-            check_slot_reg <= req_slot;
+            check_set_reg  <= req_set;
             check_tag_reg  <= req_tag;
             check_addr_reg <= iter_addr;
             check_tile_reg <= {iter_entry_reg, iter_plane, iter_tile_x_reg, iter_tile_row_reg};
         end
-        bypass_tag_reg <= check_tag_reg;
     end
 
     // ------------------------------------------------------------------------
-    // Miss issue
+    // Read queue: L1 lines in request order
     // ------------------------------------------------------------------------
-    wire [2:0] ar_count_unused;
-
-    lv_fifo #(
-        .WIDTH(`LV_RT_W + SLOT_W + `LV_ADDR_W),
-        .DEPTH(4)
-    ) u_ar_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(check_miss),
-        .s_ready(ar_in_ready),
-        .s_data ({check_tile_reg, check_slot_reg, check_addr_reg}),
-        .m_valid(m_ar_valid),
-        .m_ready(m_ar_ready),
-        .m_data ({m_ar_tile, m_ar_slot, m_ar_addr}),
-        .count  (ar_count_unused)
-    );
-
-    wire read_en;
-    wire [SLOT_W-1:0] read_slot;
-    wire [255:0] data_low;
-    wire [255:0] data_high;
-
-    // ------------------------------------------------------------------------
-    // Held fills
-    // ------------------------------------------------------------------------
-    // Fills return in miss order, so a fill into a pending slot is the
-    // older tile's. A deferred fill goes to a holding entry when reads of the
-    // older tile are still queued at its first beat. The entry is marked
-    // ready by the last of those reads, read out of the holding RAMs, and
-    // written to the L1 in a cycle without a fill beat.
-    reg [HELD_FILLS-1:0] held_used_reg;
-    reg [HELD_FILLS-1:0] held_ready_reg;
-    reg [HELD_FILLS-1:0] held_full_reg;
-    reg [SLOT_W-1:0] held_slot_reg[0:HELD_FILLS-1];
-    reg fill_held_reg;
-    reg fill_current_reg;
-    reg [HELD_W-1:0] fill_entry_reg;
-    reg drain_valid_reg;
-    reg [HELD_W-1:0] drain_entry_reg;
-    reg [SLOT_W-1:0] drain_slot_reg;
-
-    wire fill_first = fill_write && !fill_high;
-    wire                  fill_to_held = fill_first ? (!slot_pending_reg[fill_slot]
-        && (slot_older_reg[fill_slot] != 7'd0)) : fill_held_reg;
-    wire fill_direct = fill_write && !fill_to_held;
-    wire older_done = read_en && (slot_older_reg[read_slot] == 7'd1);
-
-    reg [HELD_W-1:0] free_entry;
-    reg drain_found;
-    reg [HELD_W-1:0] drain_entry;
-    integer entry;
-    always @(*) begin
-        free_entry  = {HELD_W{1'b0}};
-        drain_found = 1'b0;
-        drain_entry = {HELD_W{1'b0}};
-        for (entry = HELD_FILLS - 1; entry >= 0; entry = entry - 1) begin
-            if (!held_used_reg[entry]) begin
-                free_entry = entry[HELD_W-1:0];
-            end
-            if (held_full_reg[entry] && held_ready_reg[entry]) begin
-                drain_found = 1'b1;
-                drain_entry = entry[HELD_W-1:0];
-            end
-        end
-    end
-
-    wire [HELD_W-1:0] fill_entry = fill_first ? free_entry : fill_entry_reg;
-    wire              drain_write = drain_valid_reg && !fill_write;
-    wire              drain_read = drain_found && (!drain_valid_reg || drain_write);
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            held_used_reg    <= {HELD_FILLS{1'b0}};
-            held_ready_reg   <= {HELD_FILLS{1'b0}};
-            held_full_reg    <= {HELD_FILLS{1'b0}};
-            fill_held_reg    <= 1'b0;
-            fill_current_reg <= 1'b0;
-            fill_entry_reg   <= {HELD_W{1'b0}};
-            drain_valid_reg  <= 1'b0;
-        end else begin
-            if (fill_first) begin
-                fill_held_reg    <= fill_to_held;
-                fill_current_reg <= slot_pending_reg[fill_slot];
-                fill_entry_reg   <= free_entry;
-            end
-            for (entry = 0; entry < HELD_FILLS; entry = entry + 1) begin
-                if (older_done && held_used_reg[entry] && (held_slot_reg[entry] == read_slot)) begin
-                    held_ready_reg[entry] <= 1'b1;
-                end
-            end
-            if (fill_first && fill_to_held) begin
-                held_used_reg[free_entry]  <= 1'b1;
-                held_ready_reg[free_entry] <= older_done && (read_slot == fill_slot);
-            end
-            if (fill_done && fill_to_held) begin
-                held_full_reg[fill_entry] <= 1'b1;
-            end
-            if (drain_read) begin
-                held_full_reg[drain_entry] <= 1'b0;
-            end
-            if (drain_write) begin
-                held_used_reg[drain_entry_reg]  <= 1'b0;
-                held_ready_reg[drain_entry_reg] <= 1'b0;
-            end
-            if (drain_read) begin
-                drain_valid_reg <= 1'b1;
-            end else if (drain_write) begin
-                drain_valid_reg <= 1'b0;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (fill_first && fill_to_held) begin
-            held_slot_reg[free_entry] <= fill_slot;
-        end
-        if (drain_read) begin
-            drain_entry_reg <= drain_entry;
-            drain_slot_reg  <= held_slot_reg[drain_entry];
-        end
-    end
-
-    wire [255:0] held_low;
-    wire [255:0] held_high;
-
-    lv_ram_tp #(
-        .WIDTH(256),
-        .DEPTH(HELD_FILLS)
-    ) u_held_low (
-        .clk    (clk),
-        .wr_en  (fill_write && fill_to_held && !fill_high),
-        .wr_addr(fill_entry),
-        .wr_data(fill_data),
-        .rd_en  (drain_read),
-        .rd_addr(drain_entry),
-        .rd_data(held_low)
-    );
-
-    lv_ram_tp #(
-        .WIDTH(256),
-        .DEPTH(HELD_FILLS)
-    ) u_held_high (
-        .clk    (clk),
-        .wr_en  (fill_write && fill_to_held && fill_high),
-        .wr_addr(fill_entry),
-        .wr_data(fill_data),
-        .rd_en  (drain_read),
-        .rd_addr(drain_entry),
-        .rd_data(held_high)
-    );
-
-    // ------------------------------------------------------------------------
-    // L1 data, rows 0 and 1 of each tile in one RAM, rows 2 and 3 in the other
-    // ------------------------------------------------------------------------
-    wire              low_write = (fill_direct && !fill_high) || drain_write;
-    wire              high_write = (fill_direct && fill_high) || drain_write;
-    wire [SLOT_W-1:0] write_slot = drain_write ? drain_slot_reg : fill_slot;
-
-    lv_ram_tp #(
-        .WIDTH(256),
-        .DEPTH(SLOTS)
-    ) u_data_low (
-        .clk    (clk),
-        .wr_en  (low_write),
-        .wr_addr(write_slot),
-        .wr_data(drain_write ? held_low : fill_data),
-        .rd_en  (read_en),
-        .rd_addr(read_slot),
-        .rd_data(data_low)
-    );
-
-    lv_ram_tp #(
-        .WIDTH(256),
-        .DEPTH(SLOTS)
-    ) u_data_high (
-        .clk    (clk),
-        .wr_en  (high_write),
-        .wr_addr(write_slot),
-        .wr_data(drain_write ? held_high : fill_data),
-        .rd_en  (read_en),
-        .rd_addr(read_slot),
-        .rd_data(data_high)
-    );
-
-    // ------------------------------------------------------------------------
-    // Read queue: slots in request order
-    // ------------------------------------------------------------------------
-    // The queue head comes from the RAM output register, so the pending
-    // lookup and the read enable start at a flop.
-    wire queue_valid;
-
     lv_deep_fifo #(
-        .WIDTH(SLOT_W),
+        .WIDTH(`LV_REF_ID_W),
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk    (clk),
         .rst_n  (rst_n),
         .s_valid(check_go),
         .s_ready(queue_in_ready),
-        .s_data (check_slot_reg),
+        .s_data (check_id),
         .m_valid(queue_valid),
         .m_ready(read_en),
-        .m_data (read_slot)
+        .m_data (read_id)
     );
 
     // ------------------------------------------------------------------------
@@ -549,14 +304,9 @@ module lv_ref_lane #(
     wire tile_ready;
     wire [511:0] tile_data;
 
-    // The reads of a slot's older tile come first in the queue. While any
-    // is left the head waits only for the older fill, and after them for the
-    // deferred one too.
     wire [2:0] tile_used = tile_count + {2'd0, read_pending_reg};
-    wire         read_blocked = slot_pending_reg[read_slot]
-        || ((slot_older_reg[read_slot] == 7'd0) && slot_deferred_reg[read_slot]);
-    assign read_en    = queue_valid && !read_blocked && (tile_used < TILE_FIFO_DEPTH[2:0]);
-    assign stall_read = queue_valid && read_blocked;
+    assign read_room  = (tile_used < TILE_FIFO_DEPTH[2:0]);
+    assign stall_read = read_wait;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -574,67 +324,12 @@ module lv_ref_lane #(
         .rst_n  (rst_n),
         .s_valid(read_pending_reg),
         .s_ready(tile_in_ready_unused),
-        .s_data ({data_high, data_low}),
+        .s_data (read_data),
         .m_valid(tile_valid),
         .m_ready(tile_ready),
         .m_data (tile_data),
         .count  (tile_count)
     );
-
-    // ------------------------------------------------------------------------
-    // Slot state
-    // ------------------------------------------------------------------------
-    integer slot;
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            slot_valid_reg    <= {SLOTS{1'b0}};
-            slot_pending_reg  <= {SLOTS{1'b0}};
-            slot_deferred_reg <= {SLOTS{1'b0}};
-            misses_reg        <= 7'd0;
-            deferrals_reg     <= {(HELD_W + 1) {1'b0}};
-            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-                slot_refs_reg[slot]  <= 7'd0;
-                slot_older_reg[slot] <= 7'd0;
-            end
-        end else begin
-            if (pic_start) begin
-                slot_valid_reg <= {SLOTS{1'b0}};
-            end else if (check_miss) begin
-                slot_valid_reg[check_slot_reg] <= 1'b1;
-            end
-            if (check_miss && !check_defer) begin
-                slot_pending_reg[check_slot_reg] <= 1'b1;
-            end
-            if (fill_done && fill_current_reg) begin
-                slot_pending_reg[fill_slot] <= 1'b0;
-            end
-            if (check_defer) begin
-                slot_deferred_reg[check_slot_reg] <= 1'b1;
-            end
-            if (fill_done && !fill_current_reg && !fill_to_held) begin
-                slot_deferred_reg[fill_slot] <= 1'b0;
-            end
-            if (drain_write) begin
-                slot_deferred_reg[drain_slot_reg] <= 1'b0;
-            end
-            misses_reg <= misses_reg + {6'd0, check_miss} - {6'd0, fill_done};
-            deferrals_reg <= deferrals_reg + {{HELD_W{1'b0}}, check_defer}
-                - {{HELD_W{1'b0}}, fill_done && !fill_current_reg && !fill_to_held}
-                - {{HELD_W{1'b0}}, drain_write};
-            for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-                slot_refs_reg[slot] <= slot_refs_reg[slot]
-                    + {6'd0, check_go && (check_slot_reg == slot[SLOT_W-1:0])}
-                    - {6'd0, read_en && (read_slot == slot[SLOT_W-1:0])};
-                if (check_defer && (check_slot_reg == slot[SLOT_W-1:0])) begin
-                    slot_older_reg[slot] <= slot_refs_reg[slot]
-                        - {6'd0, read_en && (read_slot == slot[SLOT_W-1:0])};
-                end else if (read_en && (read_slot == slot[SLOT_W-1:0])
-                             && (slot_older_reg[slot] != 7'd0)) begin
-                    slot_older_reg[slot] <= slot_older_reg[slot] - 7'd1;
-                end
-            end
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Window assembly

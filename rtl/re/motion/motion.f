@@ -16,8 +16,10 @@ lv_mvd_part.v
 lv_mvd_emit.v
 lv_mvd.v
 lv_ref_asm.v
+lv_ref_l1.v
 lv_ref_lane.v
 lv_ref_fetch.v
+lv_ref_order.v
 lv_rec_check.v
 lv_rec_hdr.v
 lv_rec_buf.v
