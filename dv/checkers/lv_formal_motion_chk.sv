@@ -17,8 +17,7 @@ module lv_formal_ref_fetch_chk (
     input wire                              pic_start,
     input wire                              s_win_valid,
     input wire                              iter_valid_reg,
-    input wire                              check_valid_reg,
-    input wire                              m_ar_valid
+    input wire                              check_valid_reg
 );
     function automatic longint roundup(input longint value, input longint step);
         return ((value + step - 1) / step) * step;
@@ -70,7 +69,7 @@ module lv_formal_ref_fetch_chk (
     // Assumptions of the lane proof
     // ------------------------------------------------------------------------
     a_f1_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
-        pic_start |-> !s_win_valid && !iter_valid_reg && !check_valid_reg && !m_ar_valid);
+        pic_start |-> !s_win_valid && !iter_valid_reg && !check_valid_reg);
 
     a_f1_progress_grows: assert property (@(posedge clk) disable iff (!rst_n)
         $past(rst_n) && fence_active && !pic_start |-> partner_progress >= $past(partner_progress));

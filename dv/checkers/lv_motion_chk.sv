@@ -100,7 +100,7 @@ module lv_ref_fetch_chk (
     input wire [           1:0] s_job_pred,
     input wire                  pic_start,
     input wire                  axi_idle,
-    input wire [           6:0] fill_count
+    input wire [`LV_REF_MISS_W-1:0] misses
 );
 
     // A synchronous reset takes effect at the edge after it is seen, so
@@ -113,7 +113,7 @@ module lv_ref_fetch_chk (
 
     // Outstanding misses of both lanes
     a_misses: assert property (@(posedge clk) disable iff (!active)
-        fill_count <= 7'd64);
+        misses <= `LV_REF_MISSES);
 
     // Read address handshake, and no read issued during an abort
     a_ar_stable: assert property (@(posedge clk) disable iff (!active)
@@ -153,25 +153,7 @@ module lv_ref_lane_chk (
     input wire                   req_take,
     input wire [            3:0] iter_entry_reg,
     input wire                   iter_plane,
-    input wire [           10:0] iter_tile_row_reg,
-    input wire [            6:0] misses_reg,
-    input wire                   check_miss,
-    input wire                   check_go,
-    input wire                   read_en,
-    input wire [            6:0] check_slot_reg,
-    input wire [            6:0] read_slot,
-    input wire [            6:0] slot_refs_reg    [0:127],
-    input wire [            6:0] slot_older_reg   [0:127],
-    input wire [          127:0] slot_pending_reg,
-    input wire [          127:0] slot_deferred_reg,
-    input wire                   check_defer,
-    input wire [            5:0] deferrals_reg,
-    input wire                   fill_done,
-    input wire                   fill_to_held,
-    input wire [           31:0] held_used_reg,
-    input wire                   drain_write,
-    input wire [            6:0] drain_slot_reg,
-    input wire [            6:0] fill_slot
+    input wire [           10:0] iter_tile_row_reg
 );
 
     reg  rst_seen_reg;
@@ -189,46 +171,71 @@ module lv_ref_lane_chk (
         (req_take && fence_active && ref_fenced[iter_entry_reg] && iter_plane)
         |-> ({1'b0, partner_progress} > {iter_tile_row_reg, 1'b1}));
 
-    a_misses: assert property (@(posedge clk) disable iff (!active)
-        misses_reg <= 7'd64);
-
-    // A slot is read only while a queued request holds it and its tile is
-    // in the L1, for the older tile while a deferred fill is outstanding. It
-    // is refilled when free or, with a holding entry, deferred once. A fill
-    // completes only a pending or deferred slot.
-    a_read_held: assert property (@(posedge clk) disable iff (!active)
-        read_en |-> ((slot_refs_reg[read_slot] != 7'd0) && !slot_pending_reg[read_slot]
-                     && (!slot_deferred_reg[read_slot] || (slot_older_reg[read_slot] != 7'd0))));
-    a_miss_free: assert property (@(posedge clk) disable iff (!active)
-        check_miss |-> ((slot_refs_reg[check_slot_reg] == 7'd0)
-                        || (check_defer && !slot_deferred_reg[check_slot_reg])));
-    a_older_refs: assert property (@(posedge clk) disable iff (!active)
-        check_go |-> (slot_older_reg[check_slot_reg] <= slot_refs_reg[check_slot_reg]));
-    a_fill_pending: assert property (@(posedge clk) disable iff (!active)
-        fill_done |-> (slot_pending_reg[fill_slot] || slot_deferred_reg[fill_slot]));
-
-    // Held fills: never more than the entries, and every one drains into a
-    // pending slot with no older reads left
-    a_deferrals: assert property (@(posedge clk) disable iff (!active)
-        deferrals_reg <= 6'd32);
-    a_held_room: assert property (@(posedge clk) disable iff (!active)
-        (fill_done && fill_to_held) |-> (held_used_reg != 32'd0));
-    a_drain: assert property (@(posedge clk) disable iff (!active)
-        drain_write |-> (slot_deferred_reg[drain_slot_reg] && !slot_pending_reg[drain_slot_reg]
-                         && (slot_older_reg[drain_slot_reg] == 7'd0)));
-    a_refs_limit: assert property (@(posedge clk) disable iff (!active)
-        check_go |-> (slot_refs_reg[check_slot_reg] != 7'd127));
-
     c_fence_wait: cover property (@(posedge clk) disable iff (!active)
         fence_active && !req_take && ref_fenced[iter_entry_reg]);
-    c_miss_and_read: cover property (@(posedge clk) disable iff (!active)
-        check_go && read_en && (check_slot_reg == read_slot));
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Shared reference L1
+// ----------------------------------------------------------------------------
+module lv_ref_l1_chk (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire [               1:0] check_valid,
+    input wire [               1:0] check_go,
+    input wire [               1:0] check_hit,
+    input wire [`LV_REF_MISS_W-1:0] misses_reg,
+    input wire                      miss_any,
+    input wire [  `LV_REF_ID_W-1:0] miss_id,
+    input wire [               1:0] read_take,
+    input wire [               1:0] read_valid,
+    input wire [2*`LV_REF_ID_W-1:0] read_id,
+    input wire                      fill_write,
+    input wire [  `LV_REF_ID_W-1:0] fill_id,
+    input wire [             255:0] valid_reg,
+    input wire [             255:0] pending_reg,
+    input wire [             255:0] held_reg,
+    input wire [               1:0] wait_slot
+);
+
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
+    wire [`LV_REF_ID_W-1:0] head0 = read_id[0+:`LV_REF_ID_W];
+    wire [`LV_REF_ID_W-1:0] head1 = read_id[`LV_REF_ID_W+:`LV_REF_ID_W];
+
+    // A line is read only while a queued read holds it and its fill has
+    // landed. A miss takes a line that no queued read holds, and a fill
+    // writes only a line whose miss is outstanding.
+    a_read0_held: assert property (@(posedge clk) disable iff (!active)
+        read_take[0] |-> (held_reg[head0] && valid_reg[head0] && !pending_reg[head0]));
+    a_read1_held: assert property (@(posedge clk) disable iff (!active)
+        read_take[1] |-> (held_reg[head1] && valid_reg[head1] && !pending_reg[head1]));
+    a_miss_free: assert property (@(posedge clk) disable iff (!active)
+        miss_any |-> (!held_reg[miss_id] && !pending_reg[miss_id]));
+    a_fill_pending: assert property (@(posedge clk) disable iff (!active)
+        fill_write |-> pending_reg[fill_id]);
+    a_pending_held: assert property (@(posedge clk) disable iff (!active)
+        (pending_reg & ~held_reg) == 256'd0);
+    a_misses: assert property (@(posedge clk) disable iff (!active)
+        misses_reg <= `LV_REF_MISSES);
+    a_go_valid: assert property (@(posedge clk) disable iff (!active)
+        (check_go & ~check_valid) == 2'b00);
+
+    c_set_held: cover property (@(posedge clk) disable iff (!active)
+        wait_slot != 2'b00);
     c_misses_full: cover property (@(posedge clk) disable iff (!active)
-        misses_reg == 7'd64);
-    c_held_fill: cover property (@(posedge clk) disable iff (!active)
-        fill_done && fill_to_held);
-    c_held_full: cover property (@(posedge clk) disable iff (!active)
-        deferrals_reg == 6'd32);
+        misses_reg == `LV_REF_MISSES);
+    c_two_reads: cover property (@(posedge clk) disable iff (!active)
+        read_take == 2'b11);
+    c_two_hits: cover property (@(posedge clk) disable iff (!active)
+        (check_go & check_hit) == 2'b11);
+    c_read_wait: cover property (@(posedge clk) disable iff (!active)
+        read_valid[0] && pending_reg[head0]);
 
 endmodule
 
@@ -532,6 +539,7 @@ endmodule
 bind lv_inter lv_inter_chk u_lv_inter_chk (.*);
 bind lv_ref_fetch lv_ref_fetch_chk u_lv_ref_fetch_chk (.*);
 bind lv_ref_lane lv_ref_lane_chk u_lv_ref_lane_chk (.*);
+bind lv_ref_l1 lv_ref_l1_chk u_lv_ref_l1_chk (.*);
 bind lv_ref_asm lv_ref_asm_chk u_lv_ref_asm_chk (.*);
 bind lv_mvd lv_mvd_chk u_lv_mvd_chk (.*);
 bind lv_rec_rd lv_rec_rd_chk u_lv_rec_rd_chk (.*);

@@ -83,26 +83,49 @@ module tb_perf;
     tb_perf_fetch #(.ENGINE(G), .LANE(L)) u_fetch``G``_``L (                                       \
         .clk        (u_top.clk),                                                                   \
         .rst_n      (u_top.rst_n),                                                                 \
-        .iter_valid (P.iter_valid_reg),                                                            \
-        .stall_fence(P.stall_fence),                                                               \
-        .window_full(P.s_win_valid && !P.win_in_ready),                                            \
-        .check_valid(P.check_valid_reg),                                                           \
-        .check_go   (P.check_go),                                                                  \
-        .check_miss (P.check_miss),                                                                \
-        .check_hit  (P.check_hit),                                                                 \
-        .slot_held  (!P.slot_free && !P.slot_deferrable),                                          \
-        .miss_limit (P.misses_reg == 7'd64),                                                       \
-        .ar_full    (!P.ar_in_ready),                                                              \
-        .queue_full (!P.queue_in_ready),                                                           \
-        .read_wait  (P.stall_read),                                                                \
-        .misses     (P.misses_reg)                                                                 \
+        .iter_valid (P.g_lane[L].u_lane.iter_valid_reg),                                           \
+        .stall_fence(P.g_lane[L].u_lane.stall_fence),                                              \
+        .window_full(P.g_lane[L].u_lane.s_win_valid && !P.g_lane[L].u_lane.win_in_ready),          \
+        .check_valid(P.lane_check_valid[L]),                                                       \
+        .check_go   (P.lane_check_go[L]),                                                          \
+        .check_miss (P.u_l1.miss_grant[L]),                                                        \
+        .miss_id    (P.u_l1.miss_id),                                                              \
+        .fill_done  (P.u_l1.fill_done),                                                            \
+        .fill_id    (P.u_l1.fill_id),                                                              \
+        .check_hit  (P.lane_check_hit[L]),                                                         \
+        .slot_held  (P.lane_wait_slot[L]),                                                         \
+        .miss_limit (P.lane_wait_limit[L]),                                                        \
+        .ar_full    (P.lane_wait_port[L]),                                                         \
+        .queue_full (!P.lane_queue_ready[L]),                                                      \
+        .read_wait  (P.lane_stall_read[L])                                                         \
     );
 
-    `LV_PERF_FETCH(0, 0, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch.g_lane[0].u_lane)
-    `LV_PERF_FETCH(0, 1, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch.g_lane[1].u_lane)
+    `LV_PERF_FETCH(0, 0, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch)
+    `LV_PERF_FETCH(0, 1, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch)
 `ifndef LV_PERF_ONE_RE
-    `LV_PERF_FETCH(1, 0, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch.g_lane[0].u_lane)
-    `LV_PERF_FETCH(1, 1, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch.g_lane[1].u_lane)
+    `LV_PERF_FETCH(1, 0, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch)
+    `LV_PERF_FETCH(1, 1, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch)
+`endif
+
+    // Lead of the tag check over the MB whose motion record is written, in
+    // MBs, over the cycles in which the tag check is ahead within a picture
+`define LV_PERF_LEAD(G, P)                                                                         \
+    longint lead_sum``G = 0;                                                                       \
+    longint lead_cycles``G = 0;                                                                    \
+    int     written_mb``G = 0;                                                                     \
+    always @(posedge u_top.clk) begin                                                              \
+        if (P.mrec_valid && P.mrec_ready && P.mrec_last) written_mb``G = P.mrec_mb_addr;           \
+        if (P.busy && int'(P.cur_mb_addr) > written_mb``G) begin                                   \
+            lead_sum``G += int'(P.cur_mb_addr) - written_mb``G;                                    \
+            lead_cycles``G++;                                                                      \
+        end                                                                                        \
+    end                                                                                            \
+    final $display("PERF_LEAD engine=%0d mbs=%0.2f", G,                                            \
+                   lead_cycles``G ? real'(lead_sum``G) / lead_cycles``G : 0.0);
+
+    `LV_PERF_LEAD(0, u_top.u_dut.u_core.g_re[0].u_engine)
+`ifndef LV_PERF_ONE_RE
+    `LV_PERF_LEAD(1, u_top.u_dut.u_core.g_re[1].u_engine)
 `endif
 
     // Stall counters of the register block, read at the end of the run

@@ -13,14 +13,20 @@ module tb_perf_fetch #(
     input logic       check_valid,
     input logic       check_go,
     input logic       check_miss,
+    input logic [7:0] miss_id,
+    input logic       fill_done,
+    input logic [7:0] fill_id,
     input logic       check_hit,
     input logic       slot_held,
     input logic       miss_limit,
     input logic       ar_full,
     input logic       queue_full,
-    input logic       read_wait,
-    input logic [6:0] misses
+    input logic       read_wait
 );
+
+    // Misses of this lane outstanding, by read ID
+    bit mine[256];
+    int misses = 0;
 
     // Cycles of the tag check by cause, one cause a cycle in this order
     longint checked;
@@ -47,6 +53,14 @@ module tb_perf_fetch #(
                 else if (!check_hit && ar_full) held_port <= held_port + 1;
             end
             if (read_wait) read_waits <= read_waits + 1;
+            if (check_miss) begin
+                mine[miss_id] = 1'b1;
+                misses++;
+            end
+            if (fill_done && mine[fill_id]) begin
+                mine[fill_id] = 1'b0;
+                misses--;
+            end
             miss_cycles <= miss_cycles + misses;
         end
     end
