@@ -925,11 +925,12 @@ ID and gives each answer its ID back. The full build places ``lv_ref_order``
 in front of the decompressor as well, as long as the decompressor answers in
 request order on the ID it is given.
 
-REF_MISSES (``LV_REF_MISSES``) is 96. It follows from Little's law: a
-bi-predicted MB of the IBBP streams misses on about 17 tiles, and a miss took
-479 cycles to its fill with the L2 and recompression on (the fetch probe of
-``make perf``), so 17 x 479 / 96 = 85 misses must be outstanding to hold 96
-cycles per MB. The figure is rounded up to 96 and is never below 64.
+REF_MISSES (``LV_REF_MISSES``) is 112. It follows from Little's law: a
+bi-predicted MB of the IBBP streams misses on about 17 tiles, and a miss
+took up to 588 cycles to its fill with the L2 and recompression on (the
+fetch probe of ``make perf`` on perf_ibbp_cabac), so 17 x 588 / 96 = 104
+misses must be outstanding for 96 cycles per MB. The figure is rounded up to
+a multiple of 16, and it is never below 64.
 
 .. table:: Reference tile fields
 

@@ -613,7 +613,7 @@
 // Reference L1: four ways of 64 sets, and the misses outstanding per engine
 `define LV_REF_SET_W            6
 `define LV_REF_TAG_W            19
-`define LV_REF_MISSES           96
+`define LV_REF_MISSES           112
 `define LV_REF_MISS_W           8
 // Tile stream: half a tile a beat
 `define LV_TILE_BEAT_W          256
