@@ -107,16 +107,17 @@ module tb_perf;
     `LV_PERF_FETCH(1, 1, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch)
 `endif
 
-    // Lead of the tag check over the MB whose motion record is written, in
-    // MBs, over the cycles in which the tag check is ahead within a picture
+    // Lead of the tag check over the MB leaving intra prediction, in MBs,
+    // over the cycles in which the tag check is ahead within a picture
 `define LV_PERF_LEAD(G, P)                                                                         \
     longint lead_sum``G = 0;                                                                       \
     longint lead_cycles``G = 0;                                                                    \
-    int     written_mb``G = 0;                                                                     \
+    int     done_mbs``G = 0;                                                                       \
     always @(posedge u_top.clk) begin                                                              \
-        if (P.mrec_valid && P.mrec_ready && P.mrec_last) written_mb``G = P.mrec_mb_addr;           \
-        if (P.busy && int'(P.cur_mb_addr) > written_mb``G) begin                                   \
-            lead_sum``G += int'(P.cur_mb_addr) - written_mb``G;                                    \
+        if (P.start_go) done_mbs``G = 0;                                                           \
+        else if (P.rec_valid && P.rec_ready && P.rec_mb_last) done_mbs``G++;                       \
+        if (P.busy && int'(P.cur_mb_addr) >= done_mbs``G) begin                                    \
+            lead_sum``G += int'(P.cur_mb_addr) - done_mbs``G;                                      \
             lead_cycles``G++;                                                                      \
         end                                                                                        \
     end                                                                                            \
