@@ -7,7 +7,9 @@ and lists them in dv/tests/cases/PERF_MANIFEST. The streams and the manifest
 are generated files. Reference frames are kept as one MD5 per frame and
 decoded again by the host model, to keep the committed files small.
 
-Run it from anywhere: python3 dv/perf/gen_perf_streams.py [--check]
+Run it from anywhere: python3 dv/perf/gen_perf_streams.py [--check] [CASE ...]
+With case names, only those cases are encoded again and the manifest keeps
+the entries of the others.
 """
 
 import argparse
@@ -39,6 +41,12 @@ CASES = {
     "perf_p_cavlc":      ("testsrc2", 320, 240, 6, 26, 0, BASE_IP, "md5"),
     "perf_bins_qp18":    ("testsrc2", 160,  96, 2, 18, 1, INTRA, "md5"),
     "perf_ibbp_cabac":   ("testsrc2", 320, 240, 9, 26, 1, IBBP, "md5"),
+    # Two engines on nine pictures cannot pass 1.8 times one, so the engine
+    # figures are taken on 30 pictures
+    "perf_ibbp_long":    ("testsrc2", 320, 240, 30, 26, 1, IBBP, "md5"),
+    # Every tile of a column lands in one L2 bank at this width without the
+    # bank hash
+    "perf_ibbp_wide":    ("testsrc2", 7680, 64, 6, 26, 1, IBBP, "md5"),
 }
 
 
@@ -66,6 +74,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--check", action="store_true",
                         help="compare the committed files with the manifest")
+    parser.add_argument("cases", nargs="*", help="cases to encode (default: all)")
     args = parser.parse_args()
 
     if args.check:
@@ -86,7 +95,15 @@ def main():
     # the shared encoder reads its case table, so ours is added to it
     gen_streams.CASES.update(CASES)
     entries = {}
-    for name in sorted(CASES):
+    if args.cases and os.path.exists(MANIFEST):
+        with open(MANIFEST) as handle:
+            for line in handle:
+                fields = line.split()
+                if fields and not line.startswith("#") and fields[0] in CASES:
+                    entries.setdefault(fields[0], []).append(fields[6])
+    for name in sorted(args.cases or CASES):
+        if name not in CASES:
+            raise SystemExit("no such case: %s" % name)
         entries[name] = gen_streams.make_case(name, gen_streams.CASES_DIR)
         print("%-16s %s" % (name, " ".join(entries[name])))
     write_manifest(entries, gen_streams.ffmpeg_version())

@@ -6,9 +6,10 @@
 dv/tests/cases/PERF_MANIFEST, decoded in context 0 with the default memory
 settings of the testbench and record rings of RING_BYTES (default 64 KB, also
 given as -). The L2 and recompression are on unless bypass is named, and l2
-leaves the L2 on with recompression off.
+leaves the L2 on with recompression off. edge prepares the inputs of the
+edge build.
 
-Usage: perf_host.py CASE OUT_DIR [RING_BYTES [bypass|l2]]
+Usage: perf_host.py CASE OUT_DIR [RING_BYTES [bypass|l2|edge]]
 """
 
 import os
@@ -43,7 +44,7 @@ def read_both(folder=gen_streams.CASES_DIR):
 
 def main():
     if len(sys.argv) not in (3, 4, 5) or (len(sys.argv) == 5 and
-                                          sys.argv[4] not in ("bypass", "l2")):
+                                          sys.argv[4] not in ("bypass", "l2", "edge")):
         raise SystemExit(__doc__.strip().splitlines()[-1])
     case, out = sys.argv[1], sys.argv[2]
     ring_bytes = host.RING_BYTES
@@ -51,7 +52,7 @@ def main():
         ring_bytes = int(sys.argv[3])
     memory = sys.argv[4] if len(sys.argv) == 5 else None
     gen_streams.read_manifest = read_both
-    bench = host.Bench()
+    bench = host.Bench(edge=memory == "edge")
     scenarios.prepare(bench.add_job(case, 0))
 
     # the steps of the scenarios' run_all, with the ring size given here

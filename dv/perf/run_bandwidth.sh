@@ -2,7 +2,7 @@
 # ============================================================================
 # run_bandwidth.sh : reference bandwidth with the L2 on and bypassed
 # ============================================================================
-# Usage: run_bandwidth.sh [case ...]   (default: the P-picture cases)
+# Usage: run_bandwidth.sh [case ...]   (default: the P and IBBP CABAC cases)
 # Each case runs twice, with the L2 and recompression on and with both
 # bypassed. At most PERF_JOBS simulations run at once (default 2).
 set -u
@@ -12,7 +12,7 @@ cd "$root"
 build=${BUILD:-build}/perf_bw
 jobs=${PERF_JOBS:-2}
 cases=("$@")
-[ ${#cases[@]} -eq 0 ] && cases=(perf_p_cabac perf_p_cavlc)
+[ ${#cases[@]} -eq 0 ] && cases=(perf_p_cabac perf_p_cavlc perf_ibbp_cabac)
 
 run_one() {
     local name=$1 mode=$2 out=$build/$1_$2

@@ -5,10 +5,11 @@
 # Usage: run_perf.sh [run ...]
 # A run is a case of PERF_MANIFEST, or CASE:BYTES for record rings of BYTES
 # instead of the host model's 64 KB, followed by @one for a build with one
-# engine, @bypass for the L2 and recompression bypassed and @l2 for the L2 on
-# with recompression off. The default is
-# every case, then the CABAC I stream again with 1 MB rings, then the IBBP
-# stream bypassed, on one engine, and on one engine bypassed. At most
+# engine, @bypass for the L2 and recompression bypassed, @l2 for the L2 on
+# with recompression off and @edge for the edge build. The default is every
+# case, then the CABAC I stream again with 1 MB rings, then the long IBBP
+# stream bypassed, on one engine, on one engine bypassed and on the edge
+# build. At most
 # PERF_JOBS simulations run at once (default 2).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -20,8 +21,8 @@ cases=("$@")
 if [ ${#cases[@]} -eq 0 ]; then
     read -r -a cases < <(grep -v '^#' dv/tests/cases/PERF_MANIFEST | awk '{print $1}' | sort -u |
                          tr '\n' ' ')
-    cases+=(perf_i_cabac:1048576 perf_ibbp_cabac@bypass perf_ibbp_cabac@one
-            perf_ibbp_cabac@one@bypass)
+    cases+=(perf_i_cabac:1048576 perf_ibbp_long@bypass perf_ibbp_long@one
+            perf_ibbp_long@one@bypass perf_ibbp_long@edge)
 fi
 
 # Folder of a run: perf_i_cabac:1048576 is perf_i_cabac_ring1048576 and
@@ -42,6 +43,7 @@ run_one() {
     case "$options@" in *@one@*) list=dv/perf/files_one_re.f ;; esac
     case "$options@" in *@bypass@*) bypass=bypass ;; esac
     case "$options@" in *@l2@*) bypass=l2 ;; esac
+    case "$options@" in *@edge@*) list=dv/perf/files_edge.f bypass=edge ;; esac
     rm -rf "$out"
     mkdir -p "$out"
     if ! python3 dv/perf/perf_host.py "$name" "$out" "$ring" $bypass > "$out/prep.log" 2>&1; then
