@@ -20,6 +20,10 @@ Test Plan) that covers each case, and what it does not show.
 
 The table below lists the findings. Rows 1 to 12 come from the first review,
 rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
+Rows 23 to 27 come from the review of the reference path after the engine
+measured 174 to 209 cycles per MB on IBBP streams against its budget of 96,
+which changed the architecture's memory hierarchy (header cache, fills and L2
+data by ID, misses sized by Little's law).
 
 .. list-table:: Design review findings
    :header-rows: 1
@@ -140,6 +144,31 @@ rows 13 to 18 from the second and rows 19 to 22 from the protocol models.
      - Major
      - The compare stage sees the tag write of the request ahead of it and every fill written since its own tag read.
      - make model (lv_l2pipe), and the same case with the forwarding removed fails. The same_line phase of the l2 testbench passes (make test-l2). It issues two misses to one sector from one port and three overlapping reads of one block from both ports, each group to cost one burst.
+   * - 23
+     - The run-ahead was not fed. Records were fetched two MBs ahead and each MB's information was broadcast to every stage's queue, so the tag check led interpolation by about 2 MBs (190 cycles) against a miss of 300 to 600 cycles.
+     - Major
+     - The motion path leads the pixel path by L = ceil(latency / 96) + 2 MBs (about 8), through queues of L MBs or records read twice, motion ahead.
+     - Planned: the lead in MBs and cycles per MB on the IBBP streams in ``make perf``.
+   * - 24
+     - Out-of-order fills broke the holding rule. Tile A in slot s with a queued read missed its header (600 cycles), and tile B, mapped to s as a deferred miss, filled at 250. A's late fill overwrote B, and B's reads returned A's pixels unflagged. Holding early fills instead filled the store and deadlocked behind A.
+     - Critical
+     - Each miss reserves its way and holding entry at issue and carries them as its read ID. A deferred fill writes only after the older fill has landed and its reads are done.
+     - Planned: reversed fill order in the ref_fetch testbench and in the protocol model, and frame-exact streams with a memory model that reorders across IDs.
+   * - 25
+     - Little's law held at the fetch only. A B MB has about 17 misses of 450 to 628 cycles, the decompressor's 64-beat store admitted 21 to 32 tiles in request order, every data read used one local ID and the L2 port queue held 32, so a B MB still took 160 to 240 cycles.
+     - Major
+     - One figure N, the misses outstanding per RE, is carried end to end: N IDs, storage for N tiles, and header misses parked by ID.
+     - Planned: per-stage occupancy and miss-to-fill latency in the fetch probe of ``make perf``.
+   * - 26
+     - At 7,680 wide every tile of a column, in every row, plane and reference, mapped to one L2 bank (bits 10:8 with a 30,720-byte pitch and 4,096-aligned sections). Six miss entries per bank against about 16 needed held an engine near 250 cycles per MB.
+     - Major
+     - The bank is address bits 10:8 XOR bits 13:11, and the miss entries are pooled or sized from a 7,680-wide measurement.
+     - Planned: ``make perf`` on the 7,680-wide IBBP stream, and bank spread in the l2 testbench.
+   * - 27
+     - The direct-mapped L1 halves could not hold the lead: about 120 tiles were held at a 6-MB lead, and half of the new misses landed on held slots and stalled the walk.
+     - Major
+     - One four-way array shared by both lists, with victims only among ways without queued reads, and the lead limited by the tiles held.
+     - Planned: the slot-wait column of the fetch probe near zero on the IBBP stream.
 
 2 Severity
 ==========
