@@ -1123,7 +1123,7 @@ A tile read goes through the stages below, each in request order.
    moves to the decoder's output register, so its row decoders start the
    next tile at once. A raw or gray tile passes through the decoder.
 6. The tiles leave in turn as two beats, bytes 0 to 31 then 32 to 63, with
-   the engine's read ID.
+   the engine's read ID of REF_ID_W (8) bits.
 
 A row whose code does not end exactly at its header length, or which gives a
 sample outside 0 to 255, makes its tile bad. A bad tile is returned as 64

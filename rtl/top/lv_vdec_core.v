@@ -846,6 +846,16 @@ module lv_vdec_core #(
             wire [ NUM_RE*LID_W-1:0] l2p_rid;
 
             for (g = 0; g < NUM_RE; g = g + 1) begin : g_decomp
+                // The engine's read ID is zero-extended to the reference ID
+                // width until the engine carries the full ID
+                wire [`LV_REF_ID_W-1:0] decomp_arid = {{(`LV_REF_ID_W - LID_W) {1'b0}},
+                    ref_arid[g*LID_W+:LID_W]};
+                wire [`LV_REF_ID_W-1:0] decomp_rid;
+
+                assign ref_rid[g*LID_W+:LID_W] = decomp_rid[LID_W-1:0];
+
+                wire unused_decomp_rid = &{1'b0, decomp_rid[`LV_REF_ID_W-1:LID_W]};
+
                 lv_rc_decomp u_decomp (
                     .clk              (clk),
                     .rst_n            (rst_n),
@@ -862,14 +872,14 @@ module lv_vdec_core #(
                     .s_ref_arready    (ref_arready[g]),
                     .s_ref_araddr     (ref_araddr[g*ADDR_W+:ADDR_W]),
                     .s_ref_arlen      (ref_arlen[g*LEN_W+:LEN_W]),
-                    .s_ref_arid       (ref_arid[g*LID_W+:LID_W]),
+                    .s_ref_arid       (decomp_arid),
                     .s_ref_artile     (ref_artile[g*`LV_RT_W+:`LV_RT_W]),
                     .s_ref_rvalid     (ref_rvalid[g]),
                     .s_ref_rready     (ref_rready[g]),
                     .s_ref_rlast      (ref_rlast[g]),
                     .s_ref_rdata      (ref_rdata[g*MDW+:MDW]),
                     .s_ref_rresp      (ref_rresp[g*RESP_W+:RESP_W]),
-                    .s_ref_rid        (ref_rid[g*LID_W+:LID_W]),
+                    .s_ref_rid        (decomp_rid),
                     .m_l2_arvalid     (l2p_arvalid[g]),
                     .m_l2_arready     (l2p_arready[g]),
                     .m_l2_araddr      (l2p_araddr[g*ADDR_W+:ADDR_W]),

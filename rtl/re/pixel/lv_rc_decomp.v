@@ -22,14 +22,14 @@ module lv_rc_decomp (
     output wire                      s_ref_arready,
     input  wire [    `LV_ADDR_W-1:0] s_ref_araddr,
     input  wire [ `LV_MEM_LEN_W-1:0] s_ref_arlen,
-    input  wire [ `LV_MEM_LID_W-1:0] s_ref_arid,
+    input  wire [  `LV_REF_ID_W-1:0] s_ref_arid,
     input  wire [      `LV_RT_W-1:0] s_ref_artile,
     output wire                      s_ref_rvalid,
     input  wire                      s_ref_rready,
     output wire                      s_ref_rlast,
     output wire [    `LV_MEM_DW-1:0] s_ref_rdata,
     output wire [    `LV_RESP_W-1:0] s_ref_rresp,
-    output wire [ `LV_MEM_LID_W-1:0] s_ref_rid,
+    output wire [  `LV_REF_ID_W-1:0] s_ref_rid,
     // L2 port
     output wire                      m_l2_arvalid,
     input  wire                      m_l2_arready,
@@ -56,6 +56,7 @@ module lv_rc_decomp (
     localparam DATA_DEPTH = 64;
     localparam DATA_ADDR_W = 6;
     localparam HALF_W = DW / 2;
+    localparam ID_W = `LV_REF_ID_W;
     // Raw tile reads ask the L2 for the missing sectors of their whole block,
     // compressed reads for their own sectors only
     localparam ID_HEADER = 2'd0;
@@ -121,7 +122,7 @@ module lv_rc_decomp (
     // ------------------------------------------------------------------------
     // Request: {id, coded slot, column in segment, header half, raw, header,
     // slot addresses}
-    localparam REQ_W = 2 + 1 + 2 + 1 + 3 * `LV_ADDR_W;
+    localparam REQ_W = ID_W + 1 + 2 + 1 + 3 * `LV_ADDR_W;
 
     wire                  req_ready;
     wire [           3:0] req_count;
@@ -139,7 +140,7 @@ module lv_rc_decomp (
     reg                  a1_plane_reg;
     reg [`LV_TROW_W-1:0] a1_row_reg;
     reg [ `LV_MBX_W-1:0] a1_x_reg;
-    reg [           1:0] a1_id_reg;
+    reg [      ID_W-1:0] a1_id_reg;
 
     always @(posedge clk) begin
         if (take) begin
@@ -156,7 +157,7 @@ module lv_rc_decomp (
     reg                  a2_compressed_reg;
     reg                  a2_plane_reg;
     reg [ `LV_MBX_W-1:0] a2_x_reg;
-    reg [           1:0] a2_id_reg;
+    reg [      ID_W-1:0] a2_id_reg;
     reg [          31:0] a2_tile_row_reg;
     reg [          31:0] a2_header_row_reg;
 
@@ -217,13 +218,13 @@ module lv_rc_decomp (
     wire                  req_half = req_head[3*`LV_ADDR_W];
     wire [           1:0] req_column = req_head[3*`LV_ADDR_W+1+:2];
     wire                  req_compressed = req_head[3*`LV_ADDR_W+3];
-    wire [           1:0] req_id = req_head[3*`LV_ADDR_W+4+:2];
+    wire [      ID_W-1:0] req_id = req_head[3*`LV_ADDR_W+4+:ID_W];
 
     // ------------------------------------------------------------------------
     // Stage B: header reads of compressed tiles
     // ------------------------------------------------------------------------
     // Pending: {id, reuse, compressed, column, half, raw address, slot address}
-    localparam PEND_W = 2 + 1 + 1 + 2 + 1 + 2 * `LV_ADDR_W;
+    localparam PEND_W = ID_W + 1 + 1 + 2 + 1 + 2 * `LV_ADDR_W;
 
     wire pend_ready;
     wire header_ar;
@@ -400,7 +401,7 @@ module lv_rc_decomp (
     wire [           1:0] pend_column = pend_head[2*`LV_ADDR_W+1+:2];
     wire                  pend_compressed = pend_head[2*`LV_ADDR_W+3];
     wire                  pend_reuse = pend_head[2*`LV_ADDR_W+4];
-    wire [           1:0] pend_id = pend_head[2*`LV_ADDR_W+5+:2];
+    wire [      ID_W-1:0] pend_id = pend_head[2*`LV_ADDR_W+5+:ID_W];
 
     // The headers of the last segment read stay here for the tiles that
     // reuse them
@@ -464,7 +465,7 @@ module lv_rc_decomp (
     wire [4:0] c_skip = pend_compressed ? tile_offset[4:0] : 5'd0;
 
     // Assembly: {id, header error, gray, coded, beats, skip, lengths}
-    localparam ASM_W = 2 + 1 + 1 + 1 + 2 + 5 + 32;
+    localparam ASM_W = ID_W + 1 + 1 + 1 + 2 + 5 + 32;
 
     // The outcome is registered before the data read is issued, so the
     // header checks and offset sums stay off the L2 port.
@@ -550,7 +551,7 @@ module lv_rc_decomp (
     wire        asm_coded = asm_head[39];
     wire        asm_gray = asm_head[40];
     wire        asm_header_error = asm_head[41];
-    wire [ 1:0] asm_id = asm_head[43:42];
+    wire [ID_W-1:0] asm_id = asm_head[42+:ID_W];
 
     // The beats before the last wait here. The last goes straight into the
     // tile register, so a tile of n beats takes n cycles.
@@ -613,7 +614,7 @@ module lv_rc_decomp (
     reg [          9:0] tile_row1_reg;
     reg [          9:0] tile_row2_reg;
     reg [          9:0] tile_row3_reg;
-    reg [          1:0] tile_id_reg;
+    reg [     ID_W-1:0] tile_id_reg;
     reg                 tile_error_reg;
     reg                 tile_gray_reg;
 
@@ -669,7 +670,7 @@ module lv_rc_decomp (
     reg  [                     1:0] in_turn_reg;
     reg  [                     1:0] out_turn_reg;
     // Beside each tile: {read ID, read error, gray}
-    localparam SIDE_W = 4;
+    localparam SIDE_W = ID_W + 2;
 
     wire [DECODERS*SIDE_W-1:0] dec_side;
     wire [          DECODERS-1:0] dec_ready;
@@ -739,7 +740,7 @@ module lv_rc_decomp (
     assign s_ref_rlast  = out_last;
     assign s_ref_rdata  = out_last ? out_bytes[TILE_BITS-1:DW] : out_bytes[DW-1:0];
     assign s_ref_rresp  = out_error ? `LV_RESP_SLVERR : `LV_RESP_OKAY;
-    assign s_ref_rid    = out_side[3:2];
+    assign s_ref_rid    = out_side[2+:ID_W];
 
     assign decomp_error = out_take && out_last && out_bad && !out_error;
 
