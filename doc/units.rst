@@ -921,9 +921,7 @@ to 63, both with the read's ID in ``m_ref_rid`` and the second with
 ``m_ref_rlast``. Answers to different reads may return in any order. In the
 edge build the port reaches the fabric through ``lv_ref_order``, which keeps
 the IDs of the reads in flight in issue order, issues every read on one local
-ID and gives each answer its ID back. The full build places ``lv_ref_order``
-in front of the decompressor as well, as long as the decompressor answers in
-request order on the ID it is given.
+ID and gives each answer its ID back.
 
 REF_MISSES (``LV_REF_MISSES``) is 112. It follows from Little's law: a
 bi-predicted MB of the IBBP streams misses on about 17 tiles, and a miss
@@ -1158,7 +1156,7 @@ A tile read goes through the stages below, each in request order.
    moves to the decoder's output register, so its row decoders start the
    next tile at once. A raw or gray tile passes through the decoder.
 6. The tiles leave in turn as two beats, bytes 0 to 31 then 32 to 63, with
-   the engine's read ID.
+   the engine's read ID of REF_ID_W (8) bits.
 
 A row whose code does not end exactly at its header length, or which gives a
 sample outside 0 to 255, makes its tile bad. A bad tile is returned as 64

@@ -864,47 +864,6 @@ module lv_vdec_core #(
             wire [ NUM_RE*LID_W-1:0] l2p_rid;
 
             for (g = 0; g < NUM_RE; g = g + 1) begin : g_decomp
-                // The decompressor answers in request order on the ID it was
-                // given, so the engine's line IDs wait beside it.
-                wire                     dec_arvalid;
-                wire                     dec_arready;
-                wire [       ADDR_W-1:0] dec_araddr;
-                wire [        LEN_W-1:0] dec_arlen;
-                wire [        LID_W-1:0] dec_arid;
-                wire                     dec_rvalid;
-                wire                     dec_rready;
-                wire                     dec_rlast;
-                wire [          MDW-1:0] dec_rdata;
-                wire [       RESP_W-1:0] dec_rresp;
-                wire [        LID_W-1:0] dec_rid;
-
-                lv_ref_order u_order (
-                    .clk      (clk),
-                    .rst_n    (rst_n),
-                    .s_arvalid(ref_arvalid[g]),
-                    .s_arready(ref_arready[g]),
-                    .s_araddr (ref_araddr[g*ADDR_W+:ADDR_W]),
-                    .s_arlen  (ref_arlen[g*LEN_W+:LEN_W]),
-                    .s_arid   (ref_arid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
-                    .s_rvalid (ref_rvalid[g]),
-                    .s_rready (ref_rready[g]),
-                    .s_rlast  (ref_rlast[g]),
-                    .s_rdata  (ref_rdata[g*MDW+:MDW]),
-                    .s_rresp  (ref_rresp[g*RESP_W+:RESP_W]),
-                    .s_rid    (ref_rid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
-                    .m_arvalid(dec_arvalid),
-                    .m_arready(dec_arready),
-                    .m_araddr (dec_araddr),
-                    .m_arlen  (dec_arlen),
-                    .m_arid   (dec_arid),
-                    .m_rvalid (dec_rvalid),
-                    .m_rready (dec_rready),
-                    .m_rlast  (dec_rlast),
-                    .m_rdata  (dec_rdata),
-                    .m_rresp  (dec_rresp),
-                    .m_rid    (dec_rid)
-                );
-
                 lv_rc_decomp u_decomp (
                     .clk              (clk),
                     .rst_n            (rst_n),
@@ -917,18 +876,18 @@ module lv_vdec_core #(
                     .ref_wr_base      (re_ref_wr_base),
                     .ref_wr_present   (re_ref_wr_present),
                     .ref_wr_compressed(re_ref_wr_compressed),
-                    .s_ref_arvalid    (dec_arvalid),
-                    .s_ref_arready    (dec_arready),
-                    .s_ref_araddr     (dec_araddr),
-                    .s_ref_arlen      (dec_arlen),
-                    .s_ref_arid       (dec_arid),
+                    .s_ref_arvalid    (ref_arvalid[g]),
+                    .s_ref_arready    (ref_arready[g]),
+                    .s_ref_araddr     (ref_araddr[g*ADDR_W+:ADDR_W]),
+                    .s_ref_arlen      (ref_arlen[g*LEN_W+:LEN_W]),
+                    .s_ref_arid       (ref_arid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
                     .s_ref_artile     (ref_artile[g*`LV_RT_W+:`LV_RT_W]),
-                    .s_ref_rvalid     (dec_rvalid),
-                    .s_ref_rready     (dec_rready),
-                    .s_ref_rlast      (dec_rlast),
-                    .s_ref_rdata      (dec_rdata),
-                    .s_ref_rresp      (dec_rresp),
-                    .s_ref_rid        (dec_rid),
+                    .s_ref_rvalid     (ref_rvalid[g]),
+                    .s_ref_rready     (ref_rready[g]),
+                    .s_ref_rlast      (ref_rlast[g]),
+                    .s_ref_rdata      (ref_rdata[g*MDW+:MDW]),
+                    .s_ref_rresp      (ref_rresp[g*RESP_W+:RESP_W]),
+                    .s_ref_rid        (ref_rid[g*`LV_REF_ID_W+:`LV_REF_ID_W]),
                     .m_l2_arvalid     (l2p_arvalid[g]),
                     .m_l2_arready     (l2p_arready[g]),
                     .m_l2_araddr      (l2p_araddr[g*ADDR_W+:ADDR_W]),
