@@ -74,9 +74,9 @@ module lv_ref_l1 (
     // ------------------------------------------------------------------------
     // The tags are reread every cycle at the set each lane checks next, so a
     // waiting check sees the other lane's misses. The write of the cycle
-    // before is forwarded, because the array returns the old word.
-    reg              write_valid_reg;
-    reg  [SET_W-1:0] write_set_reg;
+    // before is forwarded, because the array returns the old word. Whether
+    // it is forwarded is decided a cycle ahead, off the tag compare's path.
+    reg  [1:0]        forward_reg;
     reg  [WORD_W-1:0] write_word_reg;
     wire             tag_write;
     wire [SET_W-1:0] tag_write_set;
@@ -151,8 +151,7 @@ module lv_ref_l1 (
         for (lane = 0; lane < 2; lane = lane + 1) begin : g_check
             assign set[lane] = check_set[lane*SET_W+:SET_W];
             assign tag[lane] = check_tag[lane*TAG_W+:TAG_W];
-            assign word[lane] = (write_valid_reg && (write_set_reg == set[lane])) ?
-                write_word_reg : tag_rd_data[lane];
+            assign word[lane] = forward_reg[lane] ? write_word_reg : tag_rd_data[lane];
         end
     endgenerate
 
@@ -238,16 +237,21 @@ module lv_ref_l1 (
     assign tag_write_set  = set[miss_lane];
     assign tag_write_word = new_word;
 
+    wire [1:0] forward;
+    assign forward[0] = (miss_grant[0] && (set[0] == look_set[0+:SET_W]))
+        || (miss_grant[1] && (set[1] == look_set[0+:SET_W]));
+    assign forward[1] = (miss_grant[0] && (set[0] == look_set[SET_W+:SET_W]))
+        || (miss_grant[1] && (set[1] == look_set[SET_W+:SET_W]));
+
     always @(posedge clk) begin
         if (!rst_n) begin
-            write_valid_reg <= 1'b0;
+            forward_reg <= 2'b00;
         end else begin
-            write_valid_reg <= miss_any;
+            forward_reg <= forward;
         end
     end
 
     always @(posedge clk) begin
-        write_set_reg  <= tag_write_set;
         write_word_reg <= tag_write_word;
     end
 
@@ -395,13 +399,26 @@ module lv_ref_l1 (
     genvar index;
     generate
         for (index = 0; index < LINES; index = index + 1) begin : g_line
+            // The sum is selected among precomputed ones, and the held flag
+            // needs no sum, so the late tag check drives only a select.
+            // Reads never outnumber the queued reads of a line.
             wire [1:0] queued = {1'b0, check_go[0] && (go_id[0] == index)}
                 + {1'b0, check_go[1] && (go_id[1] == index)};
             wire [1:0] read = {1'b0, read_take[0] && (head[0] == index)}
                 + {1'b0, read_take[1] && (head[1] == index)};
+            wire [REFS_W-1:0] refs = refs_reg[index];
             wire [2:0] change = {1'b0, queued} - {1'b0, read};
-            wire [REFS_W-1:0] refs_next = refs_reg[index]
-                + {{(REFS_W - 3) {change[2]}}, change};
+            reg [REFS_W-1:0] refs_next;
+            always @(*) begin
+                case (change)
+                    3'd1:    refs_next = refs + 9'd1;
+                    3'd2:    refs_next = refs + 9'd2;
+                    3'd7:    refs_next = refs - 9'd1;
+                    3'd6:    refs_next = refs - 9'd2;
+                    default: refs_next = refs;
+                endcase
+            end
+            wire held_next = (queued != 2'd0) || (refs > {{(REFS_W - 2) {1'b0}}, read});
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -409,7 +426,7 @@ module lv_ref_l1 (
                     held_reg[index] <= 1'b0;
                 end else begin
                     refs_reg[index] <= refs_next;
-                    held_reg[index] <= (refs_next != {REFS_W{1'b0}});
+                    held_reg[index] <= held_next;
                 end
             end
         end
