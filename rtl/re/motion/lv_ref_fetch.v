@@ -406,45 +406,45 @@ module lv_ref_fetch (
     // ------------------------------------------------------------------------
     // One lane per list
     // ------------------------------------------------------------------------
-    wire [                LANES-1:0] lane_req_take;
-    wire [         `LV_MBADDR_W-1:0] lane_mb_addr    [0:LANES-1];
-    wire [                LANES-1:0] lane_stall_fence;
-    wire [                LANES-1:0] lane_stall_read;
-    wire [  LANES*`LV_REF_SET_W-1:0] lane_look_set;
-    wire [                LANES-1:0] lane_check_valid;
-    wire [  LANES*`LV_REF_SET_W-1:0] lane_check_set;
-    wire [  LANES*`LV_REF_TAG_W-1:0] lane_check_tag;
-    wire [     LANES*`LV_ADDR_W-1:0] lane_check_addr;
-    wire [       LANES*`LV_RT_W-1:0] lane_check_tile;
-    wire [                LANES-1:0] lane_queue_ready;
-    wire [                LANES-1:0] lane_check_go;
+    wire [              LANES-1:0] lane_req_take;
+    wire [       `LV_MBADDR_W-1:0] lane_mb_addr     [0:LANES-1];
+    wire [              LANES-1:0] lane_stall_fence;
+    wire [              LANES-1:0] lane_stall_read;
+    wire [LANES*`LV_REF_SET_W-1:0] lane_look_set;
+    wire [              LANES-1:0] lane_check_valid;
+    wire [LANES*`LV_REF_SET_W-1:0] lane_check_set;
+    wire [LANES*`LV_REF_TAG_W-1:0] lane_check_tag;
+    wire [   LANES*`LV_ADDR_W-1:0] lane_check_addr;
+    wire [     LANES*`LV_RT_W-1:0] lane_check_tile;
+    wire [              LANES-1:0] lane_queue_ready;
+    wire [              LANES-1:0] lane_check_go;
     // Hits, tag check waits, tiles held and misses are read by the
     // performance probe.
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [                LANES-1:0] lane_check_hit;
-    wire [   LANES*`LV_REF_ID_W-1:0] lane_check_id;
-    wire [                LANES-1:0] lane_wait_slot;
-    wire [                LANES-1:0] lane_wait_limit;
-    wire [                LANES-1:0] lane_wait_port;
+    wire [              LANES-1:0] lane_check_hit;
+    wire [ LANES*`LV_REF_ID_W-1:0] lane_check_id;
+    wire [              LANES-1:0] lane_wait_slot;
+    wire [              LANES-1:0] lane_wait_limit;
+    wire [              LANES-1:0] lane_wait_port;
     /* verilator lint_on UNUSEDSIGNAL */
-    wire [                LANES-1:0] lane_read_valid;
-    wire [   LANES*`LV_REF_ID_W-1:0] lane_read_id;
-    wire [                LANES-1:0] lane_read_room;
-    wire [                LANES-1:0] lane_read_take;
-    wire [                LANES-1:0] lane_read_wait;
-    wire [            LANES*512-1:0] lane_read_data;
-    wire [                LANES-1:0] lane_rw_valid;
-    wire [                LANES-1:0] lane_rw_ready;
-    wire [                    255:0] lane_rw_data    [0:LANES-1];
-    wire [                LANES-1:0] lane_rw_plane;
-    wire [                LANES-1:0] lane_rw_first;
-    wire [                LANES-1:0] lane_rw_last;
-    wire [                LANES-1:0] lane_rw_mb_last;
-    wire [                      2:0] lane_rw_frac_x  [0:LANES-1];
-    wire [                      2:0] lane_rw_frac_y  [0:LANES-1];
-    wire [                      1:0] lane_rw_blk_x   [0:LANES-1];
-    wire [                      1:0] lane_rw_blk_y   [0:LANES-1];
-    wire [                      1:0] lane_rw_width   [0:LANES-1];
+    wire [              LANES-1:0] lane_read_valid;
+    wire [ LANES*`LV_REF_ID_W-1:0] lane_read_id;
+    wire [              LANES-1:0] lane_read_room;
+    wire [              LANES-1:0] lane_read_take;
+    wire [              LANES-1:0] lane_read_wait;
+    wire [          LANES*512-1:0] lane_read_data;
+    wire [              LANES-1:0] lane_rw_valid;
+    wire [              LANES-1:0] lane_rw_ready;
+    wire [                  255:0] lane_rw_data     [0:LANES-1];
+    wire [              LANES-1:0] lane_rw_plane;
+    wire [              LANES-1:0] lane_rw_first;
+    wire [              LANES-1:0] lane_rw_last;
+    wire [              LANES-1:0] lane_rw_mb_last;
+    wire [                    2:0] lane_rw_frac_x   [0:LANES-1];
+    wire [                    2:0] lane_rw_frac_y   [0:LANES-1];
+    wire [                    1:0] lane_rw_blk_x    [0:LANES-1];
+    wire [                    1:0] lane_rw_blk_y    [0:LANES-1];
+    wire [                    1:0] lane_rw_width    [0:LANES-1];
 
     genvar list;
     generate
@@ -526,10 +526,10 @@ module lv_ref_fetch (
     wire                      ar_valid;
     wire                      ar_ready;
     wire                      fill_write;
-    wire [            255:0]  fill_data;
+    wire [             255:0] fill_data;
     wire [`LV_REF_MISS_W-1:0] misses;
     /* verilator lint_off UNUSEDSIGNAL */
-    wire [              8:0]  held_count;
+    wire [               8:0] held_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
     lv_ref_l1 u_l1 (

@@ -9,34 +9,34 @@ module lv_ref_l1 (
     input wire pic_start,
 
     // Tag checks of both lanes, lane l in the l-th field
-    input  wire [   2*`LV_REF_SET_W-1:0] look_set,
-    input  wire [                    1:0] check_valid,
-    input  wire [   2*`LV_REF_SET_W-1:0] check_set,
-    input  wire [   2*`LV_REF_TAG_W-1:0] check_tag,
-    input  wire [        2*`LV_ADDR_W-1:0] check_addr,
-    input  wire [          2*`LV_RT_W-1:0] check_tile,
-    input  wire [                    1:0] queue_ready,
-    output wire [                    1:0] check_go,
-    output wire [                    1:0] check_hit,
-    output wire [     2*`LV_REF_ID_W-1:0] check_id,
-    output wire [                    1:0] wait_slot,
-    output wire [                    1:0] wait_limit,
-    output wire [                    1:0] wait_port,
+    input  wire [2*`LV_REF_SET_W-1:0] look_set,
+    input  wire [                1:0] check_valid,
+    input  wire [2*`LV_REF_SET_W-1:0] check_set,
+    input  wire [2*`LV_REF_TAG_W-1:0] check_tag,
+    input  wire [   2*`LV_ADDR_W-1:0] check_addr,
+    input  wire [     2*`LV_RT_W-1:0] check_tile,
+    input  wire [                1:0] queue_ready,
+    output wire [                1:0] check_go,
+    output wire [                1:0] check_hit,
+    output wire [ 2*`LV_REF_ID_W-1:0] check_id,
+    output wire [                1:0] wait_slot,
+    output wire [                1:0] wait_limit,
+    output wire [                1:0] wait_port,
 
     // Tile reads of both lanes, in each lane's request order
-    input  wire [                1:0] read_valid,
-    input  wire [ 2*`LV_REF_ID_W-1:0] read_id,
-    input  wire [                1:0] read_room,
-    output wire [                1:0] read_take,
-    output wire [                1:0] read_wait,
-    output wire [             1023:0] read_data,
+    input  wire [               1:0] read_valid,
+    input  wire [2*`LV_REF_ID_W-1:0] read_id,
+    input  wire [               1:0] read_room,
+    output wire [               1:0] read_take,
+    output wire [               1:0] read_wait,
+    output wire [            1023:0] read_data,
 
     // Misses
-    output wire                      m_ar_valid,
-    input  wire                      m_ar_ready,
-    output wire [    `LV_ADDR_W-1:0] m_ar_addr,
-    output wire [      `LV_RT_W-1:0] m_ar_tile,
-    output wire [  `LV_REF_ID_W-1:0] m_ar_id,
+    output wire                    m_ar_valid,
+    input  wire                    m_ar_ready,
+    output wire [  `LV_ADDR_W-1:0] m_ar_addr,
+    output wire [    `LV_RT_W-1:0] m_ar_tile,
+    output wire [`LV_REF_ID_W-1:0] m_ar_id,
 
     // Fill beats by read ID
     input wire                    fill_write,
@@ -46,7 +46,7 @@ module lv_ref_l1 (
 
     // Status
     output reg [`LV_REF_MISS_W-1:0] misses_reg,
-    output reg [                8:0] held_count_reg
+    output reg [               8:0] held_count_reg
 );
     // ------------------------------------------------------------------------
     // Constants
@@ -64,10 +64,10 @@ module lv_ref_l1 (
     // ------------------------------------------------------------------------
     // Line state, indexed by read ID {way, set}
     // ------------------------------------------------------------------------
-    reg [LINES-1:0] valid_reg;
-    reg [LINES-1:0] pending_reg;
-    reg [LINES-1:0] held_reg;
-    reg [REFS_W-1:0] refs_reg[0:LINES-1];
+    reg  [ LINES-1:0] valid_reg;
+    reg  [ LINES-1:0] pending_reg;
+    reg  [ LINES-1:0] held_reg;
+    reg  [REFS_W-1:0] refs_reg       [0:LINES-1];
 
     // ------------------------------------------------------------------------
     // Tags, one word of four ways per set
@@ -76,12 +76,12 @@ module lv_ref_l1 (
     // waiting check sees the other lane's misses. The write of the cycle
     // before is forwarded, because the array returns the old word. Whether
     // it is forwarded is decided a cycle ahead, off the tag compare's path.
-    reg  [1:0]        forward_reg;
+    reg  [       1:0] forward_reg;
     reg  [WORD_W-1:0] write_word_reg;
-    wire             tag_write;
-    wire [SET_W-1:0] tag_write_set;
+    wire              tag_write;
+    wire [ SET_W-1:0] tag_write_set;
     wire [WORD_W-1:0] tag_write_word;
-    wire [WORD_W-1:0] tag_rd_data[0:1];
+    wire [WORD_W-1:0] tag_rd_data    [      0:1];
 
     // Two arrays of two ways each keep every flop array within 4,096 bits.
     localparam HALF_W = WORD_W / 2;
@@ -149,8 +149,8 @@ module lv_ref_l1 (
     genvar lane;
     generate
         for (lane = 0; lane < 2; lane = lane + 1) begin : g_check
-            assign set[lane] = check_set[lane*SET_W+:SET_W];
-            assign tag[lane] = check_tag[lane*TAG_W+:TAG_W];
+            assign set[lane]  = check_set[lane*SET_W+:SET_W];
+            assign tag[lane]  = check_tag[lane*TAG_W+:TAG_W];
             assign word[lane] = forward_reg[lane] ? write_word_reg : tag_rd_data[lane];
         end
     endgenerate
@@ -201,20 +201,17 @@ module lv_ref_l1 (
     assign check_go = (ask & hit) | miss_grant;
     assign check_hit = hit;
     assign check_id = {
-        hit[1] ? hit_way[1] : victim_way[1],
-        set[1],
-        hit[0] ? hit_way[0] : victim_way[0],
-        set[0]
+        hit[1] ? hit_way[1] : victim_way[1], set[1], hit[0] ? hit_way[0] : victim_way[0], set[0]
     };
 
     wire       miss_lane = miss_grant[1];
     wire       miss_any = |miss_grant;
     wire [1:0] miss_way = victim_way[miss_lane];
 
-    assign wait_slot  = check_valid & ~hit & ~victim_found;
+    assign wait_slot = check_valid & ~hit & ~victim_found;
     assign wait_limit = check_valid & (~hit & victim_found & {2{misses_reg == `LV_REF_MISSES}}
         | {2{!held_room}});
-    assign wait_port  = check_valid & ~hit & victim_found & {2{!ar_in_ready}};
+    assign wait_port = check_valid & ~hit & victim_found & {2{!ar_in_ready}};
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -264,11 +261,11 @@ module lv_ref_l1 (
         .WIDTH(`LV_RT_W + ID_W + `LV_ADDR_W),
         .DEPTH(4)
     ) u_ar_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .s_valid(miss_any),
         .s_ready(ar_in_ready),
-        .s_data ({
+        .s_data({
             check_tile[miss_lane*`LV_RT_W+:`LV_RT_W],
             miss_way,
             set[miss_lane],
@@ -276,8 +273,8 @@ module lv_ref_l1 (
         }),
         .m_valid(m_ar_valid),
         .m_ready(m_ar_ready),
-        .m_data ({m_ar_tile, m_ar_id, m_ar_addr}),
-        .count  (ar_count_unused)
+        .m_data({m_ar_tile, m_ar_id, m_ar_addr}),
+        .count(ar_count_unused)
     );
 
     // ------------------------------------------------------------------------
@@ -315,9 +312,9 @@ module lv_ref_l1 (
         end
     end
 
-    wire [255:0] way_low [0:WAYS-1];
+    wire [255:0] way_low[0:WAYS-1];
     wire [255:0] way_high[0:WAYS-1];
-    wire [  1:0] fill_way = fill_id[ID_W-1-:2];
+    wire [1:0] fill_way = fill_id[ID_W-1-:2];
     wire [SET_W-1:0] fill_set = fill_id[SET_W-1:0];
 
     genvar bank;
@@ -446,8 +443,7 @@ module lv_ref_l1 (
         for (group = 0; group < GROUPS; group = group + 1) begin
             group_sum[group] = 5'd0;
             for (line = 0; line < GROUP_LINES; line = line + 1) begin
-                group_sum[group] = group_sum[group]
-                    + {4'd0, held_reg[group*GROUP_LINES+line]};
+                group_sum[group] = group_sum[group] + {4'd0, held_reg[group*GROUP_LINES+line]};
             end
         end
     end
