@@ -615,6 +615,8 @@
 `define LV_REF_TAG_W            19
 `define LV_REF_MISSES           112
 `define LV_REF_MISS_W           8
+// Window numbers that order the two lanes' tag checks
+`define LV_WSEQ_W               8
 // Tile stream: half a tile a beat
 `define LV_TILE_BEAT_W          256
 

@@ -407,7 +407,7 @@ module lv_ref_fetch (
     // One lane per list
     // ------------------------------------------------------------------------
     wire [              LANES-1:0] lane_req_take;
-    wire [       `LV_MBADDR_W-1:0] lane_mb_addr     [0:LANES-1];
+    wire [       `LV_MBADDR_W-1:0] lane_mb_addr       [0:LANES-1];
     wire [              LANES-1:0] lane_stall_fence;
     wire [              LANES-1:0] lane_stall_read;
     wire [LANES*`LV_REF_SET_W-1:0] lane_look_set;
@@ -435,16 +435,28 @@ module lv_ref_fetch (
     wire [          LANES*512-1:0] lane_read_data;
     wire [              LANES-1:0] lane_rw_valid;
     wire [              LANES-1:0] lane_rw_ready;
-    wire [                  255:0] lane_rw_data     [0:LANES-1];
+    wire [                  255:0] lane_rw_data       [0:LANES-1];
     wire [              LANES-1:0] lane_rw_plane;
     wire [              LANES-1:0] lane_rw_first;
     wire [              LANES-1:0] lane_rw_last;
     wire [              LANES-1:0] lane_rw_mb_last;
-    wire [                    2:0] lane_rw_frac_x   [0:LANES-1];
-    wire [                    2:0] lane_rw_frac_y   [0:LANES-1];
-    wire [                    1:0] lane_rw_blk_x    [0:LANES-1];
-    wire [                    1:0] lane_rw_blk_y    [0:LANES-1];
-    wire [                    1:0] lane_rw_width    [0:LANES-1];
+    wire [                    2:0] lane_rw_frac_x     [0:LANES-1];
+    wire [                    2:0] lane_rw_frac_y     [0:LANES-1];
+    wire [                    1:0] lane_rw_blk_x      [0:LANES-1];
+    wire [                    1:0] lane_rw_blk_y      [0:LANES-1];
+    wire [                    1:0] lane_rw_width      [0:LANES-1];
+
+    wire [              LANES-1:0] lane_pending_valid;
+    wire [         `LV_WSEQ_W-1:0] lane_pending_seq   [0:LANES-1];
+    reg  [         `LV_WSEQ_W-1:0] win_seq_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            win_seq_reg <= {`LV_WSEQ_W{1'b0}};
+        end else if (addr_out) begin
+            win_seq_reg <= win_seq_reg + 1'b1;
+        end
+    end
 
     genvar list;
     generate
@@ -452,54 +464,59 @@ module lv_ref_fetch (
             lv_ref_lane #(
                 .WIN_W(WIN_W)
             ) u_lane (
-                .clk             (clk),
-                .rst_n           (rst_n),
-                .pic_start       (pic_start),
-                .pic_width_mbs   (pic_width_mbs),
-                .pic_height_mbs  (pic_height_mbs),
-                .pitch_units     (pitch_units_reg),
-                .ref_base        (ref_base),
-                .ref_fenced      (ref_fenced),
-                .fence_active    (fence_active),
-                .partner_progress(partner_progress),
-                .s_win_valid     (addr_out && addr_pred_reg[list]),
-                .s_win_ready     (lane_ready[list]),
-                .s_win_data      (addr_win_reg[list]),
-                .s_win_entry     (addr_entry_reg[list]),
-                .s_win_base      (addr_base_reg[list]),
-                .s_win_offset    (addr_offset_reg[list]),
-                .s_win_mb_addr   (addr_mb_reg),
-                .look_set        (lane_look_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
-                .check_valid_reg (lane_check_valid[list]),
-                .check_set       (lane_check_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
-                .check_tag       (lane_check_tag[list*`LV_REF_TAG_W+:`LV_REF_TAG_W]),
-                .check_addr_reg  (lane_check_addr[list*`LV_ADDR_W+:`LV_ADDR_W]),
-                .check_tile_reg  (lane_check_tile[list*`LV_RT_W+:`LV_RT_W]),
-                .queue_in_ready  (lane_queue_ready[list]),
-                .check_go        (lane_check_go[list]),
-                .check_id        (lane_check_id[list*`LV_REF_ID_W+:`LV_REF_ID_W]),
-                .queue_valid     (lane_read_valid[list]),
-                .read_id         (lane_read_id[list*`LV_REF_ID_W+:`LV_REF_ID_W]),
-                .read_room       (lane_read_room[list]),
-                .read_en         (lane_read_take[list]),
-                .read_wait       (lane_read_wait[list]),
-                .read_data       (lane_read_data[list*512+:512]),
-                .rw_valid        (lane_rw_valid[list]),
-                .rw_ready        (lane_rw_ready[list]),
-                .rw_data         (lane_rw_data[list]),
-                .rw_plane        (lane_rw_plane[list]),
-                .rw_first        (lane_rw_first[list]),
-                .rw_last         (lane_rw_last[list]),
-                .rw_mb_last      (lane_rw_mb_last[list]),
-                .rw_frac_x       (lane_rw_frac_x[list]),
-                .rw_frac_y       (lane_rw_frac_y[list]),
-                .rw_blk_x        (lane_rw_blk_x[list]),
-                .rw_blk_y        (lane_rw_blk_y[list]),
-                .rw_width        (lane_rw_width[list]),
-                .req_take        (lane_req_take[list]),
-                .iter_mb_addr_reg(lane_mb_addr[list]),
-                .stall_fence     (lane_stall_fence[list]),
-                .stall_read      (lane_stall_read[list])
+                .clk                (clk),
+                .rst_n              (rst_n),
+                .pic_start          (pic_start),
+                .pic_width_mbs      (pic_width_mbs),
+                .pic_height_mbs     (pic_height_mbs),
+                .pitch_units        (pitch_units_reg),
+                .ref_base           (ref_base),
+                .ref_fenced         (ref_fenced),
+                .fence_active       (fence_active),
+                .partner_progress   (partner_progress),
+                .s_win_valid        (addr_out && addr_pred_reg[list]),
+                .s_win_ready        (lane_ready[list]),
+                .s_win_data         (addr_win_reg[list]),
+                .s_win_entry        (addr_entry_reg[list]),
+                .s_win_base         (addr_base_reg[list]),
+                .s_win_offset       (addr_offset_reg[list]),
+                .s_win_mb_addr      (addr_mb_reg),
+                .s_win_seq          (win_seq_reg),
+                .pending_valid      (lane_pending_valid[list]),
+                .pending_seq        (lane_pending_seq[list]),
+                .other_pending_valid(lane_pending_valid[1-list]),
+                .other_pending_seq  (lane_pending_seq[1-list]),
+                .look_set           (lane_look_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
+                .check_valid_reg    (lane_check_valid[list]),
+                .check_set          (lane_check_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
+                .check_tag          (lane_check_tag[list*`LV_REF_TAG_W+:`LV_REF_TAG_W]),
+                .check_addr_reg     (lane_check_addr[list*`LV_ADDR_W+:`LV_ADDR_W]),
+                .check_tile_reg     (lane_check_tile[list*`LV_RT_W+:`LV_RT_W]),
+                .queue_in_ready     (lane_queue_ready[list]),
+                .check_go           (lane_check_go[list]),
+                .check_id           (lane_check_id[list*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                .queue_valid        (lane_read_valid[list]),
+                .read_id            (lane_read_id[list*`LV_REF_ID_W+:`LV_REF_ID_W]),
+                .read_room          (lane_read_room[list]),
+                .read_en            (lane_read_take[list]),
+                .read_wait          (lane_read_wait[list]),
+                .read_data          (lane_read_data[list*512+:512]),
+                .rw_valid           (lane_rw_valid[list]),
+                .rw_ready           (lane_rw_ready[list]),
+                .rw_data            (lane_rw_data[list]),
+                .rw_plane           (lane_rw_plane[list]),
+                .rw_first           (lane_rw_first[list]),
+                .rw_last            (lane_rw_last[list]),
+                .rw_mb_last         (lane_rw_mb_last[list]),
+                .rw_frac_x          (lane_rw_frac_x[list]),
+                .rw_frac_y          (lane_rw_frac_y[list]),
+                .rw_blk_x           (lane_rw_blk_x[list]),
+                .rw_blk_y           (lane_rw_blk_y[list]),
+                .rw_width           (lane_rw_width[list]),
+                .req_take           (lane_req_take[list]),
+                .iter_mb_addr_reg   (lane_mb_addr[list]),
+                .stall_fence        (lane_stall_fence[list]),
+                .stall_read         (lane_stall_read[list])
             );
         end
     endgenerate

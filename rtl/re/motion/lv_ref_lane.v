@@ -30,6 +30,13 @@ module lv_ref_lane #(
     input  wire [  `LV_ADDR_W-1:0] s_win_base,
     input  wire [            27:0] s_win_offset,
     input  wire [`LV_MBADDR_W-1:0] s_win_mb_addr,
+    input  wire [  `LV_WSEQ_W-1:0] s_win_seq,
+
+    // Oldest window of each lane not through the tag check
+    output wire                  pending_valid,
+    output wire [`LV_WSEQ_W-1:0] pending_seq,
+    input  wire                  other_pending_valid,
+    input  wire [`LV_WSEQ_W-1:0] other_pending_seq,
 
     // Tag check in the shared L1
     output wire [`LV_REF_SET_W-1:0] look_set,
@@ -114,10 +121,7 @@ module lv_ref_lane #(
     // ------------------------------------------------------------------------
     // Window input queue
     // ------------------------------------------------------------------------
-    // The queue lets this lane take the windows of later partitions while the
-    // other lane's tag check waits, so neither list's misses wait for the
-    // other's.
-    localparam INPUT_W = WIN_W + `LV_DPB_W + `LV_ADDR_W + `LV_MBADDR_W;
+    localparam INPUT_W = WIN_W + `LV_DPB_W + `LV_ADDR_W + `LV_MBADDR_W + `LV_WSEQ_W;
 
     wire                    input_valid;
     wire                    input_take;
@@ -126,24 +130,44 @@ module lv_ref_lane #(
     wire [   `LV_DPB_W-1:0] input_entry;
     wire [  `LV_ADDR_W-1:0] input_row_addr;
     wire [`LV_MBADDR_W-1:0] input_mb_addr;
+    wire [  `LV_WSEQ_W-1:0] input_seq;
     wire [             2:0] input_count_unused;
 
     lv_fifo #(
         .WIDTH(INPUT_W),
         .DEPTH(INPUT_DEPTH)
     ) u_input_fifo (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .clk(clk),
+        .rst_n(rst_n),
         .s_valid(s_win_valid),
         .s_ready(s_win_ready),
-        .s_data ({s_win_data, s_win_entry, s_win_base + {12'd0, s_win_offset}, s_win_mb_addr}),
+        .s_data({
+            s_win_data, s_win_entry, s_win_base + {12'd0, s_win_offset}, s_win_mb_addr, s_win_seq
+        }),
         .m_valid(input_valid),
         .m_ready(input_take),
-        .m_data (input_head),
-        .count  (input_count_unused)
+        .m_data(input_head),
+        .count(input_count_unused)
     );
 
-    assign {input_win, input_entry, input_row_addr, input_mb_addr} = input_head;
+    assign {input_win, input_entry, input_row_addr, input_mb_addr, input_seq} = input_head;
+
+    // ------------------------------------------------------------------------
+    // Window order between the lanes
+    // ------------------------------------------------------------------------
+    // Windows are numbered as they enter the lanes. A lane starts a window
+    // only when the other lane has no older window left before or in its tag
+    // check. The lines that the other lane's reads hold then belong to
+    // windows both lanes have checked, which drain, or to the same window,
+    // which holds at most one line a set, so a tag check waiting on a full
+    // set is always released.
+    reg  [`LV_WSEQ_W-1:0] iter_seq_reg;
+    reg  [`LV_WSEQ_W-1:0] check_seq_reg;
+    // Only the sign of the gap is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`LV_WSEQ_W-1:0] turn_gap = other_pending_seq - input_seq;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wire                  in_turn = !other_pending_valid || !turn_gap[`LV_WSEQ_W-1];
 
     // ------------------------------------------------------------------------
     // Tile walk
@@ -163,7 +187,7 @@ module lv_ref_lane #(
     wire                  iter_row_end = (iter_column_reg == iter_cols - 1'b1);
     wire                  iter_end = iter_row_end && (iter_tile_row_reg == iter_row1);
     wire                  iter_free = win_in_ready && (!iter_valid_reg || (req_take && iter_end));
-    wire                  iter_take = input_valid && iter_free;
+    wire                  iter_take = input_valid && iter_free && in_turn;
     wire [`LV_ADDR_W-1:0] pitch_bytes = {25'd0, pitch_units, 8'd0};
 
     assign input_take = iter_take;
@@ -187,6 +211,7 @@ module lv_ref_lane #(
             iter_tile_row_reg <= input_win[WIN_TILE_ROW0+:11];
             iter_column_reg   <= 2'd0;
             iter_mb_addr_reg  <= input_mb_addr;
+            iter_seq_reg      <= input_seq;
         end else if (req_take) begin
             if (iter_row_end) begin
                 iter_column_reg   <= 2'd0;
@@ -274,8 +299,13 @@ module lv_ref_lane #(
             check_tag_reg  <= req_tag;
             check_addr_reg <= iter_addr;
             check_tile_reg <= {iter_entry_reg, iter_plane, iter_tile_x_reg, iter_tile_row_reg};
+            check_seq_reg  <= iter_seq_reg;
         end
     end
+
+    assign pending_valid = check_valid_reg || iter_valid_reg || input_valid;
+    assign pending_seq = check_valid_reg ? check_seq_reg
+        : (iter_valid_reg ? iter_seq_reg : input_seq);
 
     // ------------------------------------------------------------------------
     // Read queue: L1 lines in request order
