@@ -607,9 +607,10 @@ The reference fetch has one lane per list and one L1 that both lanes share.
 A lane walks the tiles of its list's windows, checks each against the L1,
 queues the line that holds it and assembles window rows from the lines in
 request order. A partition's windows enter both lanes at once when it uses
-both lists, through an input queue of four windows per lane, so one lane's
-tag check can wait without holding the other's. The window geometry takes
-one window a cycle. The lanes keep up to 64 windows each between the tag
+both lists, through an input queue of four windows per lane. The window
+geometry takes one window a cycle. Windows are numbered as they enter, and a
+lane starts a window only when the other lane has no older window left in
+its input queue, its walk or its tag check. The lanes keep up to 64 windows each between the tag
 check and the window rows, and up to 128 queued line reads each, so the tag
 check runs ahead of interpolation by the miss latency rather than by a count
 of MBs.
@@ -642,8 +643,11 @@ with every miss. It writes the tag, marks the line valid with its fill
 outstanding, queues the line's name and issues the read with that name as
 its ID. One miss is taken a cycle, the lanes in turn. A way that the other
 lane hits in the same cycle is no victim. When every way of the set is
-held, the tag check waits, which always ends because the oldest queued read
-of the set has its fill issued already.
+held, the tag check waits. The wait always ends, because of the window order
+between the lanes: the reads that hold the set belong to windows that both
+lanes have checked, whose rows can all be sent, or to the window being
+checked, whose tiles of one plane fall in different sets, so they hold at
+most one way.
 
 No fill ever has to wait for older reads, because a line is taken only when
 no queued read holds it. Fills may therefore return in any order and are
