@@ -196,7 +196,9 @@ module lv_ref_l1_chk (
     input wire [             255:0] valid_reg,
     input wire [             255:0] pending_reg,
     input wire [             255:0] held_reg,
-    input wire [               1:0] wait_slot
+    input wire [               1:0] wait_slot,
+    input wire [               1:0] go_reg,
+    input wire [  `LV_REF_ID_W-1:0] go_id_reg [0:1]
 );
 
     reg  rst_seen_reg;
@@ -219,8 +221,11 @@ module lv_ref_l1_chk (
         miss_any |-> (!held_reg[miss_id] && !pending_reg[miss_id]));
     a_fill_pending: assert property (@(posedge clk) disable iff (!active)
         fill_write |-> pending_reg[fill_id]);
+    // A line's queued read is counted a cycle after its tag check
+    wire [255:0] counting = (go_reg[0] ? (256'd1 << go_id_reg[0]) : 256'd0)
+        | (go_reg[1] ? (256'd1 << go_id_reg[1]) : 256'd0);
     a_pending_held: assert property (@(posedge clk) disable iff (!active)
-        (pending_reg & ~held_reg) == 256'd0);
+        (pending_reg & ~held_reg & ~counting) == 256'd0);
     a_misses: assert property (@(posedge clk) disable iff (!active)
         misses_reg <= `LV_REF_MISSES);
     a_go_valid: assert property (@(posedge clk) disable iff (!active)

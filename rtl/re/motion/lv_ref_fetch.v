@@ -410,7 +410,7 @@ module lv_ref_fetch (
     wire [       `LV_MBADDR_W-1:0] lane_mb_addr       [0:LANES-1];
     wire [              LANES-1:0] lane_stall_fence;
     wire [              LANES-1:0] lane_stall_read;
-    wire [LANES*`LV_REF_SET_W-1:0] lane_look_set;
+    wire [LANES*`LV_REF_SET_W-1:0] lane_req_set;
     wire [              LANES-1:0] lane_check_valid;
     wire [LANES*`LV_REF_SET_W-1:0] lane_check_set;
     wire [LANES*`LV_REF_TAG_W-1:0] lane_check_tag;
@@ -486,7 +486,7 @@ module lv_ref_fetch (
                 .pending_seq        (lane_pending_seq[list]),
                 .other_pending_valid(lane_pending_valid[1-list]),
                 .other_pending_seq  (lane_pending_seq[1-list]),
-                .look_set           (lane_look_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
+                .req_set            (lane_req_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
                 .check_valid_reg    (lane_check_valid[list]),
                 .check_set          (lane_check_set[list*`LV_REF_SET_W+:`LV_REF_SET_W]),
                 .check_tag          (lane_check_tag[list*`LV_REF_TAG_W+:`LV_REF_TAG_W]),
@@ -553,7 +553,8 @@ module lv_ref_fetch (
         .clk           (clk),
         .rst_n         (rst_n),
         .pic_start     (pic_start),
-        .look_set      (lane_look_set),
+        .req_take      (lane_req_take),
+        .req_set       (lane_req_set),
         .check_valid   (lane_check_valid),
         .check_set     (lane_check_set),
         .check_tag     (lane_check_tag),

@@ -9,7 +9,8 @@ module lv_ref_l1 (
     input wire pic_start,
 
     // Tag checks of both lanes, lane l in the l-th field
-    input  wire [2*`LV_REF_SET_W-1:0] look_set,
+    input  wire [                1:0] req_take,
+    input  wire [2*`LV_REF_SET_W-1:0] req_set,
     input  wire [                1:0] check_valid,
     input  wire [2*`LV_REF_SET_W-1:0] check_set,
     input  wire [2*`LV_REF_TAG_W-1:0] check_tag,
@@ -72,12 +73,15 @@ module lv_ref_l1 (
     // ------------------------------------------------------------------------
     // Tags, one word of four ways per set
     // ------------------------------------------------------------------------
-    // The tags are reread every cycle at the set each lane checks next, so a
-    // waiting check sees the other lane's misses. The write of the cycle
-    // before is forwarded, because the array returns the old word. Whether
-    // it is forwarded is decided a cycle ahead, off the tag compare's path.
+    // The tags are read every cycle at the set of each lane's next request,
+    // so the read address does not wait for the tag check. A check that
+    // waits keeps its word and takes every later write to its set. The write
+    // of the cycle before is forwarded, because the array returns the old
+    // word, and whether it is forwarded is decided a cycle ahead.
     reg  [       1:0] forward_reg;
+    reg  [       1:0] took_reg;
     reg  [WORD_W-1:0] write_word_reg;
+    reg  [WORD_W-1:0] word_hold_reg  [      0:1];
     wire              tag_write;
     wire [ SET_W-1:0] tag_write_set;
     wire [WORD_W-1:0] tag_write_word;
@@ -101,10 +105,10 @@ module lv_ref_l1 (
                 .wr_addr (tag_write_set),
                 .wr_data (tag_write_word[half*HALF_W+:HALF_W]),
                 .rd0_en  (1'b1),
-                .rd0_addr(look_set[0+:SET_W]),
+                .rd0_addr(req_set[0+:SET_W]),
                 .rd0_data(rd0_data),
                 .rd1_en  (1'b1),
-                .rd1_addr(look_set[SET_W+:SET_W]),
+                .rd1_addr(req_set[SET_W+:SET_W]),
                 .rd1_data(rd1_data)
             );
 
@@ -149,16 +153,24 @@ module lv_ref_l1 (
     genvar lane;
     generate
         for (lane = 0; lane < 2; lane = lane + 1) begin : g_check
-            assign set[lane]  = check_set[lane*SET_W+:SET_W];
-            assign tag[lane]  = check_tag[lane*TAG_W+:TAG_W];
-            assign word[lane] = forward_reg[lane] ? write_word_reg : tag_rd_data[lane];
+            assign set[lane] = check_set[lane*SET_W+:SET_W];
+            assign tag[lane] = check_tag[lane*TAG_W+:TAG_W];
+            assign word[lane] = forward_reg[lane] ? write_word_reg
+                : (took_reg[lane] ? tag_rd_data[lane] : word_hold_reg[lane]);
+
+            always @(posedge clk) begin
+                word_hold_reg[lane] <= word[lane];
+            end
         end
     endgenerate
 
     // A way the other lane hits in this cycle is no victim, because that
-    // lane's read may be queued in the same cycle.
-    integer way;
-    integer other;
+    // lane's read may be queued in the same cycle. Nor is a line queued in
+    // the cycle before, whose count is still being added.
+    reg     [     1:0] go_reg;
+    reg     [ID_W-1:0] go_id_reg[0:1];
+    integer            way;
+    integer            other;
     always @(*) begin
         for (other = 0; other < 2; other = other + 1) begin
             hit_way[other] = 2'd0;
@@ -174,7 +186,9 @@ module lv_ref_l1 (
             for (way = 0; way < WAYS; way = way + 1) begin
                 free_ways[other][way] = !held_reg[{way[1:0], set[other]}]
                     && !(check_valid[1-other] && (set[1-other] == set[other])
-                         && hit_ways[1-other][way]);
+                         && hit_ways[1-other][way])
+                    && !(go_reg[0] && (go_id_reg[0] == {way[1:0], set[other]}))
+                    && !(go_reg[1] && (go_id_reg[1] == {way[1:0], set[other]}));
                 empty_ways[other][way] = free_ways[other][way]
                     && !valid_reg[{way[1:0], set[other]}];
             end
@@ -234,17 +248,28 @@ module lv_ref_l1 (
     assign tag_write_set  = set[miss_lane];
     assign tag_write_word = new_word;
 
-    wire [1:0] forward;
-    assign forward[0] = (miss_grant[0] && (set[0] == look_set[0+:SET_W]))
-        || (miss_grant[1] && (set[1] == look_set[0+:SET_W]));
-    assign forward[1] = (miss_grant[0] && (set[0] == look_set[SET_W+:SET_W]))
-        || (miss_grant[1] && (set[1] == look_set[SET_W+:SET_W]));
+    // Granted miss against each lane's next check
+    reg [1:0] forward;
+    integer next;
+    always @(*) begin
+        for (next = 0; next < 2; next = next + 1) begin
+            if (req_take[next]) begin
+                forward[next] = (miss_grant[0] && (set[0] == req_set[next*SET_W+:SET_W]))
+                    || (miss_grant[1] && (set[1] == req_set[next*SET_W+:SET_W]));
+            end else begin
+                forward[next] = (miss_grant[0] && (set[0] == set[next]))
+                    || (miss_grant[1] && (set[1] == set[next]));
+            end
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
             forward_reg <= 2'b00;
+            took_reg    <= 2'b00;
         end else begin
             forward_reg <= forward;
+            took_reg    <= req_take;
         end
     end
 
@@ -392,15 +417,28 @@ module lv_ref_l1 (
         end
     end
 
-    // Queued reads of each line
+    // Queued reads of each line, counted a cycle after the tag check
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            go_reg <= 2'b00;
+        end else begin
+            go_reg <= check_go;
+        end
+    end
+
+    always @(posedge clk) begin
+        go_id_reg[0] <= go_id[0];
+        go_id_reg[1] <= go_id[1];
+    end
+
     genvar index;
     generate
         for (index = 0; index < LINES; index = index + 1) begin : g_line
-            // The sum is selected among precomputed ones, and the held flag
-            // needs no sum, so the late tag check drives only a select.
-            // Reads never outnumber the queued reads of a line.
-            wire [1:0] queued = {1'b0, check_go[0] && (go_id[0] == index)}
-                + {1'b0, check_go[1] && (go_id[1] == index)};
+            // Reads never outnumber the queued reads of a line, because a
+            // read leaves the lane's queue at least two cycles after it
+            // entered.
+            wire [1:0] queued = {1'b0, go_reg[0] && (go_id_reg[0] == index)}
+                + {1'b0, go_reg[1] && (go_id_reg[1] == index)};
             wire [1:0] read = {1'b0, read_take[0] && (head[0] == index)}
                 + {1'b0, read_take[1] && (head[1] == index)};
             wire [REFS_W-1:0] refs = refs_reg[index];

@@ -39,7 +39,7 @@ module lv_ref_lane #(
     input  wire [`LV_WSEQ_W-1:0] other_pending_seq,
 
     // Tag check in the shared L1
-    output wire [`LV_REF_SET_W-1:0] look_set,
+    output wire [`LV_REF_SET_W-1:0] req_set,
     output reg                      check_valid_reg,
     output wire [`LV_REF_SET_W-1:0] check_set,
     output wire [`LV_REF_TAG_W-1:0] check_tag,
@@ -267,7 +267,7 @@ module lv_ref_lane #(
     // tile row bit 3 folded in, so that the two lists, both planes and
     // vertically adjacent MBs spread over the sets. The tag keeps every bit
     // folded in, so the tile stays unique.
-    wire [`LV_REF_SET_W-1:0] req_set = {
+    assign req_set = {
         iter_tile_row_reg[2:0] ^ {iter_entry_reg[1], iter_plane, 1'b0},
         iter_tile_x_reg[2:0] ^ {iter_entry_reg[0], iter_tile_row_reg[3], iter_plane}
     };
@@ -279,7 +279,6 @@ module lv_ref_lane #(
     reg [`LV_REF_TAG_W-1:0] check_tag_reg;
 
     assign req_take  = req_valid && (!check_valid_reg || check_go);
-    assign look_set  = req_take ? req_set : check_set_reg;
     assign check_set = check_set_reg;
     assign check_tag = check_tag_reg;
 
