@@ -283,14 +283,17 @@ module lv_cabac_mb_next #(
     reg sub_finished;
     reg [3:0] next_pos;
     reg [2:0] subs_in_part;
-    reg suffix_bin;
-    reg suffix_done;
-    reg suffix_exit;
     reg signed [7:0] qp_sum;
     reg [5:0] qpd_value;
     reg need_resid;
     reg resid_ran_next;
-    integer n;
+
+    // Vector suffix step
+    wire ueg_unary;
+    wire [4:0] ueg_k;
+    wire [4:0] ueg_fixed_left;
+    wire [16:0] ueg_value;
+    wire ueg_error;
 
     reg out_push_valid;
     reg out_push_end;
@@ -375,9 +378,6 @@ module lv_cabac_mb_next #(
         sub_finished = 1'b0;
         next_pos = 4'd8;
         subs_in_part = 3'd1;
-        suffix_bin = 1'b0;
-        suffix_done = 1'b0;
-        suffix_exit = 1'b0;
         qp_sum = 8'sd0;
         qpd_value = 6'd0;
         need_resid = (cbp_luma_reg != 4'd0) || (cbp_chroma_reg != 2'd0) || i16_reg;
@@ -768,35 +768,11 @@ module lv_cabac_mb_next #(
                     end
                 end
                 S_MVD_SUF: begin
-                    for (n = 0; n < 2; n = n + 1) begin
-                        suffix_bin = (n == 0) ? spec_bin0 : bin1;
-                        if (!suffix_done && ((n == 0) || unary_reg || (fixed_left_reg >= 5'd2))) begin
-                            if (unary_next) begin
-                                if (suffix_bin) begin
-                                    mvd_value_next = mvd_value_next + (17'd1 << k_next);
-                                    if (k_next == 5'd15) begin
-                                        suffix_error_next = 1'b1;
-                                    end
-                                    k_next = k_next + 5'd1;
-                                end else begin
-                                    unary_next      = 1'b0;
-                                    fixed_left_next = k_next;
-                                end
-                            end else begin
-                                fixed_left_next = fixed_left_next - 5'd1;
-                                if (suffix_bin) begin
-                                    mvd_value_next = mvd_value_next + (17'd1 << fixed_left_next);
-                                end
-                                suffix_done = (fixed_left_next == 5'd0);
-                            end
-                        end
-                    end
-                    if (suffix_done) begin
-                        suffix_exit = 1'b1;
-                        if (mvd_value_next > MVD_MAX) begin
-                            suffix_error_next = 1'b1;
-                        end
-                    end
+                    mvd_value_next    = ueg_value;
+                    unary_next        = ueg_unary;
+                    k_next            = ueg_k;
+                    fixed_left_next   = ueg_fixed_left;
+                    suffix_error_next = ueg_error;
                 end
                 S_MVD_SIGN: begin
                     if ((mvd_value_reg == MVD_MAX) && !spec_bin0) begin
@@ -1109,6 +1085,31 @@ module lv_cabac_mb_next #(
         .ctx_base        (ctx_base),
         .ctx_inc         (ctx_inc)
     );
+
+    // ------------------------------------------------------------------------
+    // Vector suffix, k = 3
+    // ------------------------------------------------------------------------
+    wire ueg_done;
+
+    lv_cabac_ueg #(
+        .K_MAX    (5'd15),
+        .VALUE_MAX(MVD_MAX)
+    ) u_suffix (
+        .bin0           (spec_bin0),
+        .bin1           (bin1),
+        .unary          (unary_reg),
+        .k              (k_reg),
+        .fixed_left     (fixed_left_reg),
+        .value          (mvd_value_reg),
+        .unary_next     (ueg_unary),
+        .k_next         (ueg_k),
+        .fixed_left_next(ueg_fixed_left),
+        .value_next     (ueg_value),
+        .done           (ueg_done),
+        .error          (ueg_error)
+    );
+
+    wire suffix_exit = advance && (state_reg == S_MVD_SUF) && ueg_done;
 
     // ------------------------------------------------------------------------
     // Successor values

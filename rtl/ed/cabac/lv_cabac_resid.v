@@ -222,24 +222,6 @@ module lv_cabac_resid (
         end
     endfunction
 
-    // Standard ctxBlockCat of a sequence slot
-    function [2:0] block_cat;
-        input [4:0] seq;
-        input t8x8;
-        input i16;
-        begin
-            if (seq == SEQ_LUMA_DC) begin
-                block_cat = 3'd0;
-            end else if (seq < SEQ_CB_DC) begin
-                block_cat = t8x8 ? 3'd5 : (i16 ? 3'd1 : 3'd2);
-            end else if (seq < SEQ_CB_AC0) begin
-                block_cat = 3'd3;
-            end else begin
-                block_cat = 3'd4;
-            end
-        end
-    endfunction
-
     // Last scan index, maxNumCoeff minus one
     function [5:0] last_index;
         input [2:0] cat;
@@ -250,23 +232,6 @@ module lv_cabac_resid (
                 3'd5:       last_index = 6'd63;
                 default:    last_index = 6'd15;
             endcase
-        end
-    endfunction
-
-    function [4:0] first_at_or_above;
-        input [SEQ_COUNT-1:0] mask;
-        input [4:0] from;
-        integer j;
-        reg found;
-        begin
-            first_at_or_above = SEQ_COUNT[4:0];
-            found = 1'b0;
-            for (j = 0; j < SEQ_COUNT; j = j + 1) begin
-                if (!found && mask[j] && (j >= from)) begin
-                    first_at_or_above = j[4:0];
-                    found = 1'b1;
-                end
-            end
         end
     endfunction
 
@@ -300,6 +265,8 @@ module lv_cabac_resid (
     reg [          1:0] cbf_chroma_dc_reg;
     reg [          7:0] cbf_chroma_ac_reg;
     reg [          5:0] stack_mem         [0:63];
+    reg [          2:0] cat_reg;
+    reg [          9:0] cbf_ctx_reg;
 
 
     assign active        = active_reg;
@@ -311,11 +278,10 @@ module lv_cabac_resid (
     // ------------------------------------------------------------------------
     // Current block
     // ------------------------------------------------------------------------
-    wire [2:0] cur_cat = block_cat(seq_reg, mb_t8x8, mb_i16);
+    wire [2:0] cur_cat = cat_reg;
     wire [5:0] cur_last_index = last_index(cur_cat);
     wire [5:0] cur_pos_offset = ((cur_cat == 3'd1) || (cur_cat == 3'd4)) ? 6'd1 : 6'd0;
     wire [5:0] stack_top = stack_mem[count_reg[5:0]-6'd1];
-    wire [4:0] seq_after = first_at_or_above(coded_reg, seq_reg + 5'd1);
 
     reg  [3:0] cur_cat_code;
     reg  [3:0] cur_blk_idx;
@@ -354,7 +320,79 @@ module lv_cabac_resid (
             start_mask[19+b] = (cbp_chroma == 2'd2);
         end
     end
-    wire [              4:0] start_seq = first_at_or_above(start_mask, 5'd0);
+
+    // The MB parser's registers that the start reads are settled while it
+    // emits its record words, at least two cycles before the start, so the
+    // first block and its context are taken from registers.
+    wire [          4:0] start_seq;
+    wire                 start_none;
+    wire [          2:0] start_cat;
+    wire                 start_sig;
+    wire [          9:0] start_ctx;
+    reg  [SEQ_COUNT-1:0] start_mask_reg;
+    reg  [          4:0] start_seq_reg;
+    reg  [          2:0] start_cat_reg;
+    reg                  start_sig_reg;
+    reg  [          9:0] start_ctx_reg;
+    reg  [         15:0] start_cbf_luma;
+    integer              c;
+
+    always @* begin
+        start_cbf_luma = 16'h0;
+        if (mb_t8x8) begin
+            for (c = 0; c < 16; c = c + 1) begin
+                start_cbf_luma[c] = cbp_luma[{c[3], c[1]}];
+            end
+        end
+    end
+
+    lv_cabac_blk_next u_start (
+        .coded           (start_mask),
+        .from            (5'd0),
+        .cbf_luma        (start_cbf_luma),
+        .cbf_chroma_ac   (8'h0),
+        .mb_i16          (mb_i16),
+        .mb_t8x8         (mb_t8x8),
+        .mb_intra        (mb_intra),
+        .avail_left      (avail_left),
+        .avail_above     (avail_above),
+        .left_luma_col   (left_luma_col),
+        .left_luma_dc    (left_luma_dc),
+        .left_chroma_dc  (left_chroma_dc),
+        .left_chroma_col (left_chroma_col),
+        .above_luma_row  (above_luma_row),
+        .above_luma_dc   (above_luma_dc),
+        .above_chroma_dc (above_chroma_dc),
+        .above_chroma_row(above_chroma_row),
+        .seq             (start_seq),
+        .none            (start_none),
+        .cat             (start_cat),
+        .sig_first       (start_sig),
+        .ctx             (start_ctx)
+    );
+
+    always @(posedge clk) begin
+        start_mask_reg <= start_mask;
+        start_seq_reg  <= start_seq;
+        start_cat_reg  <= start_cat;
+        start_sig_reg  <= start_sig;
+        start_ctx_reg  <= start_ctx;
+    end
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire unused_start = start_none;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ------------------------------------------------------------------------
+    // Next coded block, a cycle ahead
+    // ------------------------------------------------------------------------
+    // The block after the current one and the context of its first bin are
+    // registered with the state, so that a block end only selects them.
+    reg [          4:0] after_seq_reg;
+    reg                 after_none_reg;
+    reg [          2:0] after_cat_reg;
+    reg                 after_sig_reg;
+    reg [          9:0] after_ctx_reg;
 
     // ------------------------------------------------------------------------
     // Next state for either value of the first bin
@@ -390,6 +428,13 @@ module lv_cabac_resid (
     wire [     `LV_OP_W-1:0] op_mode_spec                                    [0:1];
     wire [`LV_CTX_IDX_W-1:0] ctx_spec                                        [0:1];
     wire                     suffix_error_spec                               [0:1];
+    wire [              2:0] cat_spec                                        [0:1];
+    wire [              9:0] cbf_ctx_spec                                    [0:1];
+    wire [              4:0] after_seq_spec                                  [0:1];
+    wire                     after_none_spec                                 [0:1];
+    wire [              2:0] after_cat_spec                                  [0:1];
+    wire                     after_sig_spec                                  [0:1];
+    wire [              9:0] after_ctx_spec                                  [0:1];
     reg                      suffix_error_reg;
 
     genvar spec;
@@ -397,6 +442,10 @@ module lv_cabac_resid (
         for (spec = 0; spec < 2; spec = spec + 1) begin : g_spec
             wire                        spec_bin0 = (spec != 0);
             wire                        spec_start = (spec != 0) ? start_if1 : start_if0;
+            wire                        start_now = spec_start && advance;
+            reg     [              2:0] cat_next;
+            reg     [              9:0] cbf_ctx_next;
+            reg     [SEQ_COUNT-1:0]     coded_next;
             reg                         active_next;
             reg     [              4:0] seq_next;
             reg     [              2:0] phase_next;
@@ -430,12 +479,35 @@ module lv_cabac_resid (
 
             reg     [             31:0] entry;
             reg     [             15:0] level_abs;
-            reg                         suffix_bin;
-            reg                         suffix_done;
             reg                         suffix_exit;
             reg                         suffix_error;
             reg                         block_end;
             integer                     n;
+            wire                        ueg_unary;
+            wire    [              4:0] ueg_k;
+            wire    [              4:0] ueg_fixed_left;
+            wire    [             16:0] ueg_value;
+            wire                        ueg_done;
+            wire                        ueg_error;
+
+            // Level suffix, k = 0
+            lv_cabac_ueg #(
+                .K_MAX    (SUFFIX_K_MAX),
+                .VALUE_MAX(LEVEL_MAX)
+            ) u_suffix (
+                .bin0           (spec_bin0),
+                .bin1           (bin1),
+                .unary          (unary_reg),
+                .k              (k_reg),
+                .fixed_left     (fixed_left_reg),
+                .value          (abs_value_reg),
+                .unary_next     (ueg_unary),
+                .k_next         (ueg_k),
+                .fixed_left_next(ueg_fixed_left),
+                .value_next     (ueg_value),
+                .done           (ueg_done),
+                .error          (ueg_error)
+            );
 
             always @* begin
                 active_next         = active_reg;
@@ -468,11 +540,12 @@ module lv_cabac_resid (
                 error               = 1'b0;
                 entry               = 32'h0;
                 level_abs           = abs_value_reg[15:0] + 16'd1;
-                suffix_bin          = 1'b0;
-                suffix_done         = 1'b0;
                 suffix_exit         = 1'b0;
                 suffix_error        = 1'b0;
                 block_end           = 1'b0;
+                cat_next            = cat_reg;
+                cbf_ctx_next        = cbf_ctx_reg;
+                coded_next          = coded_reg;
 
                 if (active_reg && advance && enable) begin
                     case (phase_reg)
@@ -537,38 +610,12 @@ module lv_cabac_resid (
                             end
                         end
                         PH_SUFFIX: begin
-                            // Exp-Golomb suffix, one or two bypass bins
-                            for (n = 0; n < 2; n = n + 1) begin
-                                suffix_bin = (n == 0) ? spec_bin0 : bin1;
-                                if (!suffix_done && ((n == 0) || (unary_reg && (k_reg != 5'd0)) ||
-                                                     (!unary_reg && (fixed_left_reg >= 5'd2)))) begin
-                                    if (unary_next) begin
-                                        if (suffix_bin) begin
-                                            abs_value_next = abs_value_next + (17'd1 << k_next);
-                                            if (k_next == SUFFIX_K_MAX) begin
-                                                suffix_error = 1'b1;
-                                            end
-                                            k_next = k_next + 5'd1;
-                                        end else begin
-                                            unary_next      = 1'b0;
-                                            fixed_left_next = k_next;
-                                            suffix_done     = (k_next == 5'd0);
-                                        end
-                                    end else begin
-                                        fixed_left_next = fixed_left_next - 5'd1;
-                                        if (suffix_bin) begin
-                                            abs_value_next = abs_value_next + (17'd1 << fixed_left_next);
-                                        end
-                                        suffix_done = (fixed_left_next == 5'd0);
-                                    end
-                                end
-                            end
-                            if (suffix_done) begin
-                                suffix_exit = 1'b1;
-                                if (abs_value_next > LEVEL_MAX) begin
-                                    suffix_error = 1'b1;
-                                end
-                            end
+                            abs_value_next  = ueg_value;
+                            unary_next      = ueg_unary;
+                            k_next          = ueg_k;
+                            fixed_left_next = ueg_fixed_left;
+                            suffix_exit     = ueg_done;
+                            suffix_error    = ueg_error;
                         end
                         default: begin
                             // Sign, then the entry goes out
@@ -615,11 +662,13 @@ module lv_cabac_resid (
                     if (block_end) begin
                         coef_next  = 6'd0;
                         count_next = 7'd0;
-                        seq_next   = seq_after;
-                        if (seq_after == SEQ_COUNT[4:0]) begin
+                        seq_next   = after_seq_reg;
+                        cat_next   = after_cat_reg;
+                        cbf_ctx_next = after_ctx_reg;
+                        if (after_none_reg) begin
                             active_next = 1'b0;
                             done        = 1'b1;
-                        end else if (mb_t8x8 && (seq_after < SEQ_CB_DC)) begin
+                        end else if (after_sig_reg) begin
                             phase_next = PH_SIG;
                         end else begin
                             phase_next = PH_CBF;
@@ -628,11 +677,13 @@ module lv_cabac_resid (
                 end
 
                 // A new MB takes over the state
-                if (spec_start && advance) begin
+                if (start_now) begin
                     active_next = 1'b1;
-                    seq_next = start_seq;
-                    phase_next         = (mb_t8x8 && (start_seq != SEQ_LUMA_DC) && (start_seq < SEQ_CB_DC)) ?
-                        PH_SIG : PH_CBF;
+                    seq_next = start_seq_reg;
+                    cat_next = start_cat_reg;
+                    cbf_ctx_next = start_ctx_reg;
+                    coded_next = start_mask_reg;
+                    phase_next = start_sig_reg ? PH_SIG : PH_CBF;
                     coef_next = 6'd0;
                     count_next = 7'd0;
                     gt1_next = 3'd0;
@@ -650,60 +701,56 @@ module lv_cabac_resid (
             end
 
             // ------------------------------------------------------------------------
+            // Block after the next state
+            // ------------------------------------------------------------------------
+            wire [4:0] after_seq;
+            wire       after_none;
+            wire [2:0] after_cat;
+            wire       after_sig;
+            wire [9:0] after_ctx;
+
+            lv_cabac_blk_next u_after (
+                .coded           (coded_next),
+                .from            (seq_next + 5'd1),
+                .cbf_luma        (cbf_luma_next),
+                .cbf_chroma_ac   (cbf_chroma_ac_next),
+                .mb_i16          (mb_i16),
+                .mb_t8x8         (mb_t8x8),
+                .mb_intra        (mb_intra),
+                .avail_left      (avail_left),
+                .avail_above     (avail_above),
+                .left_luma_col   (left_luma_col),
+                .left_luma_dc    (left_luma_dc),
+                .left_chroma_dc  (left_chroma_dc),
+                .left_chroma_col (left_chroma_col),
+                .above_luma_row  (above_luma_row),
+                .above_luma_dc   (above_luma_dc),
+                .above_chroma_dc (above_chroma_dc),
+                .above_chroma_row(above_chroma_row),
+                .seq             (after_seq),
+                .none            (after_none),
+                .cat             (after_cat),
+                .sig_first       (after_sig),
+                .ctx             (after_ctx)
+            );
+
+            // ------------------------------------------------------------------------
             // Context of the next bin
             // ------------------------------------------------------------------------
-            wire [2:0] next_cat = block_cat(seq_next, mb_t8x8, mb_i16);
-            wire [3:0] next_luma = luma_raster(seq_next[3:0] - 4'd1);
-            wire [1:0] next_chroma = seq_next[1:0] - 2'd3;
-            wire       next_is_cr = (seq_next >= SEQ_CR_AC0);
-
-            reg        cond_left;
-            reg        cond_above;
-            reg  [9:0] cat_base;
-            reg  [9:0] abs_base;
-            reg  [2:0] gt1_limit;
+            // A new block takes the registered context of its first bin, so
+            // only the bins inside a block form theirs here.
+            reg [9:0] cat_base;
+            reg [9:0] abs_base;
+            reg [2:0] gt1_limit;
             always @* begin
-                cond_left  = 1'b0;
-                cond_above = 1'b0;
-                if (seq_next == SEQ_LUMA_DC) begin
-                    cond_left  = avail_left ? left_luma_dc : mb_intra;
-                    cond_above = avail_above ? above_luma_dc : mb_intra;
-                end else if (seq_next < SEQ_CB_DC) begin
-                    if (next_luma[1:0] != 2'd0) begin
-                        cond_left = cbf_luma_next[next_luma-4'd1];
-                    end else begin
-                        cond_left = avail_left ? left_luma_col[next_luma[3:2]] : mb_intra;
-                    end
-                    if (next_luma[3:2] != 2'd0) begin
-                        cond_above = cbf_luma_next[next_luma-4'd4];
-                    end else begin
-                        cond_above = avail_above ? above_luma_row[next_luma[1:0]] : mb_intra;
-                    end
-                end else if (seq_next < SEQ_CB_AC0) begin
-                    cond_left  = avail_left ? left_chroma_dc[seq_next[0]?1'b0 : 1'b1] : mb_intra;
-                    cond_above = avail_above ? above_chroma_dc[seq_next[0]?1'b0 : 1'b1] : mb_intra;
-                end else begin
-                    if (next_chroma[0]) begin
-                        cond_left = cbf_chroma_ac_next[{next_is_cr, next_chroma[1], 1'b0}];
-                    end else begin
-                        cond_left = avail_left ? left_chroma_col[{next_is_cr, next_chroma[1]}] : mb_intra;
-                    end
-                    if (next_chroma[1]) begin
-                        cond_above = cbf_chroma_ac_next[{next_is_cr, 1'b0, next_chroma[0]}];
-                    end else begin
-                        cond_above = avail_above ? above_chroma_row[{next_is_cr, next_chroma[0]}] :
-                            mb_intra;
-                    end
-                end
-
-                case (next_cat)
+                case (cur_cat)
                     3'd0:    cat_base = 10'd0;
                     3'd1:    cat_base = 10'd15;
                     3'd2:    cat_base = 10'd29;
                     3'd3:    cat_base = 10'd44;
                     default: cat_base = 10'd47;
                 endcase
-                case (next_cat)
+                case (cur_cat)
                     3'd0:    abs_base = 10'd227;
                     3'd1:    abs_base = 10'd237;
                     3'd2:    abs_base = 10'd247;
@@ -711,26 +758,28 @@ module lv_cabac_resid (
                     3'd4:    abs_base = 10'd266;
                     default: abs_base = 10'd426;
                 endcase
-                gt1_limit    = (next_cat == 3'd3) ? 3'd3 : 3'd4;
+                gt1_limit    = (cur_cat == 3'd3) ? 3'd3 : 3'd4;
 
                 op_mode_next = `LV_OP_NONE;
                 ctx_next     = 10'd0;
-                if (active_next) begin
+                if (active_next && (start_now || block_end)) begin
+                    op_mode_next = `LV_OP_REG;
+                    ctx_next     = cbf_ctx_next;
+                end else if (active_next) begin
                     case (phase_next)
                         PH_CBF: begin
                             op_mode_next = `LV_OP_REG;
-                            ctx_next     = 10'd85 + {5'd0, next_cat, 2'b00} + {9'd0, cond_left} +
-                                {8'd0, cond_above, 1'b0};
+                            ctx_next     = cbf_ctx_reg;
                         end
                         PH_SIG: begin
                             op_mode_next = `LV_OP_REG;
-                            ctx_next = (next_cat == 3'd5) ?
+                            ctx_next = (cur_cat == 3'd5) ?
                                 (10'd402 + {6'd0, sig_8x8_inc(coef_next)}) :
                                 (10'd105 + cat_base + {4'd0, coef_next});
                         end
                         PH_LAST: begin
                             op_mode_next = `LV_OP_REG;
-                            ctx_next = (next_cat == 3'd5) ?
+                            ctx_next = (cur_cat == 3'd5) ?
                                 (10'd417 + {6'd0, last_8x8_inc(coef_next)}) :
                                 (10'd166 + cat_base + {4'd0, coef_next});
                         end
@@ -756,6 +805,13 @@ module lv_cabac_resid (
                 end
             end
 
+            assign cat_spec[spec] = cat_next;
+            assign cbf_ctx_spec[spec] = cbf_ctx_next;
+            assign after_seq_spec[spec] = after_seq;
+            assign after_none_spec[spec] = after_none;
+            assign after_cat_spec[spec] = after_cat;
+            assign after_sig_spec[spec] = after_sig;
+            assign after_ctx_spec[spec] = after_ctx;
             assign active_spec[spec] = active_next;
             assign seq_spec[spec] = seq_next;
             // The suffix's way out and its range checks depend on the second
@@ -852,10 +908,24 @@ module lv_cabac_resid (
             cbf_dc_reg        <= 1'b0;
             cbf_chroma_dc_reg <= 2'b00;
             cbf_chroma_ac_reg <= 8'h0;
+            cat_reg           <= 3'd0;
+            cbf_ctx_reg       <= 10'd0;
+            after_seq_reg     <= 5'd0;
+            after_none_reg    <= 1'b1;
+            after_cat_reg     <= 3'd0;
+            after_sig_reg     <= 1'b0;
+            after_ctx_reg     <= 10'd0;
         end else if (advance && !cancel && (enable || start_taken)) begin
             if (start_taken) begin
-                coded_reg <= start_mask;
+                coded_reg <= start_mask_reg;
             end
+            cat_reg           <= cat_spec[bin0];
+            cbf_ctx_reg       <= cbf_ctx_spec[bin0];
+            after_seq_reg     <= after_seq_spec[bin0];
+            after_none_reg    <= after_none_spec[bin0];
+            after_cat_reg     <= after_cat_spec[bin0];
+            after_sig_reg     <= after_sig_spec[bin0];
+            after_ctx_reg     <= after_ctx_spec[bin0];
             active_reg        <= active_spec[bin0] && !error_taken;
             seq_reg           <= seq_spec[bin0];
             phase_reg         <= phase_spec[bin0];

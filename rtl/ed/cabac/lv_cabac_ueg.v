@@ -1,0 +1,69 @@
+// ============================================================================
+// lv_cabac_ueg.v : UEGk suffix step, one or two bypass bins
+// ============================================================================
+module lv_cabac_ueg #(
+    parameter [ 4:0] K_MAX     = 5'd14,
+    parameter [16:0] VALUE_MAX = 17'd32767
+) (
+    input  wire        bin0,
+    input  wire        bin1,
+    input  wire        unary,
+    input  wire [ 4:0] k,
+    input  wire [ 4:0] fixed_left,
+    input  wire [16:0] value,
+    output reg         unary_next,
+    output reg  [ 4:0] k_next,
+    output reg  [ 4:0] fixed_left_next,
+    output reg  [16:0] value_next,
+    output reg         done,
+    output reg         error
+);
+
+    // The engine was given two bypass bins when the stage had two or more
+    // left, so the second is taken only then.
+    wire    two_bins = (unary && (k != 5'd0)) || (!unary && (fixed_left >= 5'd2));
+    reg     suffix_done;
+    reg     suffix_bin;
+    integer n;
+
+    always @* begin
+        unary_next      = unary;
+        k_next          = k;
+        fixed_left_next = fixed_left;
+        value_next      = value;
+        error           = 1'b0;
+        suffix_bin      = 1'b0;
+
+        suffix_done = 1'b0;
+        for (n = 0; n < 2; n = n + 1) begin
+            suffix_bin = (n == 0) ? bin0 : bin1;
+            if (!suffix_done && ((n == 0) || two_bins)) begin
+                if (unary_next) begin
+                    if (suffix_bin) begin
+                        value_next = value_next + (17'd1 << k_next);
+                        if (k_next == K_MAX) begin
+                            error = 1'b1;
+                        end
+                        k_next = k_next + 5'd1;
+                    end else begin
+                        unary_next      = 1'b0;
+                        fixed_left_next = k_next;
+                        suffix_done     = (k_next == 5'd0);
+                    end
+                end else begin
+                    fixed_left_next = fixed_left_next - 5'd1;
+                    if (suffix_bin) begin
+                        value_next = value_next + (17'd1 << fixed_left_next);
+                    end
+                    suffix_done = (fixed_left_next == 5'd0);
+                end
+            end
+        end
+
+        done = suffix_done;
+        if (suffix_done && (value_next > VALUE_MAX)) begin
+            error = 1'b1;
+        end
+    end
+
+endmodule
