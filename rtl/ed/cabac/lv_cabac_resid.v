@@ -322,8 +322,8 @@ module lv_cabac_resid (
     end
 
     // The MB parser's registers that the start reads are settled while it
-    // emits its record words, at least two cycles before the start, so the
-    // first block and its context are taken from registers.
+    // emits its record words, at least three cycles before the start, so the
+    // first two blocks and their contexts are taken from registers.
     wire [          4:0] start_seq;
     wire                 start_none;
     wire [          2:0] start_cat;
@@ -377,6 +377,51 @@ module lv_cabac_resid (
         start_cat_reg  <= start_cat;
         start_sig_reg  <= start_sig;
         start_ctx_reg  <= start_ctx;
+    end
+
+    // Block after the first, a cycle later
+    wire [          4:0] start_after_seq;
+    wire                 start_after_none;
+    wire [          2:0] start_after_cat;
+    wire                 start_after_sig;
+    wire [          9:0] start_after_ctx;
+    reg  [          4:0] start_after_seq_reg;
+    reg                  start_after_none_reg;
+    reg  [          2:0] start_after_cat_reg;
+    reg                  start_after_sig_reg;
+    reg  [          9:0] start_after_ctx_reg;
+
+    lv_cabac_blk_next u_start_after (
+        .coded           (start_mask_reg),
+        .from            (start_seq_reg + 5'd1),
+        .cbf_luma        (start_cbf_luma),
+        .cbf_chroma_ac   (8'h0),
+        .mb_i16          (mb_i16),
+        .mb_t8x8         (mb_t8x8),
+        .mb_intra        (mb_intra),
+        .avail_left      (avail_left),
+        .avail_above     (avail_above),
+        .left_luma_col   (left_luma_col),
+        .left_luma_dc    (left_luma_dc),
+        .left_chroma_dc  (left_chroma_dc),
+        .left_chroma_col (left_chroma_col),
+        .above_luma_row  (above_luma_row),
+        .above_luma_dc   (above_luma_dc),
+        .above_chroma_dc (above_chroma_dc),
+        .above_chroma_row(above_chroma_row),
+        .seq             (start_after_seq),
+        .none            (start_after_none),
+        .cat             (start_after_cat),
+        .sig_first       (start_after_sig),
+        .ctx             (start_after_ctx)
+    );
+
+    always @(posedge clk) begin
+        start_after_seq_reg  <= start_after_seq;
+        start_after_none_reg <= start_after_none;
+        start_after_cat_reg  <= start_after_cat;
+        start_after_sig_reg  <= start_after_sig;
+        start_after_ctx_reg  <= start_after_ctx;
     end
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -442,10 +487,15 @@ module lv_cabac_resid (
         for (spec = 0; spec < 2; spec = spec + 1) begin : g_spec
             wire                        spec_bin0 = (spec != 0);
             wire                        spec_start = (spec != 0) ? start_if1 : start_if0;
-            wire                        start_now = spec_start && advance;
+            // Every result is used or registered only when the engine
+            // advances, so advance is left out of the successor state. This
+            // keeps it off the path into the next block's registers.
+            wire                        start_now = spec_start;
+            reg     [              4:0] seq_body;
+            reg     [             15:0] cbf_luma_body;
+            reg     [              7:0] cbf_chroma_ac_body;
             reg     [              2:0] cat_next;
             reg     [              9:0] cbf_ctx_next;
-            reg     [SEQ_COUNT-1:0]     coded_next;
             reg                         active_next;
             reg     [              4:0] seq_next;
             reg     [              2:0] phase_next;
@@ -545,9 +595,8 @@ module lv_cabac_resid (
                 block_end           = 1'b0;
                 cat_next            = cat_reg;
                 cbf_ctx_next        = cbf_ctx_reg;
-                coded_next          = coded_reg;
 
-                if (active_reg && advance && enable) begin
+                if (active_reg && enable) begin
                     case (phase_reg)
                         PH_CBF: begin
                             if (spec_bin0) begin
@@ -676,13 +725,16 @@ module lv_cabac_resid (
                     end
                 end
 
+                seq_body           = seq_next;
+                cbf_luma_body      = cbf_luma_next;
+                cbf_chroma_ac_body = cbf_chroma_ac_next;
+
                 // A new MB takes over the state
                 if (start_now) begin
                     active_next = 1'b1;
                     seq_next = start_seq_reg;
                     cat_next = start_cat_reg;
                     cbf_ctx_next = start_ctx_reg;
-                    coded_next = start_mask_reg;
                     phase_next = start_sig_reg ? PH_SIG : PH_CBF;
                     coef_next = 6'd0;
                     count_next = 7'd0;
@@ -710,10 +762,10 @@ module lv_cabac_resid (
             wire [9:0] after_ctx;
 
             lv_cabac_blk_next u_after (
-                .coded           (coded_next),
-                .from            (seq_next + 5'd1),
-                .cbf_luma        (cbf_luma_next),
-                .cbf_chroma_ac   (cbf_chroma_ac_next),
+                .coded           (coded_reg),
+                .from            (seq_body + 5'd1),
+                .cbf_luma        (cbf_luma_body),
+                .cbf_chroma_ac   (cbf_chroma_ac_body),
                 .mb_i16          (mb_i16),
                 .mb_t8x8         (mb_t8x8),
                 .mb_intra        (mb_intra),
@@ -807,11 +859,11 @@ module lv_cabac_resid (
 
             assign cat_spec[spec] = cat_next;
             assign cbf_ctx_spec[spec] = cbf_ctx_next;
-            assign after_seq_spec[spec] = after_seq;
-            assign after_none_spec[spec] = after_none;
-            assign after_cat_spec[spec] = after_cat;
-            assign after_sig_spec[spec] = after_sig;
-            assign after_ctx_spec[spec] = after_ctx;
+            assign after_seq_spec[spec] = spec_start ? start_after_seq_reg : after_seq;
+            assign after_none_spec[spec] = spec_start ? start_after_none_reg : after_none;
+            assign after_cat_spec[spec] = spec_start ? start_after_cat_reg : after_cat;
+            assign after_sig_spec[spec] = spec_start ? start_after_sig_reg : after_sig;
+            assign after_ctx_spec[spec] = spec_start ? start_after_ctx_reg : after_ctx;
             assign active_spec[spec] = active_next;
             assign seq_spec[spec] = seq_next;
             // The suffix's way out and its range checks depend on the second
