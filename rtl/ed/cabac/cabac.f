@@ -4,6 +4,8 @@ lv_cabac_ctx_store.v
 lv_cabac_engine.v
 lv_cabac_ueg.v
 lv_cabac_blk_next.v
+lv_cabac_coef_ctx.v
+lv_cabac_resid_start.v
 lv_cabac_resid.v
 lv_cabac_mb_ctx.v
 lv_cabac_mb_nbr.v

@@ -4,27 +4,15 @@
 `include "lv_cabac_ops.vh"
 
 module lv_cabac_blk_next (
-    input  wire [               26:0] coded,
-    input  wire [                4:0] from,
-    input  wire [               15:0] cbf_luma,
-    input  wire [                7:0] cbf_chroma_ac,
-    input  wire                       mb_i16,
-    input  wire                       mb_t8x8,
-    input  wire                       mb_intra,
-    input  wire                       avail_left,
-    input  wire                       avail_above,
-    input  wire [                3:0] left_luma_col,
-    input  wire                       left_luma_dc,
-    input  wire [                1:0] left_chroma_dc,
-    input  wire [                3:0] left_chroma_col,
-    input  wire [                3:0] above_luma_row,
-    input  wire                       above_luma_dc,
-    input  wire [                1:0] above_chroma_dc,
-    input  wire [                3:0] above_chroma_row,
-    output reg  [                4:0] seq,
-    output wire                       none,
-    output wire [                2:0] cat,
-    output wire                       sig_first,
+    input  wire [             26:0] coded,
+    input  wire [              4:0] from,
+    input  wire [             15:0] cbf_luma,
+    input  wire [              7:0] cbf_chroma_ac,
+    input  wire [    `LV_CBN_W-1:0] mb,
+    output reg  [              4:0] seq,
+    output wire                     none,
+    output wire [              2:0] cat,
+    output wire                     sig_first,
     output wire [`LV_CTX_IDX_W-1:0] ctx
 );
 
@@ -37,8 +25,22 @@ module lv_cabac_blk_next (
     localparam SEQ_CR_AC0 = 5'd23;
     localparam SEQ_COUNT = 27;
 
-    integer j;
-    reg     found;
+    wire          mb_i16 = mb[`LV_CBN_I16];
+    wire          mb_t8x8 = mb[`LV_CBN_T8X8];
+    wire          mb_intra = mb[`LV_CBN_INTRA];
+    wire          avail_left = mb[`LV_CBN_AVAIL_L];
+    wire          avail_above = mb[`LV_CBN_AVAIL_A];
+    wire          left_luma_dc = mb[`LV_CBN_L_LUMA_DC];
+    wire          above_luma_dc = mb[`LV_CBN_A_LUMA_DC];
+    wire    [3:0] left_luma_col = mb[`LV_CBN_L_LUMA];
+    wire    [3:0] above_luma_row = mb[`LV_CBN_A_LUMA];
+    wire    [1:0] left_chroma_dc = mb[`LV_CBN_L_CDC];
+    wire    [1:0] above_chroma_dc = mb[`LV_CBN_A_CDC];
+    wire    [3:0] left_chroma_col = mb[`LV_CBN_L_CAC];
+    wire    [3:0] above_chroma_row = mb[`LV_CBN_A_CAC];
+
+    integer       j;
+    reg           found;
     always @* begin
         seq   = SEQ_COUNT[4:0];
         found = 1'b0;

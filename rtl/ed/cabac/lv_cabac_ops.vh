@@ -17,4 +17,20 @@
 `define LV_CTX_IDX_W            10
 `define LV_CTX_STATE_W          7
 
+// coded_block_flag conditions of an MB, as one bus
+`define LV_CBN_W                27
+`define LV_CBN_I16              0
+`define LV_CBN_T8X8             1
+`define LV_CBN_INTRA            2
+`define LV_CBN_AVAIL_L          3
+`define LV_CBN_AVAIL_A          4
+`define LV_CBN_L_LUMA_DC        5
+`define LV_CBN_A_LUMA_DC        6
+`define LV_CBN_L_LUMA           10:7
+`define LV_CBN_A_LUMA           14:11
+`define LV_CBN_L_CDC            16:15
+`define LV_CBN_A_CDC            18:17
+`define LV_CBN_L_CAC            22:19
+`define LV_CBN_A_CAC            26:23
+
 `endif

@@ -76,152 +76,8 @@ module lv_cabac_resid (
     localparam SUFFIX_K_MAX = 5'd14;
 
     // ------------------------------------------------------------------------
-    // Tables
+    // Helpers
     // ------------------------------------------------------------------------
-    function [3:0] sig_8x8_inc;
-        input [5:0] index;
-        begin
-            case (index)
-                6'd0: sig_8x8_inc = 4'd0;
-                6'd1: sig_8x8_inc = 4'd1;
-                6'd2: sig_8x8_inc = 4'd2;
-                6'd3: sig_8x8_inc = 4'd3;
-                6'd4: sig_8x8_inc = 4'd4;
-                6'd5: sig_8x8_inc = 4'd5;
-                6'd6: sig_8x8_inc = 4'd5;
-                6'd7: sig_8x8_inc = 4'd4;
-                6'd8: sig_8x8_inc = 4'd4;
-                6'd9: sig_8x8_inc = 4'd3;
-                6'd10: sig_8x8_inc = 4'd3;
-                6'd11: sig_8x8_inc = 4'd4;
-                6'd12: sig_8x8_inc = 4'd4;
-                6'd13: sig_8x8_inc = 4'd4;
-                6'd14: sig_8x8_inc = 4'd5;
-                6'd15: sig_8x8_inc = 4'd5;
-                6'd16: sig_8x8_inc = 4'd4;
-                6'd17: sig_8x8_inc = 4'd4;
-                6'd18: sig_8x8_inc = 4'd4;
-                6'd19: sig_8x8_inc = 4'd4;
-                6'd20: sig_8x8_inc = 4'd3;
-                6'd21: sig_8x8_inc = 4'd3;
-                6'd22: sig_8x8_inc = 4'd6;
-                6'd23: sig_8x8_inc = 4'd7;
-                6'd24: sig_8x8_inc = 4'd7;
-                6'd25: sig_8x8_inc = 4'd7;
-                6'd26: sig_8x8_inc = 4'd8;
-                6'd27: sig_8x8_inc = 4'd9;
-                6'd28: sig_8x8_inc = 4'd10;
-                6'd29: sig_8x8_inc = 4'd9;
-                6'd30: sig_8x8_inc = 4'd8;
-                6'd31: sig_8x8_inc = 4'd7;
-                6'd32: sig_8x8_inc = 4'd7;
-                6'd33: sig_8x8_inc = 4'd6;
-                6'd34: sig_8x8_inc = 4'd11;
-                6'd35: sig_8x8_inc = 4'd12;
-                6'd36: sig_8x8_inc = 4'd13;
-                6'd37: sig_8x8_inc = 4'd11;
-                6'd38: sig_8x8_inc = 4'd6;
-                6'd39: sig_8x8_inc = 4'd7;
-                6'd40: sig_8x8_inc = 4'd8;
-                6'd41: sig_8x8_inc = 4'd9;
-                6'd42: sig_8x8_inc = 4'd14;
-                6'd43: sig_8x8_inc = 4'd10;
-                6'd44: sig_8x8_inc = 4'd9;
-                6'd45: sig_8x8_inc = 4'd8;
-                6'd46: sig_8x8_inc = 4'd6;
-                6'd47: sig_8x8_inc = 4'd11;
-                6'd48: sig_8x8_inc = 4'd12;
-                6'd49: sig_8x8_inc = 4'd13;
-                6'd50: sig_8x8_inc = 4'd11;
-                6'd51: sig_8x8_inc = 4'd6;
-                6'd52: sig_8x8_inc = 4'd9;
-                6'd53: sig_8x8_inc = 4'd14;
-                6'd54: sig_8x8_inc = 4'd10;
-                6'd55: sig_8x8_inc = 4'd9;
-                6'd56: sig_8x8_inc = 4'd11;
-                6'd57: sig_8x8_inc = 4'd12;
-                6'd58: sig_8x8_inc = 4'd13;
-                6'd59: sig_8x8_inc = 4'd11;
-                6'd60: sig_8x8_inc = 4'd14;
-                6'd61: sig_8x8_inc = 4'd10;
-                6'd62: sig_8x8_inc = 4'd12;
-                default: sig_8x8_inc = 4'd0;
-            endcase
-        end
-    endfunction
-
-    function [3:0] last_8x8_inc;
-        input [5:0] index;
-        begin
-            case (index)
-                6'd0: last_8x8_inc = 4'd0;
-                6'd1: last_8x8_inc = 4'd1;
-                6'd2: last_8x8_inc = 4'd1;
-                6'd3: last_8x8_inc = 4'd1;
-                6'd4: last_8x8_inc = 4'd1;
-                6'd5: last_8x8_inc = 4'd1;
-                6'd6: last_8x8_inc = 4'd1;
-                6'd7: last_8x8_inc = 4'd1;
-                6'd8: last_8x8_inc = 4'd1;
-                6'd9: last_8x8_inc = 4'd1;
-                6'd10: last_8x8_inc = 4'd1;
-                6'd11: last_8x8_inc = 4'd1;
-                6'd12: last_8x8_inc = 4'd1;
-                6'd13: last_8x8_inc = 4'd1;
-                6'd14: last_8x8_inc = 4'd1;
-                6'd15: last_8x8_inc = 4'd1;
-                6'd16: last_8x8_inc = 4'd2;
-                6'd17: last_8x8_inc = 4'd2;
-                6'd18: last_8x8_inc = 4'd2;
-                6'd19: last_8x8_inc = 4'd2;
-                6'd20: last_8x8_inc = 4'd2;
-                6'd21: last_8x8_inc = 4'd2;
-                6'd22: last_8x8_inc = 4'd2;
-                6'd23: last_8x8_inc = 4'd2;
-                6'd24: last_8x8_inc = 4'd2;
-                6'd25: last_8x8_inc = 4'd2;
-                6'd26: last_8x8_inc = 4'd2;
-                6'd27: last_8x8_inc = 4'd2;
-                6'd28: last_8x8_inc = 4'd2;
-                6'd29: last_8x8_inc = 4'd2;
-                6'd30: last_8x8_inc = 4'd2;
-                6'd31: last_8x8_inc = 4'd2;
-                6'd32: last_8x8_inc = 4'd3;
-                6'd33: last_8x8_inc = 4'd3;
-                6'd34: last_8x8_inc = 4'd3;
-                6'd35: last_8x8_inc = 4'd3;
-                6'd36: last_8x8_inc = 4'd3;
-                6'd37: last_8x8_inc = 4'd3;
-                6'd38: last_8x8_inc = 4'd3;
-                6'd39: last_8x8_inc = 4'd3;
-                6'd40: last_8x8_inc = 4'd4;
-                6'd41: last_8x8_inc = 4'd4;
-                6'd42: last_8x8_inc = 4'd4;
-                6'd43: last_8x8_inc = 4'd4;
-                6'd44: last_8x8_inc = 4'd4;
-                6'd45: last_8x8_inc = 4'd4;
-                6'd46: last_8x8_inc = 4'd4;
-                6'd47: last_8x8_inc = 4'd4;
-                6'd48: last_8x8_inc = 4'd5;
-                6'd49: last_8x8_inc = 4'd5;
-                6'd50: last_8x8_inc = 4'd5;
-                6'd51: last_8x8_inc = 4'd5;
-                6'd52: last_8x8_inc = 4'd6;
-                6'd53: last_8x8_inc = 4'd6;
-                6'd54: last_8x8_inc = 4'd6;
-                6'd55: last_8x8_inc = 4'd6;
-                6'd56: last_8x8_inc = 4'd7;
-                6'd57: last_8x8_inc = 4'd7;
-                6'd58: last_8x8_inc = 4'd7;
-                6'd59: last_8x8_inc = 4'd7;
-                6'd60: last_8x8_inc = 4'd8;
-                6'd61: last_8x8_inc = 4'd8;
-                6'd62: last_8x8_inc = 4'd8;
-                default: last_8x8_inc = 4'd0;
-            endcase
-        end
-    endfunction
-
     // Last scan index, maxNumCoeff minus one
     function [5:0] last_index;
         input [2:0] cat;
@@ -304,182 +160,124 @@ module lv_cabac_resid (
     end
 
     // ------------------------------------------------------------------------
-    // Coded blocks of the MB
+    // First blocks of the MB
     // ------------------------------------------------------------------------
-    reg [SEQ_COUNT-1:0] start_mask;
-    integer b;
-    always @* begin
-        start_mask    = {SEQ_COUNT{1'b0}};
-        start_mask[0] = mb_i16;
-        for (b = 0; b < 16; b = b + 1) begin
-            start_mask[1+b] = cbp_luma[b/4] && (!mb_t8x8 || (b % 4 == 0));
-        end
-        start_mask[SEQ_CB_DC] = (cbp_chroma != 2'd0);
-        start_mask[SEQ_CR_DC] = (cbp_chroma != 2'd0);
-        for (b = 0; b < 8; b = b + 1) begin
-            start_mask[19+b] = (cbp_chroma == 2'd2);
-        end
-    end
+    wire [`LV_CBN_W-1:0] mb;
+    assign mb[`LV_CBN_I16]       = mb_i16;
+    assign mb[`LV_CBN_T8X8]      = mb_t8x8;
+    assign mb[`LV_CBN_INTRA]     = mb_intra;
+    assign mb[`LV_CBN_AVAIL_L]   = avail_left;
+    assign mb[`LV_CBN_AVAIL_A]   = avail_above;
+    assign mb[`LV_CBN_L_LUMA_DC] = left_luma_dc;
+    assign mb[`LV_CBN_A_LUMA_DC] = above_luma_dc;
+    assign mb[`LV_CBN_L_LUMA]    = left_luma_col;
+    assign mb[`LV_CBN_A_LUMA]    = above_luma_row;
+    assign mb[`LV_CBN_L_CDC]     = left_chroma_dc;
+    assign mb[`LV_CBN_A_CDC]     = above_chroma_dc;
+    assign mb[`LV_CBN_L_CAC]     = left_chroma_col;
+    assign mb[`LV_CBN_A_CAC]     = above_chroma_row;
 
-    // The MB parser's registers that the start reads are settled while it
-    // emits its record words, at least three cycles before the start, so the
-    // first two blocks and their contexts are taken from registers.
-    wire [          4:0] start_seq;
-    wire                 start_none;
-    wire [          2:0] start_cat;
-    wire                 start_sig;
-    wire [          9:0] start_ctx;
-    reg  [SEQ_COUNT-1:0] start_mask_reg;
-    reg  [          4:0] start_seq_reg;
-    reg  [          2:0] start_cat_reg;
-    reg                  start_sig_reg;
-    reg  [          9:0] start_ctx_reg;
-    reg  [         15:0] start_cbf_luma;
-    integer              c;
+    wire [SEQ_COUNT-1:0] start_mask_reg;
+    wire [          4:0] start_seq_reg;
+    wire [          2:0] start_cat_reg;
+    wire                 start_sig_reg;
+    wire [          9:0] start_ctx_reg;
+    wire [          4:0] start_after_seq_reg;
+    wire                 start_after_none_reg;
+    wire [          2:0] start_after_cat_reg;
+    wire                 start_after_sig_reg;
+    wire [          9:0] start_after_ctx_reg;
 
-    always @* begin
-        start_cbf_luma = 16'h0;
-        if (mb_t8x8) begin
-            for (c = 0; c < 16; c = c + 1) begin
-                start_cbf_luma[c] = cbp_luma[{c[3], c[1]}];
-            end
-        end
-    end
-
-    lv_cabac_blk_next u_start (
-        .coded           (start_mask),
-        .from            (5'd0),
-        .cbf_luma        (start_cbf_luma),
-        .cbf_chroma_ac   (8'h0),
-        .mb_i16          (mb_i16),
-        .mb_t8x8         (mb_t8x8),
-        .mb_intra        (mb_intra),
-        .avail_left      (avail_left),
-        .avail_above     (avail_above),
-        .left_luma_col   (left_luma_col),
-        .left_luma_dc    (left_luma_dc),
-        .left_chroma_dc  (left_chroma_dc),
-        .left_chroma_col (left_chroma_col),
-        .above_luma_row  (above_luma_row),
-        .above_luma_dc   (above_luma_dc),
-        .above_chroma_dc (above_chroma_dc),
-        .above_chroma_row(above_chroma_row),
-        .seq             (start_seq),
-        .none            (start_none),
-        .cat             (start_cat),
-        .sig_first       (start_sig),
-        .ctx             (start_ctx)
+    lv_cabac_resid_start u_start (
+        .clk                 (clk),
+        .cbp_luma            (cbp_luma),
+        .cbp_chroma          (cbp_chroma),
+        .mb                  (mb),
+        .start_mask_reg      (start_mask_reg),
+        .start_seq_reg       (start_seq_reg),
+        .start_cat_reg       (start_cat_reg),
+        .start_sig_reg       (start_sig_reg),
+        .start_ctx_reg       (start_ctx_reg),
+        .start_after_seq_reg (start_after_seq_reg),
+        .start_after_none_reg(start_after_none_reg),
+        .start_after_cat_reg (start_after_cat_reg),
+        .start_after_sig_reg (start_after_sig_reg),
+        .start_after_ctx_reg (start_after_ctx_reg)
     );
-
-    always @(posedge clk) begin
-        start_mask_reg <= start_mask;
-        start_seq_reg  <= start_seq;
-        start_cat_reg  <= start_cat;
-        start_sig_reg  <= start_sig;
-        start_ctx_reg  <= start_ctx;
-    end
-
-    // Block after the first, a cycle later
-    wire [          4:0] start_after_seq;
-    wire                 start_after_none;
-    wire [          2:0] start_after_cat;
-    wire                 start_after_sig;
-    wire [          9:0] start_after_ctx;
-    reg  [          4:0] start_after_seq_reg;
-    reg                  start_after_none_reg;
-    reg  [          2:0] start_after_cat_reg;
-    reg                  start_after_sig_reg;
-    reg  [          9:0] start_after_ctx_reg;
-
-    lv_cabac_blk_next u_start_after (
-        .coded           (start_mask_reg),
-        .from            (start_seq_reg + 5'd1),
-        .cbf_luma        (start_cbf_luma),
-        .cbf_chroma_ac   (8'h0),
-        .mb_i16          (mb_i16),
-        .mb_t8x8         (mb_t8x8),
-        .mb_intra        (mb_intra),
-        .avail_left      (avail_left),
-        .avail_above     (avail_above),
-        .left_luma_col   (left_luma_col),
-        .left_luma_dc    (left_luma_dc),
-        .left_chroma_dc  (left_chroma_dc),
-        .left_chroma_col (left_chroma_col),
-        .above_luma_row  (above_luma_row),
-        .above_luma_dc   (above_luma_dc),
-        .above_chroma_dc (above_chroma_dc),
-        .above_chroma_row(above_chroma_row),
-        .seq             (start_after_seq),
-        .none            (start_after_none),
-        .cat             (start_after_cat),
-        .sig_first       (start_after_sig),
-        .ctx             (start_after_ctx)
-    );
-
-    always @(posedge clk) begin
-        start_after_seq_reg  <= start_after_seq;
-        start_after_none_reg <= start_after_none;
-        start_after_cat_reg  <= start_after_cat;
-        start_after_sig_reg  <= start_after_sig;
-        start_after_ctx_reg  <= start_after_ctx;
-    end
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire unused_start = start_none;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // ------------------------------------------------------------------------
     // Next coded block, a cycle ahead
     // ------------------------------------------------------------------------
     // The block after the current one and the context of its first bin are
     // registered with the state, so that a block end only selects them.
-    reg [          4:0] after_seq_reg;
-    reg                 after_none_reg;
-    reg [          2:0] after_cat_reg;
-    reg                 after_sig_reg;
-    reg [          9:0] after_ctx_reg;
+    reg  [4:0] after_seq_reg;
+    reg        after_none_reg;
+    reg  [2:0] after_cat_reg;
+    reg        after_sig_reg;
+    reg  [9:0] after_ctx_reg;
+
+    // At a block end no flag is set, so the block after the next one is
+    // found from registers.
+    wire [4:0] end_seq;
+    wire       end_none;
+    wire [2:0] end_cat;
+    wire       end_sig;
+    wire [9:0] end_ctx;
+
+    lv_cabac_blk_next u_end (
+        .coded        (coded_reg),
+        .from         (after_seq_reg + 5'd1),
+        .cbf_luma     (cbf_luma_reg),
+        .cbf_chroma_ac(cbf_chroma_ac_reg),
+        .mb           (mb),
+        .seq          (end_seq),
+        .none         (end_none),
+        .cat          (end_cat),
+        .sig_first    (end_sig),
+        .ctx          (end_ctx)
+    );
 
     // ------------------------------------------------------------------------
     // Next state for either value of the first bin
     // ------------------------------------------------------------------------
-    wire                     active_spec                                     [0:1];
-    wire [              4:0] seq_spec                                        [0:1];
-    wire [              2:0] phase_spec                                      [0:1];
-    wire [              5:0] coef_spec                                       [0:1];
-    wire [              6:0] count_spec                                      [0:1];
-    wire [              3:0] abs_bin_spec                                    [0:1];
-    wire [             16:0] abs_value_spec                                  [0:1];
-    wire                     unary_spec                                      [0:1];
-    wire [              4:0] k_spec                                          [0:1];
-    wire [              4:0] fixed_left_spec                                 [0:1];
-    wire [              2:0] gt1_spec                                        [0:1];
-    wire [              2:0] eq1_spec                                        [0:1];
-    wire [              6:0] ncoef_spec                                      [0:1];
-    wire [             15:0] cbf_luma_spec                                   [0:1];
-    wire                     cbf_dc_spec                                     [0:1];
-    wire [              1:0] cbf_chroma_dc_spec                              [0:1];
-    wire [              7:0] cbf_chroma_ac_spec                              [0:1];
-    wire                     stack_push_spec                                 [0:1];
-    wire [              5:0] stack_push_pos_spec                             [0:1];
-    wire                     header_valid_spec                               [0:1];
-    wire [             63:0] header_data_spec                                [0:1];
-    wire [              5:0] header_reserve_spec                             [0:1];
-    wire                     entry_valid_spec                                [0:1];
-    wire [              5:0] entry_slot_spec                                 [0:1];
-    wire [             31:0] entry_data_spec                                 [0:1];
-    wire                     entry_zero_high_spec                            [0:1];
-    wire                     done_spec                                       [0:1];
-    wire                     error_spec                                      [0:1];
-    wire [     `LV_OP_W-1:0] op_mode_spec                                    [0:1];
-    wire [`LV_CTX_IDX_W-1:0] ctx_spec                                        [0:1];
-    wire                     suffix_error_spec                               [0:1];
-    wire [              2:0] cat_spec                                        [0:1];
-    wire [              9:0] cbf_ctx_spec                                    [0:1];
-    wire [              4:0] after_seq_spec                                  [0:1];
-    wire                     after_none_spec                                 [0:1];
-    wire [              2:0] after_cat_spec                                  [0:1];
-    wire                     after_sig_spec                                  [0:1];
-    wire [              9:0] after_ctx_spec                                  [0:1];
+    wire                     active_spec         [0:1];
+    wire [              4:0] seq_spec            [0:1];
+    wire [              2:0] phase_spec          [0:1];
+    wire [              5:0] coef_spec           [0:1];
+    wire [              6:0] count_spec          [0:1];
+    wire [              3:0] abs_bin_spec        [0:1];
+    wire [             16:0] abs_value_spec      [0:1];
+    wire                     unary_spec          [0:1];
+    wire [              4:0] k_spec              [0:1];
+    wire [              4:0] fixed_left_spec     [0:1];
+    wire [              2:0] gt1_spec            [0:1];
+    wire [              2:0] eq1_spec            [0:1];
+    wire [              6:0] ncoef_spec          [0:1];
+    wire [             15:0] cbf_luma_spec       [0:1];
+    wire                     cbf_dc_spec         [0:1];
+    wire [              1:0] cbf_chroma_dc_spec  [0:1];
+    wire [              7:0] cbf_chroma_ac_spec  [0:1];
+    wire                     stack_push_spec     [0:1];
+    wire [              5:0] stack_push_pos_spec [0:1];
+    wire                     header_valid_spec   [0:1];
+    wire [             63:0] header_data_spec    [0:1];
+    wire [              5:0] header_reserve_spec [0:1];
+    wire                     entry_valid_spec    [0:1];
+    wire [              5:0] entry_slot_spec     [0:1];
+    wire [             31:0] entry_data_spec     [0:1];
+    wire                     entry_zero_high_spec[0:1];
+    wire                     done_spec           [0:1];
+    wire                     error_spec          [0:1];
+    wire [     `LV_OP_W-1:0] op_mode_spec        [0:1];
+    wire [`LV_CTX_IDX_W-1:0] ctx_spec            [0:1];
+    wire                     suffix_error_spec   [0:1];
+    wire [              2:0] cat_spec            [0:1];
+    wire [              9:0] cbf_ctx_spec        [0:1];
+    wire [              4:0] after_seq_spec      [0:1];
+    wire                     after_none_spec     [0:1];
+    wire [              2:0] after_cat_spec      [0:1];
+    wire                     after_sig_spec      [0:1];
+    wire [              9:0] after_ctx_spec      [0:1];
     reg                      suffix_error_reg;
 
     genvar spec;
@@ -491,7 +289,6 @@ module lv_cabac_resid (
             // advances, so advance is left out of the successor state. This
             // keeps it off the path into the next block's registers.
             wire                        start_now = spec_start;
-            reg     [              4:0] seq_body;
             reg     [             15:0] cbf_luma_body;
             reg     [              7:0] cbf_chroma_ac_body;
             reg     [              2:0] cat_next;
@@ -709,10 +506,10 @@ module lv_cabac_resid (
                     end
 
                     if (block_end) begin
-                        coef_next  = 6'd0;
+                        coef_next = 6'd0;
                         count_next = 7'd0;
-                        seq_next   = after_seq_reg;
-                        cat_next   = after_cat_reg;
+                        seq_next = after_seq_reg;
+                        cat_next = after_cat_reg;
                         cbf_ctx_next = after_ctx_reg;
                         if (after_none_reg) begin
                             active_next = 1'b0;
@@ -725,7 +522,6 @@ module lv_cabac_resid (
                     end
                 end
 
-                seq_body           = seq_next;
                 cbf_luma_body      = cbf_luma_next;
                 cbf_chroma_ac_body = cbf_chroma_ac_next;
 
@@ -753,65 +549,53 @@ module lv_cabac_resid (
             end
 
             // ------------------------------------------------------------------------
-            // Block after the next state
+            // Block after, within the same block
             // ------------------------------------------------------------------------
-            wire [4:0] after_seq;
-            wire       after_none;
-            wire [2:0] after_cat;
-            wire       after_sig;
-            wire [9:0] after_ctx;
+            // The flag just decoded may be a neighbor of the block after, so
+            // its context is formed again.
+            wire [4:0] stay_seq;
+            wire       stay_none;
+            wire [2:0] stay_cat;
+            wire       stay_sig;
+            wire [9:0] stay_ctx;
 
-            lv_cabac_blk_next u_after (
-                .coded           (coded_reg),
-                .from            (seq_body + 5'd1),
-                .cbf_luma        (cbf_luma_body),
-                .cbf_chroma_ac   (cbf_chroma_ac_body),
-                .mb_i16          (mb_i16),
-                .mb_t8x8         (mb_t8x8),
-                .mb_intra        (mb_intra),
-                .avail_left      (avail_left),
-                .avail_above     (avail_above),
-                .left_luma_col   (left_luma_col),
-                .left_luma_dc    (left_luma_dc),
-                .left_chroma_dc  (left_chroma_dc),
-                .left_chroma_col (left_chroma_col),
-                .above_luma_row  (above_luma_row),
-                .above_luma_dc   (above_luma_dc),
-                .above_chroma_dc (above_chroma_dc),
-                .above_chroma_row(above_chroma_row),
-                .seq             (after_seq),
-                .none            (after_none),
-                .cat             (after_cat),
-                .sig_first       (after_sig),
-                .ctx             (after_ctx)
+            lv_cabac_blk_next u_stay (
+                .coded        (coded_reg),
+                .from         (after_seq_reg),
+                .cbf_luma     (cbf_luma_body),
+                .cbf_chroma_ac(cbf_chroma_ac_body),
+                .mb           (mb),
+                .seq          (stay_seq),
+                .none         (stay_none),
+                .cat          (stay_cat),
+                .sig_first    (stay_sig),
+                .ctx          (stay_ctx)
             );
+
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire unused_stay = ^{stay_seq, stay_none, stay_cat, stay_sig};
+            /* verilator lint_on UNUSEDSIGNAL */
 
             // ------------------------------------------------------------------------
             // Context of the next bin
             // ------------------------------------------------------------------------
             // A new block takes the registered context of its first bin, so
             // only the bins inside a block form theirs here.
-            reg [9:0] cat_base;
-            reg [9:0] abs_base;
-            reg [2:0] gt1_limit;
-            always @* begin
-                case (cur_cat)
-                    3'd0:    cat_base = 10'd0;
-                    3'd1:    cat_base = 10'd15;
-                    3'd2:    cat_base = 10'd29;
-                    3'd3:    cat_base = 10'd44;
-                    default: cat_base = 10'd47;
-                endcase
-                case (cur_cat)
-                    3'd0:    abs_base = 10'd227;
-                    3'd1:    abs_base = 10'd237;
-                    3'd2:    abs_base = 10'd247;
-                    3'd3:    abs_base = 10'd257;
-                    3'd4:    abs_base = 10'd266;
-                    default: abs_base = 10'd426;
-                endcase
-                gt1_limit    = (cur_cat == 3'd3) ? 3'd3 : 3'd4;
+            wire [9:0] map_ctx;
+            wire [9:0] level_ctx;
 
+            lv_cabac_coef_ctx u_coef_ctx (
+                .cat      (cur_cat),
+                .coef     (coef_next),
+                .last     (phase_next == PH_LAST),
+                .abs_bin  (abs_bin_next),
+                .gt1      (gt1_next),
+                .eq1      (eq1_next),
+                .map_ctx  (map_ctx),
+                .level_ctx(level_ctx)
+            );
+
+            always @* begin
                 op_mode_next = `LV_OP_NONE;
                 ctx_next     = 10'd0;
                 if (active_next && (start_now || block_end)) begin
@@ -823,27 +607,13 @@ module lv_cabac_resid (
                             op_mode_next = `LV_OP_REG;
                             ctx_next     = cbf_ctx_reg;
                         end
-                        PH_SIG: begin
+                        PH_SIG, PH_LAST: begin
                             op_mode_next = `LV_OP_REG;
-                            ctx_next = (cur_cat == 3'd5) ?
-                                (10'd402 + {6'd0, sig_8x8_inc(coef_next)}) :
-                                (10'd105 + cat_base + {4'd0, coef_next});
-                        end
-                        PH_LAST: begin
-                            op_mode_next = `LV_OP_REG;
-                            ctx_next = (cur_cat == 3'd5) ?
-                                (10'd417 + {6'd0, last_8x8_inc(coef_next)}) :
-                                (10'd166 + cat_base + {4'd0, coef_next});
+                            ctx_next     = map_ctx;
                         end
                         PH_ABS: begin
                             op_mode_next = `LV_OP_REG;
-                            if (abs_bin_next == 4'd0) begin
-                                ctx_next = abs_base + ((gt1_next != 3'd0) ? 10'd0 :
-                                    ((eq1_next >= 3'd3) ? 10'd4 : {7'd0, eq1_next} + 10'd1));
-                            end else begin
-                                ctx_next = abs_base + 10'd5 +
-                                    {7'd0, (gt1_next > gt1_limit) ? gt1_limit : gt1_next};
-                            end
+                            ctx_next     = level_ctx;
                         end
                         PH_SUFFIX: begin
                             op_mode_next = ((unary_next && (k_next != 5'd0)) ||
@@ -859,11 +629,16 @@ module lv_cabac_resid (
 
             assign cat_spec[spec] = cat_next;
             assign cbf_ctx_spec[spec] = cbf_ctx_next;
-            assign after_seq_spec[spec] = spec_start ? start_after_seq_reg : after_seq;
-            assign after_none_spec[spec] = spec_start ? start_after_none_reg : after_none;
-            assign after_cat_spec[spec] = spec_start ? start_after_cat_reg : after_cat;
-            assign after_sig_spec[spec] = spec_start ? start_after_sig_reg : after_sig;
-            assign after_ctx_spec[spec] = spec_start ? start_after_ctx_reg : after_ctx;
+            assign after_seq_spec[spec] = spec_start ? start_after_seq_reg :
+                (block_end ? end_seq : after_seq_reg);
+            assign after_none_spec[spec] = spec_start ? start_after_none_reg :
+                (block_end ? end_none : after_none_reg);
+            assign after_cat_spec[spec] = spec_start ? start_after_cat_reg :
+                (block_end ? end_cat : after_cat_reg);
+            assign after_sig_spec[spec] = spec_start ? start_after_sig_reg :
+                (block_end ? end_sig : after_sig_reg);
+            assign after_ctx_spec[spec] = spec_start ? start_after_ctx_reg :
+                (block_end ? end_ctx : stay_ctx);
             assign active_spec[spec] = active_next;
             assign seq_spec[spec] = seq_next;
             // The suffix's way out and its range checks depend on the second

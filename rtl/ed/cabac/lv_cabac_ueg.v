@@ -21,49 +21,57 @@ module lv_cabac_ueg #(
 
     // The engine was given two bypass bins when the stage had two or more
     // left, so the second is taken only then.
-    wire    two_bins = (unary && (k != 5'd0)) || (!unary && (fixed_left >= 5'd2));
-    reg     suffix_done;
-    reg     suffix_bin;
-    integer n;
+    wire           two_bins = (unary && (k != 5'd0)) || (!unary && (fixed_left >= 5'd2));
+    reg            unary_now;
+    reg     [ 4:0] k_now;
+    reg     [ 4:0] left_now;
+    reg     [16:0] sum;
+    reg            suffix_done;
+    reg            suffix_bin;
+    integer        n;
 
     always @* begin
-        unary_next      = unary;
-        k_next          = k;
-        fixed_left_next = fixed_left;
-        value_next      = value;
-        error           = 1'b0;
-        suffix_bin      = 1'b0;
-
+        unary_now   = unary;
+        k_now       = k;
+        left_now    = fixed_left;
+        sum         = value;
+        error       = 1'b0;
         suffix_done = 1'b0;
+        suffix_bin  = 1'b0;
+
         for (n = 0; n < 2; n = n + 1) begin
             suffix_bin = (n == 0) ? bin0 : bin1;
             if (!suffix_done && ((n == 0) || two_bins)) begin
-                if (unary_next) begin
+                if (unary_now) begin
                     if (suffix_bin) begin
-                        value_next = value_next + (17'd1 << k_next);
-                        if (k_next == K_MAX) begin
+                        sum = sum + (17'd1 << k_now);
+                        if (k_now == K_MAX) begin
                             error = 1'b1;
                         end
-                        k_next = k_next + 5'd1;
+                        k_now = k_now + 5'd1;
                     end else begin
-                        unary_next      = 1'b0;
-                        fixed_left_next = k_next;
-                        suffix_done     = (k_next == 5'd0);
+                        unary_now   = 1'b0;
+                        left_now    = k_now;
+                        suffix_done = (k_now == 5'd0);
                     end
                 end else begin
-                    fixed_left_next = fixed_left_next - 5'd1;
+                    left_now = left_now - 5'd1;
                     if (suffix_bin) begin
-                        value_next = value_next + (17'd1 << fixed_left_next);
+                        sum = sum + (17'd1 << left_now);
                     end
-                    suffix_done = (fixed_left_next == 5'd0);
+                    suffix_done = (left_now == 5'd0);
                 end
             end
         end
 
-        done = suffix_done;
-        if (suffix_done && (value_next > VALUE_MAX)) begin
+        if (suffix_done && (sum > VALUE_MAX)) begin
             error = 1'b1;
         end
+        unary_next      = unary_now;
+        k_next          = k_now;
+        fixed_left_next = left_now;
+        value_next      = sum;
+        done            = suffix_done;
     end
 
 endmodule
