@@ -6,6 +6,7 @@ lv_cabac_ueg.v
 lv_cabac_blk_next.v
 lv_cabac_coef_ctx.v
 lv_cabac_resid_start.v
+lv_cabac_resid_next.v
 lv_cabac_resid.v
 lv_cabac_mb_ctx.v
 lv_cabac_mb_nbr.v

@@ -13,7 +13,7 @@ module lv_cavlc #(
     input  wire                      bw_valid,
     input  wire [              63:0] bw_bits,
     input  wire [               6:0] bw_rbsp_left,
-    output reg  [               5:0] bw_consume,
+    output wire [               5:0] bw_consume,
     input  wire                      bw_overrun,
     input  wire [               2:0] bw_bit_phase,
     // Slice parameters
@@ -47,41 +47,10 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     // States
     // ------------------------------------------------------------------------
-    localparam [4:0] S_IDLE = 5'd0;
-    localparam [4:0] S_SETUP = 5'd1;
-    localparam [4:0] S_SKIP_RUN = 5'd2;
-    localparam [4:0] S_SKIP_MB = 5'd3;
-    localparam [4:0] S_MB_TYPE = 5'd4;
-    localparam [4:0] S_PCM_ALIGN = 5'd5;
-    localparam [4:0] S_PCM_HDR = 5'd6;
-    localparam [4:0] S_PCM_DATA = 5'd7;
-    localparam [4:0] S_T8_INTRA = 5'd8;
-    localparam [4:0] S_PRED_MODE = 5'd9;
-    localparam [4:0] S_CHROMA = 5'd10;
-    localparam [4:0] S_SUB_TYPE = 5'd11;
-    localparam [4:0] S_REF = 5'd12;
-    localparam [4:0] S_MVD = 5'd13;
-    localparam [4:0] S_CBP = 5'd14;
-    localparam [4:0] S_T8_INTER = 5'd15;
-    localparam [4:0] S_QPD = 5'd16;
-    localparam [4:0] S_HDR = 5'd17;
-    localparam [4:0] S_RESID_GO = 5'd18;
-    localparam [4:0] S_RESID = 5'd19;
-    localparam [4:0] S_MB_END = 5'd20;
-    localparam [4:0] S_NEXT = 5'd21;
-    localparam [4:0] S_ERR = 5'd22;
-    localparam [4:0] S_ERR_END = 5'd23;
-    localparam [4:0] S_DRAIN = 5'd24;
-    localparam [4:0] S_SKIP_NEXT = 5'd25;
-
-    localparam [1:0] CMD_WORD = 2'd0;
-    localparam [1:0] CMD_END = 2'd2;
-    localparam [1:0] CMD_ERR = 2'd3;
-
-    localparam [1:0] ERR_NONE = 2'd0;
-    localparam [1:0] ERR_ENTROPY = 2'd1;
-    localparam [1:0] ERR_OVERRUN = 2'd2;
-    localparam [1:0] ERR_ORDER = 2'd3;
+    // Both this module and its control read the states, and each uses a part.
+    // verilator lint_off UNUSEDPARAM
+    `include "lv_cavlc_states.vh"
+    // verilator lint_on UNUSEDPARAM
 
     localparam [`LV_MBADDR_W-1:0] NO_MB = {`LV_MBADDR_W{1'b1}};
 
@@ -116,8 +85,9 @@ module lv_cavlc #(
     reg                     eg_long_reg;
     reg  [             4:0] eg_zeros_reg;
 
-    reg  [            31:0] pcm_low_reg;
-    reg  [            31:0] pcm_high_reg;
+    wire [             2:0] pcm_pad;
+    wire [             7:0] pcm_pad_bits;
+    wire [            63:0] pcm_word;
     reg                     pcm_word_valid_reg;
 
     wire                    slice_i = (slice_type_reg == `LV_SLICE_I);
@@ -149,13 +119,13 @@ module lv_cavlc #(
     wire [            63:0] mvd_word;
     wire [             6:0] header_words;
 
-    reg  [             4:0] state_next;
-    reg  [             6:0] error_span;
-    reg  [             1:0] err_next;
-    reg  [             5:0] fsm_consume;
-    reg                     fsm_moves;
-    reg                     use_eg;
-    reg                     advance_mb;
+    wire [             4:0] state_next;
+    wire [             6:0] error_span;
+    wire [             1:0] err_next;
+    wire [             5:0] fsm_consume;
+    wire                    fsm_moves;
+    wire                    use_eg;
+    wire                    advance_mb;
 
     // ------------------------------------------------------------------------
     // Exp-Golomb decode
@@ -211,8 +181,8 @@ module lv_cavlc #(
     wire count_wr_en;
     wire [4:0] count_wr_value;
     reg nbr_clear;
-    reg nbr_read;
-    reg mb_end;
+    wire nbr_read;
+    wire mb_end;
 
     lv_cavlc_nbr #(
         .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
@@ -238,7 +208,7 @@ module lv_cavlc #(
     wire        resid_error;
     wire [ 5:0] resid_error_span;
     wire [ 5:0] resid_consume;
-    reg         resid_start;
+    wire        resid_start;
     reg         resid_abort;
     wire [ 1:0] bank_sel;
     wire [ 1:0] bank_group;
@@ -308,9 +278,9 @@ module lv_cavlc #(
     // ------------------------------------------------------------------------
     // Record output
     // ------------------------------------------------------------------------
-    reg         fsm_cmd_valid;
-    reg  [ 1:0] fsm_cmd_type;
-    reg  [63:0] fsm_cmd_word;
+    wire        fsm_cmd_valid;
+    wire [ 1:0] fsm_cmd_type;
+    wire [63:0] fsm_cmd_word;
     wire        emit_idle;
     wire        fsm_push = fsm_cmd_valid && !resid_cmd_valid && cmd_ready;
 
@@ -456,336 +426,80 @@ module lv_cavlc #(
     wire [`LV_MBADDR_W-1:0] addr_next = addr_reg + 1'b1;
     wire [32:0] skip_end = {16'd0, addr_reg} + {1'b0, eg_code};
     wire [`LV_MBADDR_W+8:0] div_term = {17'd0, width_reg} << step_reg;
-    wire [2:0] pcm_pad = 3'd0 - bw_bit_phase;
-    wire [7:0] pcm_pad_bits = bw_bits[63:56] >> (4'd8 - {1'b0, pcm_pad});
-    wire [31:0] pcm_bytes = {bw_bits[39:32], bw_bits[47:40], bw_bits[55:48], bw_bits[63:56]};
 
     // ------------------------------------------------------------------------
     // Control
     // ------------------------------------------------------------------------
-
-    // Bit errors are taken only in states that read the window, so a queued
-    // record word is never withdrawn.
-    wire parsing = (state_reg != S_IDLE) && (state_reg != S_SETUP) && (state_reg != S_SKIP_MB) &&
-        (state_reg != S_PCM_HDR) && (state_reg != S_PCM_DATA) && (state_reg != S_HDR) &&
-        (state_reg != S_MB_END) && (state_reg != S_ERR) && (state_reg != S_ERR_END) &&
-        (state_reg != S_DRAIN) && (state_reg != S_RESID_GO);
-
-    always @(*) begin
-        if (err_pending_reg) begin
-            bw_consume = 6'd0;
-        end else if (state_reg == S_RESID) begin
-            bw_consume = resid_consume;
-        end else begin
-            bw_consume = fsm_consume;
-        end
-    end
-
-    always @(*) begin
-        state_next    = state_reg;
-        err_next      = ERR_NONE;
-        fsm_consume   = 6'd0;
-        use_eg        = 1'b0;
-        fsm_cmd_valid = 1'b0;
-        fsm_cmd_type  = CMD_WORD;
-        fsm_cmd_word  = 64'd0;
-        nbr_read      = 1'b0;
-        mb_end        = 1'b0;
-        advance_mb    = 1'b0;
-        resid_start   = 1'b0;
-        case (state_reg)
-            S_SKIP_RUN: begin
-                if (bw_valid) begin
-                    use_eg = 1'b1;
-                    if (eg_invalid) begin
-                        err_next = ERR_ENTROPY;
-                    end else if (eg_done && (skip_end > {16'd0, pic_size_reg})) begin
-                        err_next = ERR_ORDER;
-                    end
-                    if (eg_done) begin
-                        state_next = (eg_word == 32'd1) ? S_MB_TYPE : S_SKIP_MB;
-                    end
-                end
-            end
-            S_SKIP_MB: begin
-                fsm_cmd_valid = 1'b1;
-                case (count_reg[1:0])
-                    2'd0: fsm_cmd_word = skip_word;
-                    2'd3: fsm_cmd_type = CMD_END;
-                    default: fsm_cmd_word = 64'd0;
-                endcase
-                if (fsm_push && (count_reg[1:0] == 2'd3)) begin
-                    mb_end     = 1'b1;
-                    advance_mb = 1'b1;
-                    if (run_left_reg == 32'd1) begin
-                        state_next = S_SKIP_NEXT;
-                    end
-                end
-            end
-            S_MB_TYPE: begin
-                nbr_read = 1'b1;
-                if (bw_valid) begin
-                    use_eg = 1'b1;
-                    if (eg_invalid || (eg_done && type_bad)) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    if (eg_done) begin
-                        if (type_nxn) begin
-                            state_next = t8x8_mode_reg ? S_T8_INTRA : S_PRED_MODE;
-                        end else if (type_pcm) begin
-                            state_next = S_PCM_ALIGN;
-                        end else if (type_intra) begin
-                            state_next = S_CHROMA;
-                        end else if (type_direct) begin
-                            state_next = S_CBP;
-                        end else if (type_eight) begin
-                            state_next = S_SUB_TYPE;
-                        end else begin
-                            state_next = S_REF;
-                        end
-                    end
-                end
-            end
-            S_PCM_ALIGN: begin
-                if (bw_valid) begin
-                    if (pcm_pad_bits != 8'd0) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    fsm_consume = {3'd0, pcm_pad};
-                    state_next  = S_PCM_HDR;
-                end
-            end
-            S_PCM_HDR: begin
-                fsm_cmd_valid = 1'b1;
-                case (count_reg[1:0])
-                    2'd0: fsm_cmd_word = header_word;
-                    default: fsm_cmd_word = 64'd0;
-                endcase
-                if (fsm_push && (count_reg[1:0] == 2'd2)) begin
-                    state_next = S_PCM_DATA;
-                end
-            end
-            S_PCM_DATA: begin
-                // A sample word is queued from registers, so its valid never
-                // depends on the window.
-                fsm_cmd_valid = pcm_word_valid_reg;
-                fsm_cmd_word  = {pcm_high_reg, pcm_low_reg};
-                if (!pcm_word_valid_reg || fsm_push) begin
-                    if (count_reg == 7'd96) begin
-                        state_next = S_MB_END;
-                    end else if (bw_valid) begin
-                        fsm_consume = 6'd32;
-                    end
-                end
-            end
-            S_T8_INTRA: begin
-                if (bw_valid) begin
-                    fsm_consume = 6'd1;
-                    state_next  = S_PRED_MODE;
-                end
-            end
-            S_PRED_MODE: begin
-                if (bw_valid) begin
-                    fsm_consume = bw_bits[63] ? 6'd1 : 6'd4;
-                    if (count_reg + 7'd1 == (mb_t8x8 ? 7'd4 : 7'd16)) begin
-                        state_next = S_CHROMA;
-                    end
-                end
-            end
-            S_CHROMA: begin
-                if (bw_valid) begin
-                    use_eg = 1'b1;
-                    if (eg_invalid || (eg_done && (eg_code > 32'd3))) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    if (eg_done) begin
-                        state_next = mb_intra16 ? S_QPD : S_CBP;
-                    end
-                end
-            end
-            S_SUB_TYPE: begin
-                if (bw_valid) begin
-                    use_eg = 1'b1;
-                    if (eg_invalid || (eg_done && sub_bad)) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    if (eg_done && (count_reg[1:0] == 2'd3)) begin
-                        state_next = S_REF;
-                    end
-                end
-            end
-            S_REF: begin
-                if (!ref_present) begin
-                    if (loop_last) begin
-                        state_next = S_MVD;
-                    end
-                end else if (bw_valid) begin
-                    if (ref_single) begin
-                        fsm_consume = 6'd1;
-                    end else begin
-                        use_eg = 1'b1;
-                    end
-                    if ((!ref_single && eg_invalid) || (ref_ready && ref_bad)) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    if (ref_ready && loop_last) begin
-                        state_next = S_MVD;
-                    end
-                end
-            end
-            S_MVD: begin
-                if (!loop_uses) begin
-                    if (loop_last) begin
-                        state_next = S_CBP;
-                    end
-                end else if (bw_valid) begin
-                    use_eg = 1'b1;
-                    if (eg_invalid || (eg_done && mvd_bad)) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    if (eg_done && mvd_last) begin
-                        state_next = S_CBP;
-                    end
-                end
-            end
-            S_CBP: begin
-                if (bw_valid) begin
-                    use_eg = 1'b1;
-                    if (eg_invalid || (eg_done && (eg_code > 32'd47))) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    if (eg_done) begin
-                        state_next = S_HDR;
-                        if ((cbp_value[3:0] != 4'd0) && t8x8_allowed) begin
-                            state_next = S_T8_INTER;
-                        end else if (cbp_value != 6'd0) begin
-                            state_next = S_QPD;
-                        end
-                    end
-                end
-            end
-            S_T8_INTER: begin
-                if (bw_valid) begin
-                    fsm_consume = 6'd1;
-                    state_next  = S_QPD;
-                end
-            end
-            S_QPD: begin
-                if (bw_valid) begin
-                    use_eg = 1'b1;
-                    if (eg_invalid || (eg_done && qpd_bad)) begin
-                        err_next = ERR_ENTROPY;
-                    end
-                    if (eg_done) begin
-                        state_next = S_HDR;
-                    end
-                end
-            end
-            S_HDR: begin
-                fsm_cmd_valid = 1'b1;
-                case (count_reg)
-                    7'd0: fsm_cmd_word = header_word;
-                    7'd1: fsm_cmd_word = sub_ref_word;
-                    7'd2: fsm_cmd_word = modes_word;
-                    default: fsm_cmd_word = mvd_word;
-                endcase
-                if (fsm_push && (count_reg + 7'd1 == header_words)) begin
-                    state_next = S_RESID_GO;
-                end
-            end
-            S_RESID_GO: begin
-                resid_start = 1'b1;
-                state_next  = S_RESID;
-            end
-            S_RESID: begin
-                if (resid_error) begin
-                    err_next = ERR_ENTROPY;
-                end
-                if (resid_done) begin
-                    state_next = S_MB_END;
-                end
-            end
-            S_MB_END: begin
-                fsm_cmd_valid = 1'b1;
-                fsm_cmd_type  = CMD_END;
-                if (fsm_push) begin
-                    mb_end     = 1'b1;
-                    advance_mb = 1'b1;
-                    state_next = S_NEXT;
-                end
-            end
-            S_NEXT, S_SKIP_NEXT: begin
-                if (bw_valid) begin
-                    if ((bw_rbsp_left != 7'd0) && (addr_reg >= pic_size_reg)) begin
-                        err_next = ERR_ORDER;
-                    end
-                    if (bw_rbsp_left == 7'd0) begin
-                        state_next = S_DRAIN;
-                    end else if (slice_i || (state_reg == S_SKIP_NEXT)) begin
-                        state_next = S_MB_TYPE;
-                    end else begin
-                        state_next = S_SKIP_RUN;
-                    end
-                end
-            end
-            S_ERR: begin
-                fsm_cmd_valid = 1'b1;
-                fsm_cmd_type  = CMD_ERR;
-                fsm_cmd_word  = err_word;
-                if (fsm_push) begin
-                    state_next = S_ERR_END;
-                end
-            end
-            S_ERR_END: begin
-                fsm_cmd_valid = 1'b1;
-                fsm_cmd_type  = CMD_END;
-                if (fsm_push) begin
-                    state_next = S_DRAIN;
-                end
-            end
-            default: ;
-        endcase
-        // A whole Exp-Golomb code, or the zeros of a long one, is never empty,
-        // so a valid code always moves the window.
-        fsm_moves = use_eg ? !eg_invalid : (fsm_consume != 6'd0);
-        if (use_eg && eg_invalid) begin
-            fsm_consume = 6'd0;
-        end else if (use_eg) begin
-            fsm_consume = eg_length;
-        end
-        if (parsing && bw_overrun) begin
-            err_next = ERR_OVERRUN;
-        end
-
-        // A failure found in this cycle is acted on in the next one, so the
-        // range checks stay off the consume and state paths. That cycle
-        // does nothing but enter S_ERR.
-        if (err_pending_reg) begin
-            state_next    = S_ERR;
-            err_next      = ERR_NONE;
-            fsm_consume   = 6'd0;
-            fsm_moves     = 1'b0;
-            use_eg        = 1'b0;
-            fsm_cmd_valid = 1'b0;
-            nbr_read      = 1'b0;
-            mb_end        = 1'b0;
-            advance_mb    = 1'b0;
-            resid_start   = 1'b0;
-        end
-    end
-
-    // Bits an element looked at when it failed
-    always @(*) begin
-        if (state_reg == S_RESID) begin
-            error_span = {1'b0, resid_error_span};
-        end else if (state_reg == S_PCM_ALIGN) begin
-            error_span = {4'd0, pcm_pad};
-        end else if (eg_invalid) begin
-            error_span = 7'd32;
-        end else begin
-            error_span = {1'b0, eg_length};
-        end
-    end
+    lv_cavlc_ctrl u_ctrl (
+        .state_reg         (state_reg),
+        .err_pending_reg   (err_pending_reg),
+        .bw_valid          (bw_valid),
+        .bw_lead           (bw_bits[63]),
+        .bw_rbsp_left      (bw_rbsp_left),
+        .bw_overrun        (bw_overrun),
+        .count_reg         (count_reg),
+        .run_left_reg      (run_left_reg),
+        .addr_reg          (addr_reg),
+        .pic_size_reg      (pic_size_reg),
+        .slice_i           (slice_i),
+        .t8x8_mode_reg     (t8x8_mode_reg),
+        .eg_done           (eg_done),
+        .eg_invalid        (eg_invalid),
+        .eg_length         (eg_length),
+        .eg_code           (eg_code),
+        .eg_word           (eg_word),
+        .skip_end          (skip_end),
+        .type_bad          (type_bad),
+        .type_nxn          (type_nxn),
+        .type_pcm          (type_pcm),
+        .type_direct       (type_direct),
+        .type_eight        (type_eight),
+        .type_intra        (type_intra),
+        .sub_bad           (sub_bad),
+        .cbp_value         (cbp_value),
+        .t8x8_allowed      (t8x8_allowed),
+        .ref_present       (ref_present),
+        .ref_single        (ref_single),
+        .ref_ready         (ref_ready),
+        .ref_bad           (ref_bad),
+        .loop_uses         (loop_uses),
+        .loop_last         (loop_last),
+        .mvd_bad           (mvd_bad),
+        .mvd_last          (mvd_last),
+        .qpd_bad           (qpd_bad),
+        .mb_intra16        (mb_intra16),
+        .mb_t8x8           (mb_t8x8),
+        .pcm_pad           (pcm_pad),
+        .pcm_pad_bits      (pcm_pad_bits),
+        .pcm_word_valid_reg(pcm_word_valid_reg),
+        .pcm_word          (pcm_word),
+        .skip_word         (skip_word),
+        .header_word       (header_word),
+        .sub_ref_word      (sub_ref_word),
+        .modes_word        (modes_word),
+        .mvd_word          (mvd_word),
+        .err_word          (err_word),
+        .header_words      (header_words),
+        .fsm_push          (fsm_push),
+        .resid_consume     (resid_consume),
+        .resid_done        (resid_done),
+        .resid_error       (resid_error),
+        .resid_error_span  (resid_error_span),
+        .bw_consume        (bw_consume),
+        .state_next        (state_next),
+        .err_next          (err_next),
+        .fsm_consume       (fsm_consume),
+        .fsm_moves         (fsm_moves),
+        .use_eg            (use_eg),
+        .fsm_cmd_valid     (fsm_cmd_valid),
+        .fsm_cmd_type      (fsm_cmd_type),
+        .fsm_cmd_word      (fsm_cmd_word),
+        .nbr_read          (nbr_read),
+        .mb_end            (mb_end),
+        .advance_mb        (advance_mb),
+        .resid_start       (resid_start),
+        .error_span        (error_span)
+    );
 
     always @(*) begin
         resid_abort = err_pending_reg;
@@ -954,18 +668,17 @@ module lv_cavlc #(
     end
 
     // I_PCM sample words
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            pcm_low_reg  <= 32'd0;
-            pcm_high_reg <= 32'd0;
-        end else if ((state_reg == S_PCM_DATA) && (fsm_consume != 6'd0)) begin
-            if (count_reg[0]) begin
-                pcm_high_reg <= pcm_bytes;
-            end else begin
-                pcm_low_reg <= pcm_bytes;
-            end
-        end
-    end
+    lv_cavlc_pcm u_pcm (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .head     (bw_bits[63:32]),
+        .bit_phase(bw_bit_phase),
+        .load     ((state_reg == S_PCM_DATA) && (fsm_consume != 6'd0)),
+        .load_high(count_reg[0]),
+        .pad      (pcm_pad),
+        .pad_bits (pcm_pad_bits),
+        .word     (pcm_word)
+    );
 
     // Unused upper bits of wide intermediates
     // verilator lint_off UNUSEDSIGNAL
