@@ -11,67 +11,78 @@ module lv_cabac_ueg #(
     input  wire [ 4:0] k,
     input  wire [ 4:0] fixed_left,
     input  wire [16:0] value,
-    output reg         unary_next,
-    output reg  [ 4:0] k_next,
-    output reg  [ 4:0] fixed_left_next,
-    output reg  [16:0] value_next,
-    output reg         done,
-    output reg         error
+    output wire        unary_next,
+    output wire [ 4:0] k_next,
+    output wire [ 4:0] fixed_left_next,
+    output wire [16:0] value_next,
+    output wire        done,
+    output wire        error
 );
+
+    localparam STEP_W = 30;
 
     // The engine was given two bypass bins when the stage had two or more
     // left, so the second is taken only then.
-    wire           two_bins = (unary && (k != 5'd0)) || (!unary && (fixed_left >= 5'd2));
-    reg            unary_now;
-    reg     [ 4:0] k_now;
-    reg     [ 4:0] left_now;
-    reg     [16:0] sum;
-    reg            suffix_done;
-    reg            suffix_bin;
-    integer        n;
+    wire two_bins = (unary && (k != 5'd0)) || (!unary && (fixed_left >= 5'd2));
 
-    always @* begin
-        unary_now   = unary;
-        k_now       = k;
-        left_now    = fixed_left;
-        sum         = value;
-        error       = 1'b0;
-        suffix_done = 1'b0;
-        suffix_bin  = 1'b0;
+    // Result as {unary, k, fixed_left, value, done, error}
+    function [STEP_W-1:0] step;
+        input second;
+        reg            unary_now;
+        reg     [ 4:0] k_now;
+        reg     [ 4:0] left_now;
+        reg     [16:0] sum;
+        reg            failed;
+        reg            suffix_done;
+        reg            suffix_bin;
+        integer        n;
+        begin
+            unary_now   = unary;
+            k_now       = k;
+            left_now    = fixed_left;
+            sum         = value;
+            failed      = 1'b0;
+            suffix_done = 1'b0;
+            suffix_bin  = 1'b0;
 
-        for (n = 0; n < 2; n = n + 1) begin
-            suffix_bin = (n == 0) ? bin0 : bin1;
-            if (!suffix_done && ((n == 0) || two_bins)) begin
-                if (unary_now) begin
-                    if (suffix_bin) begin
-                        sum = sum + (17'd1 << k_now);
-                        if (k_now == K_MAX) begin
-                            error = 1'b1;
+            for (n = 0; n < 2; n = n + 1) begin
+                suffix_bin = (n == 0) ? bin0 : second;
+                if (!suffix_done && ((n == 0) || two_bins)) begin
+                    if (unary_now) begin
+                        if (suffix_bin) begin
+                            sum = sum + (17'd1 << k_now);
+                            if (k_now == K_MAX) begin
+                                failed = 1'b1;
+                            end
+                            k_now = k_now + 5'd1;
+                        end else begin
+                            unary_now   = 1'b0;
+                            left_now    = k_now;
+                            suffix_done = (k_now == 5'd0);
                         end
-                        k_now = k_now + 5'd1;
                     end else begin
-                        unary_now   = 1'b0;
-                        left_now    = k_now;
-                        suffix_done = (k_now == 5'd0);
+                        left_now = left_now - 5'd1;
+                        if (suffix_bin) begin
+                            sum = sum + (17'd1 << left_now);
+                        end
+                        suffix_done = (left_now == 5'd0);
                     end
-                end else begin
-                    left_now = left_now - 5'd1;
-                    if (suffix_bin) begin
-                        sum = sum + (17'd1 << left_now);
-                    end
-                    suffix_done = (left_now == 5'd0);
                 end
             end
-        end
 
-        if (suffix_done && (sum > VALUE_MAX)) begin
-            error = 1'b1;
+            if (suffix_done && (sum > VALUE_MAX)) begin
+                failed = 1'b1;
+            end
+            step = {unary_now, k_now, left_now, sum, suffix_done, failed};
         end
-        unary_next      = unary_now;
-        k_next          = k_now;
-        fixed_left_next = left_now;
-        value_next      = sum;
-        done            = suffix_done;
-    end
+    endfunction
+
+    // The second bin comes late from the engine, so both outcomes are formed
+    // and it only picks one.
+    wire [STEP_W-1:0] step_if0 = step(1'b0);
+    wire [STEP_W-1:0] step_if1 = step(1'b1);
+
+    assign {unary_next, k_next, fixed_left_next, value_next, done, error} = bin1 ? step_if1 :
+        step_if0;
 
 endmodule
