@@ -6,4 +6,6 @@ lv_rec_wr.v
 lv_ref_list.v
 lv_slice_rec.v
 lv_slice_hdr.v
+lv_ed_desc.v
+lv_ed_words.v
 lv_ed.v

@@ -89,13 +89,7 @@ module lv_ed #(
     localparam [3:0] ED_DONE = 4'd11;
 
     localparam [4:0] BEAT_PIC = 5'd1;
-    localparam [4:0] BEAT_DPB_FIRST = 5'd2;
-    localparam [4:0] BEAT_DPB_LAST = 5'd5;
-    localparam [4:0] BEAT_SL_FIRST = 5'd8;
-    localparam [4:0] BEAT_SL_LAST = 5'd14;
     localparam [4:0] BEAT_FINAL = 5'd31;
-
-    localparam [63:0] FLAT_SCALING = {8{8'd16}};
 
     reg [3:0] state_reg;
     reg [`LV_TAG_W-1:0] tag_reg;
@@ -113,18 +107,18 @@ module lv_ed #(
     // ------------------------------------------------------------------------
     // Descriptor fields
     // ------------------------------------------------------------------------
-    reg [`LV_FLAGS_W-1:0] desc_flags_reg;
-    reg [`LV_MBX_W-1:0] desc_width_reg;
-    reg [`LV_MBY_W-1:0] desc_height_reg;
-    reg [31:0] desc_sps_reg;
-    reg [31:0] desc_pps_reg;
-    reg [4:0] desc_cqp_offset_reg;
-    reg [4:0] desc_cqp_offset2_reg;
-    reg [`LV_POC_W-1:0] desc_poc_reg;
-    reg [15:0] desc_frame_num_reg;
-    reg [`LV_ADDR_W-1:0] desc_bs_addr_reg;
-    reg [31:0] desc_bs_len_reg;
-    reg [`LV_DPB_CNT_W-1:0] desc_num_dpb_reg;
+    wire [`LV_FLAGS_W-1:0] desc_flags_reg;
+    wire [`LV_MBX_W-1:0] desc_width_reg;
+    wire [`LV_MBY_W-1:0] desc_height_reg;
+    wire [31:0] desc_sps_reg;
+    wire [31:0] desc_pps_reg;
+    wire [4:0] desc_cqp_offset_reg;
+    wire [4:0] desc_cqp_offset2_reg;
+    wire [`LV_POC_W-1:0] desc_poc_reg;
+    wire [15:0] desc_frame_num_reg;
+    wire [`LV_ADDR_W-1:0] desc_bs_addr_reg;
+    wire [31:0] desc_bs_len_reg;
+    wire [`LV_DPB_CNT_W-1:0] desc_num_dpb_reg;
     reg [`LV_MBADDR_W-1:0] pic_mbs_reg;
 
     wire [`LV_MBX_W-1:0] width_mbs = desc_width_reg;
@@ -209,54 +203,32 @@ module lv_ed #(
     reg  [ `LV_POS_W-1:0] started_pos_reg;
 
     wire                  desc_take = desc_valid && desc_ready;
+    wire                  beat_words;
+    wire [           1:0] beat_last_word;
     assign desc_ready = (state_reg == ED_DESC) && !beat_have_reg;
 
-    wire beat_dpb = (beat_index_reg >= BEAT_DPB_FIRST) && (beat_index_reg <= BEAT_DPB_LAST);
-    wire beat_sl = (beat_index_reg >= BEAT_SL_FIRST) && (beat_index_reg <= BEAT_SL_LAST);
-    wire [1:0] beat_last_word = (beat_index_reg == BEAT_PIC) ? 2'd1 : 2'd3;
-    wire beat_words = (beat_index_reg == BEAT_PIC) || beat_dpb || beat_sl;
-    wire [63:0] beat_word = beat_data_reg[{word_index_reg, 6'd0}+:64];
-    wire [3:0] dpb_entry = {beat_index_reg[1:0] - 2'd2, word_index_reg};
-
-    wire [63:0] pic_word0;
-    assign pic_word0[`LV_REC_TYPE]        = `LV_REC_PIC;
-    assign pic_word0[`LV_REC_LEN]         = `LV_PIC_WORDS;
-    assign pic_word0[`LV_PIC_TAG]         = tag_reg;
-    assign pic_word0[`LV_PIC_WIDTH]       = width_mbs;
-    assign pic_word0[`LV_PIC_HEIGHT]      = height_mbs;
-    assign pic_word0[`LV_PIC_IDR]         = desc_flags_reg[`LV_DF_IDR];
-    assign pic_word0[`LV_PIC_REFERENCE]   = desc_flags_reg[`LV_DF_REFERENCE];
-    assign pic_word0[`LV_PIC_CABAC]       = desc_flags_reg[`LV_DF_CABAC];
-    assign pic_word0[`LV_PIC_T8X8_MODE]   = desc_flags_reg[`LV_DF_T8X8_MODE];
-    assign pic_word0[`LV_PIC_CIP]         = desc_flags_reg[`LV_DF_CIP];
-    assign pic_word0[`LV_PIC_DIRECT_8X8]  = desc_flags_reg[`LV_DF_DIRECT_8X8];
-    assign pic_word0[`LV_PIC_WP_FLAG]     = desc_flags_reg[`LV_DF_WP_FLAG];
-    assign pic_word0[`LV_PIC_WBIPRED]     = desc_flags_reg[`LV_DF_WBIPRED];
-    assign pic_word0[`LV_PIC_NUM_DPB]     = desc_num_dpb_reg;
-    assign pic_word0[`LV_PIC_CQP_OFFSET]  = desc_cqp_offset_reg;
-    assign pic_word0[`LV_PIC_CQP_OFFSET2] = desc_cqp_offset2_reg;
-    assign pic_word0[`LV_PIC_SCALING]     = desc_flags_reg[`LV_DF_SCALING];
-    assign pic_word0[3:0]                 = 4'd0;
-
-    wire [1:0] dpb_mark = beat_word[`LV_DE_MARK];
-    wire dpb_used = ({1'b0, dpb_entry} < desc_num_dpb_reg) && (dpb_mark != `LV_MARK_UNUSED);
-    wire [63:0] dpb_word = {
-        29'd0, 1'b0, dpb_used && (dpb_mark == `LV_MARK_LONG), dpb_used, beat_word[63:32]
-    };
-
-    reg [63:0] pic_word;
-    always @(*) begin
-        if (beat_index_reg == BEAT_PIC) begin
-            pic_word = (word_index_reg == 2'd0) ? pic_word0 : {32'd0, desc_poc_reg};
-        end else if (beat_dpb) begin
-            pic_word = dpb_word;
-        end else begin
-            pic_word = desc_flags_reg[`LV_DF_SCALING] ? beat_word : FLAT_SCALING;
-        end
-    end
+    lv_ed_desc u_desc (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .load_first          (desc_take && (beat_index_reg == 5'd0)),
+        .load_pic            (desc_take && (beat_index_reg == BEAT_PIC)),
+        .data                (desc_data),
+        .desc_flags_reg      (desc_flags_reg),
+        .desc_width_reg      (desc_width_reg),
+        .desc_height_reg     (desc_height_reg),
+        .desc_sps_reg        (desc_sps_reg),
+        .desc_pps_reg        (desc_pps_reg),
+        .desc_cqp_offset_reg (desc_cqp_offset_reg),
+        .desc_cqp_offset2_reg(desc_cqp_offset2_reg),
+        .desc_poc_reg        (desc_poc_reg),
+        .desc_frame_num_reg  (desc_frame_num_reg),
+        .desc_bs_addr_reg    (desc_bs_addr_reg),
+        .desc_bs_len_reg     (desc_bs_len_reg),
+        .desc_num_dpb_reg    (desc_num_dpb_reg)
+    );
 
     // ------------------------------------------------------------------------
-    // End-of-picture record
+    // Picture and end-of-picture record words
     // ------------------------------------------------------------------------
     wire rec_err_record;
     wire rec_err_axi;
@@ -264,13 +236,6 @@ module lv_ed #(
     wire [`LV_FLAGS_W-1:0] eop_flags = flags_reg |
         (rec_err_record ? (`LV_FLAGS_W'd1 << `LV_ERRF_RECORD) : `LV_FLAGS_W'd0);
 
-    wire [63:0] eop_word;
-    assign eop_word[`LV_REC_TYPE]     = `LV_REC_EOP;
-    assign eop_word[`LV_REC_LEN]      = 9'd1;
-    assign eop_word[`LV_EOP_TAG]      = tag_reg;
-    assign eop_word[`LV_EOP_MB_COUNT] = rec_mb_count;
-    assign eop_word[29:16]            = 14'd0;
-    assign eop_word[`LV_EOP_FLAGS]    = eop_flags_reg;
 
     // ------------------------------------------------------------------------
     // Slice header parser
@@ -446,35 +411,45 @@ module lv_ed #(
     // ------------------------------------------------------------------------
     wire                      own_pic = (state_reg == ED_DESC) && beat_have_reg && beat_words;
     wire                      own_eop = (state_reg == ED_EOP) && eop_armed_reg;
-    reg                       rw_valid;
-    reg  [`LV_REC_WORD_W-1:0] rw_data;
-    reg                       rw_last;
+    wire                      rw_valid;
+    wire [`LV_REC_WORD_W-1:0] rw_data;
+    wire                      rw_last;
     wire                      rw_ready;
 
-    always @(*) begin
-        if (own_pic) begin
-            rw_valid = 1'b1;
-            rw_data  = pic_word;
-            rw_last  = (beat_index_reg == BEAT_SL_LAST) && (word_index_reg == 2'd3);
-        end else if (own_eop) begin
-            rw_valid = 1'b1;
-            rw_data  = eop_word;
-            rw_last  = 1'b1;
-        end else if (state_reg == ED_HDR) begin
-            rw_valid = hdr_rw_valid;
-            rw_data  = hdr_rw_data;
-            rw_last  = hdr_rw_last;
-        end else if (state_reg == ED_DATA) begin
-            rw_valid = cabac ? cabac_rw_valid : cavlc_rw_valid;
-            rw_data  = cabac ? cabac_rw_data : cavlc_rw_data;
-            rw_last  = cabac ? cabac_rw_last : cavlc_rw_last;
-        end else begin
-            rw_valid = 1'b0;
-            rw_data  = {`LV_REC_WORD_W{1'b0}};
-            rw_last  = 1'b0;
-        end
-    end
-
+    lv_ed_words u_words (
+        .tag_reg             (tag_reg),
+        .width_mbs           (width_mbs),
+        .height_mbs          (height_mbs),
+        .desc_flags_reg      (desc_flags_reg),
+        .desc_num_dpb_reg    (desc_num_dpb_reg),
+        .desc_cqp_offset_reg (desc_cqp_offset_reg),
+        .desc_cqp_offset2_reg(desc_cqp_offset2_reg),
+        .desc_poc_reg        (desc_poc_reg),
+        .beat_index_reg      (beat_index_reg),
+        .beat_data_reg       (beat_data_reg),
+        .word_index_reg      (word_index_reg),
+        .rec_mb_count        (rec_mb_count),
+        .eop_flags_reg       (eop_flags_reg),
+        .beat_words          (beat_words),
+        .beat_last_word      (beat_last_word),
+        .own_pic             (own_pic),
+        .own_eop             (own_eop),
+        .in_hdr              (state_reg == ED_HDR),
+        .in_data             (state_reg == ED_DATA),
+        .cabac               (cabac),
+        .hdr_rw_valid        (hdr_rw_valid),
+        .hdr_rw_data         (hdr_rw_data),
+        .hdr_rw_last         (hdr_rw_last),
+        .cabac_rw_valid      (cabac_rw_valid),
+        .cabac_rw_data       (cabac_rw_data),
+        .cabac_rw_last       (cabac_rw_last),
+        .cavlc_rw_valid      (cavlc_rw_valid),
+        .cavlc_rw_data       (cavlc_rw_data),
+        .cavlc_rw_last       (cavlc_rw_last),
+        .rw_valid            (rw_valid),
+        .rw_data             (rw_data),
+        .rw_last             (rw_last)
+    );
     assign hdr_rw_ready   = (state_reg == ED_HDR) && rw_ready;
     assign cabac_rw_ready = (state_reg == ED_DATA) && cabac && rw_ready;
     assign cavlc_rw_ready = (state_reg == ED_DATA) && !cabac && rw_ready;
@@ -560,37 +535,25 @@ module lv_ed #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg            <= ED_IDLE;
-            tag_reg              <= {`LV_TAG_W{1'b0}};
-            desc_addr_reg        <= {`LV_ADDR_W{1'b0}};
-            wd_limit_reg         <= {`LV_WD_W{1'b0}};
-            cycles_reg           <= {`LV_CYC_W{1'b0}};
-            wd_fired_reg         <= 1'b0;
-            flags_reg            <= {`LV_FLAGS_W{1'b0}};
-            eop_flags_reg        <= {`LV_FLAGS_W{1'b0}};
-            eop_armed_reg        <= 1'b0;
-            slice_seen_reg       <= 1'b0;
-            next_mb_reg          <= {`LV_MBADDR_W{1'b0}};
-            slice_mbs_reg        <= {`LV_MBADDR_W{1'b0}};
-            desc_flags_reg       <= {`LV_FLAGS_W{1'b0}};
-            desc_width_reg       <= {`LV_MBX_W{1'b0}};
-            desc_height_reg      <= {`LV_MBY_W{1'b0}};
-            desc_sps_reg         <= 32'd0;
-            desc_pps_reg         <= 32'd0;
-            desc_cqp_offset_reg  <= 5'd0;
-            desc_cqp_offset2_reg <= 5'd0;
-            desc_poc_reg         <= {`LV_POC_W{1'b0}};
-            desc_frame_num_reg   <= 16'd0;
-            desc_bs_addr_reg     <= {`LV_ADDR_W{1'b0}};
-            desc_bs_len_reg      <= 32'd0;
-            desc_num_dpb_reg     <= {`LV_DPB_CNT_W{1'b0}};
-            pic_mbs_reg          <= {`LV_MBADDR_W{1'b0}};
-            beat_index_reg       <= 5'd0;
-            beat_have_reg        <= 1'b0;
-            beat_data_reg        <= {`LV_MEM_DW{1'b0}};
-            word_index_reg       <= 2'd0;
-            started_reg          <= 1'b0;
-            started_pos_reg      <= {`LV_POS_W{1'b0}};
+            state_reg       <= ED_IDLE;
+            tag_reg         <= {`LV_TAG_W{1'b0}};
+            desc_addr_reg   <= {`LV_ADDR_W{1'b0}};
+            wd_limit_reg    <= {`LV_WD_W{1'b0}};
+            cycles_reg      <= {`LV_CYC_W{1'b0}};
+            wd_fired_reg    <= 1'b0;
+            flags_reg       <= {`LV_FLAGS_W{1'b0}};
+            eop_flags_reg   <= {`LV_FLAGS_W{1'b0}};
+            eop_armed_reg   <= 1'b0;
+            slice_seen_reg  <= 1'b0;
+            next_mb_reg     <= {`LV_MBADDR_W{1'b0}};
+            slice_mbs_reg   <= {`LV_MBADDR_W{1'b0}};
+            pic_mbs_reg     <= {`LV_MBADDR_W{1'b0}};
+            beat_index_reg  <= 5'd0;
+            beat_have_reg   <= 1'b0;
+            beat_data_reg   <= {`LV_MEM_DW{1'b0}};
+            word_index_reg  <= 2'd0;
+            started_reg     <= 1'b0;
+            started_pos_reg <= {`LV_POS_W{1'b0}};
         end else begin
             started_reg <= 1'b0;
 
@@ -630,22 +593,6 @@ module lv_ed #(
                         beat_have_reg  <= 1'b1;
                         beat_data_reg  <= desc_data;
                         word_index_reg <= 2'd0;
-                        if (beat_index_reg == 5'd0) begin
-                            desc_flags_reg       <= desc_data[32*1+:`LV_FLAGS_W];
-                            desc_width_reg       <= desc_data[32*2+:`LV_MBX_W];
-                            desc_height_reg      <= desc_data[32*2+16+:`LV_MBY_W];
-                            desc_sps_reg         <= desc_data[32*3+:32];
-                            desc_pps_reg         <= desc_data[32*4+:32];
-                            desc_cqp_offset_reg  <= desc_data[32*5+:5];
-                            desc_cqp_offset2_reg <= desc_data[32*5+8+:5];
-                            desc_poc_reg         <= desc_data[32*6+:32];
-                            desc_frame_num_reg   <= desc_data[32*7+:16];
-                        end
-                        if (beat_index_reg == BEAT_PIC) begin
-                            desc_bs_addr_reg <= {desc_data[32*5+:8], desc_data[32*4+:32]};
-                            desc_bs_len_reg  <= desc_data[32*6+:32];
-                            desc_num_dpb_reg <= desc_data[32*7+:`LV_DPB_CNT_W];
-                        end
                     end else if (beat_have_reg) begin
                         if (!beat_words || (rw_take && word_index_reg == beat_last_word)) begin
                             beat_have_reg  <= 1'b0;
