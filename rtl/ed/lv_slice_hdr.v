@@ -62,57 +62,9 @@ module lv_slice_hdr (
     // ------------------------------------------------------------------------
     // States
     // ------------------------------------------------------------------------
-    localparam [5:0] S_IDLE = 6'd0;
-    localparam [5:0] S_FIRST_MB = 6'd1;
-    localparam [5:0] S_SLICE_TYPE = 6'd2;
-    localparam [5:0] S_PPS_ID = 6'd3;
-    localparam [5:0] S_FRAME_NUM = 6'd4;
-    localparam [5:0] S_FIELD_PIC = 6'd5;
-    localparam [5:0] S_IDR_ID = 6'd6;
-    localparam [5:0] S_POC_LSB = 6'd7;
-    localparam [5:0] S_DPOC_BOTTOM = 6'd8;
-    localparam [5:0] S_DPOC0 = 6'd9;
-    localparam [5:0] S_DPOC1 = 6'd10;
-    localparam [5:0] S_REDUNDANT = 6'd11;
-    localparam [5:0] S_DIRECT = 6'd12;
-    localparam [5:0] S_OVERRIDE = 6'd13;
-    localparam [5:0] S_NREF0 = 6'd14;
-    localparam [5:0] S_NREF1 = 6'd15;
-    localparam [5:0] S_LIST_WAIT = 6'd16;
-    localparam [5:0] S_MOD_FLAG = 6'd17;
-    localparam [5:0] S_MOD_IDC = 6'd18;
-    localparam [5:0] S_MOD_VALUE = 6'd19;
-    localparam [5:0] S_MOD_WAIT = 6'd20;
-    localparam [5:0] S_WT_LDENOM = 6'd21;
-    localparam [5:0] S_WT_CDENOM = 6'd22;
-    localparam [5:0] S_WT_LFLAG = 6'd23;
-    localparam [5:0] S_WT_LW = 6'd24;
-    localparam [5:0] S_WT_LO = 6'd25;
-    localparam [5:0] S_WT_CFLAG = 6'd26;
-    localparam [5:0] S_WT_CW = 6'd27;
-    localparam [5:0] S_WT_CO = 6'd28;
-    localparam [5:0] S_WT_STORE = 6'd29;
-    localparam [5:0] S_MARK_IDR = 6'd30;
-    localparam [5:0] S_MARK_ADAPT = 6'd31;
-    localparam [5:0] S_MMCO = 6'd32;
-    localparam [5:0] S_MMCO_A = 6'd33;
-    localparam [5:0] S_MMCO_B = 6'd34;
-    localparam [5:0] S_CABAC_INIT = 6'd35;
-    localparam [5:0] S_QP = 6'd36;
-    localparam [5:0] S_DBK_IDC = 6'd37;
-    localparam [5:0] S_ALPHA = 6'd38;
-    localparam [5:0] S_BETA = 6'd39;
-    localparam [5:0] S_ALIGN = 6'd40;
-    localparam [5:0] S_CHECK = 6'd41;
-    localparam [5:0] S_REC = 6'd42;
-    localparam [5:0] S_START = 6'd43;
-    localparam [5:0] S_ERR = 6'd44;
-    localparam [5:0] S_SKIP = 6'd45;
-
-    localparam [1:0] F_UE = 2'd0;
-    localparam [1:0] F_SE = 2'd1;
-    localparam [1:0] F_U = 2'd2;
-    localparam [1:0] F_NONE = 2'd3;
+    // verilator lint_off UNUSEDPARAM
+    `include "lv_slice_hdr_states.vh"
+    // verilator lint_on UNUSEDPARAM
 
     localparam [4:0] NAL_IDR = 5'd5;
 
@@ -176,98 +128,33 @@ module lv_slice_hdr (
         `LV_WMODE_DEFAULT;
 
     // ------------------------------------------------------------------------
-    // Field of the current state
-    // ------------------------------------------------------------------------
-    reg [1:0] field_kind;
-    reg [4:0] field_bits;
-    wire [2:0] align_bits = 3'd0 - bw_bit_phase;
-    always @(*) begin
-        field_bits = 5'd1;
-        case (state_reg)
-            S_FIRST_MB, S_SLICE_TYPE, S_PPS_ID, S_IDR_ID, S_REDUNDANT, S_NREF0, S_NREF1,
-            S_MOD_IDC, S_MOD_VALUE, S_WT_LDENOM, S_WT_CDENOM, S_MMCO, S_MMCO_A, S_MMCO_B,
-            S_CABAC_INIT, S_DBK_IDC:
-            field_kind = F_UE;
-            S_DPOC_BOTTOM, S_DPOC0, S_DPOC1, S_WT_LW, S_WT_LO, S_WT_CW, S_WT_CO, S_QP, S_ALPHA,
-            S_BETA:
-            field_kind = F_SE;
-            S_FRAME_NUM: begin
-                field_kind = F_U;
-                field_bits = log2_fn;
-            end
-            S_POC_LSB: begin
-                field_kind = F_U;
-                field_bits = log2_poc;
-            end
-            S_MARK_IDR: begin
-                field_kind = F_U;
-                field_bits = 5'd2;
-            end
-            S_FIELD_PIC, S_DIRECT, S_OVERRIDE, S_MOD_FLAG, S_WT_LFLAG, S_WT_CFLAG, S_MARK_ADAPT:
-            field_kind = F_U;
-            S_ALIGN: begin
-                field_kind = F_U;
-                field_bits = {2'd0, align_bits};
-            end
-            default: field_kind = F_NONE;
-        endcase
-    end
-
-    // ------------------------------------------------------------------------
     // Field decode from the window head
     // ------------------------------------------------------------------------
-    wire [31:0] head = bw_bits[63:32];
-    reg [5:0] lead;
-    integer i;
-    always @(*) begin
-        lead = 6'd32;
-        for (i = 0; i < 32; i = i + 1) begin
-            if (head[i]) begin
-                lead = 6'd31 - i[5:0];
-            end
-        end
-    end
+    wire [2:0] align_bits;
+    wire [4:0] long_lead;
+    wire decode_done;
+    wire decode_long;
+    wire decode_bad;
+    wire [31:0] decode_value;
 
-    wire [31:0] short_code = head >> (5'd31 - {lead[3:0], 1'b0});
-    wire [31:0] long_code = head >> (5'd31 - lead_reg);
-    wire [31:0] fixed_bits = (field_bits == 5'd0) ? 32'd0 : (head >> (6'd32 - {1'b0, field_bits}));
-
-    wire        decode = !act_reg && (field_kind != F_NONE) && bw_valid;
-    reg  [ 5:0] consume;
-    reg         decode_done;
-    reg         decode_long;
-    reg         decode_bad;
-    reg  [31:0] decode_value;
-    always @(*) begin
-        consume      = 6'd0;
-        decode_done  = 1'b0;
-        decode_long  = 1'b0;
-        decode_bad   = 1'b0;
-        decode_value = 32'd0;
-        if (decode) begin
-            if (field_kind == F_U) begin
-                consume      = {1'b0, field_bits};
-                decode_done  = 1'b1;
-                decode_value = fixed_bits;
-            end else if (long_reg) begin
-                consume      = {1'b0, lead_reg} + 6'd1;
-                decode_done  = 1'b1;
-                decode_value = long_code - 32'd1;
-            end else if (lead[5]) begin
-                decode_bad = 1'b1;
-            end else if (lead[4]) begin
-                // Codes over 31 bits take two cycles
-                consume     = lead;
-                decode_long = 1'b1;
-            end else begin
-                consume      = {lead[4:0], 1'b1};
-                decode_done  = 1'b1;
-                decode_value = short_code - 32'd1;
-            end
-        end
-    end
-
-    assign bw_consume = consume;
+    lv_slice_field u_field (
+        .state_reg   (state_reg),
+        .log2_fn     (log2_fn),
+        .log2_poc    (log2_poc),
+        .bw_bit_phase(bw_bit_phase),
+        .head        (bw_bits[63:32]),
+        .bw_valid    (bw_valid),
+        .act_reg     (act_reg),
+        .long_reg    (long_reg),
+        .lead_reg    (lead_reg),
+        .align_bits  (align_bits),
+        .long_lead   (long_lead),
+        .consume     (bw_consume),
+        .decode_done (decode_done),
+        .decode_long (decode_long),
+        .decode_bad  (decode_bad),
+        .decode_value(decode_value)
+    );
 
     // Signed value of the registered code number
     wire [31:0] half = {1'b0, value_reg[31:1]};
@@ -631,7 +518,7 @@ module lv_slice_hdr (
                 value_reg <= decode_value;
             end else if (decode_long) begin
                 long_reg <= 1'b1;
-                lead_reg <= lead[4:0];
+                lead_reg <= long_lead;
             end else begin
                 act_reg <= 1'b0;
             end

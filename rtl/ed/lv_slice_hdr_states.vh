@@ -1,0 +1,54 @@
+// ============================================================================
+// lv_slice_hdr_states.vh : slice header parser states and field kinds
+// ============================================================================
+localparam [5:0] S_IDLE = 6'd0;
+localparam [5:0] S_FIRST_MB = 6'd1;
+localparam [5:0] S_SLICE_TYPE = 6'd2;
+localparam [5:0] S_PPS_ID = 6'd3;
+localparam [5:0] S_FRAME_NUM = 6'd4;
+localparam [5:0] S_FIELD_PIC = 6'd5;
+localparam [5:0] S_IDR_ID = 6'd6;
+localparam [5:0] S_POC_LSB = 6'd7;
+localparam [5:0] S_DPOC_BOTTOM = 6'd8;
+localparam [5:0] S_DPOC0 = 6'd9;
+localparam [5:0] S_DPOC1 = 6'd10;
+localparam [5:0] S_REDUNDANT = 6'd11;
+localparam [5:0] S_DIRECT = 6'd12;
+localparam [5:0] S_OVERRIDE = 6'd13;
+localparam [5:0] S_NREF0 = 6'd14;
+localparam [5:0] S_NREF1 = 6'd15;
+localparam [5:0] S_LIST_WAIT = 6'd16;
+localparam [5:0] S_MOD_FLAG = 6'd17;
+localparam [5:0] S_MOD_IDC = 6'd18;
+localparam [5:0] S_MOD_VALUE = 6'd19;
+localparam [5:0] S_MOD_WAIT = 6'd20;
+localparam [5:0] S_WT_LDENOM = 6'd21;
+localparam [5:0] S_WT_CDENOM = 6'd22;
+localparam [5:0] S_WT_LFLAG = 6'd23;
+localparam [5:0] S_WT_LW = 6'd24;
+localparam [5:0] S_WT_LO = 6'd25;
+localparam [5:0] S_WT_CFLAG = 6'd26;
+localparam [5:0] S_WT_CW = 6'd27;
+localparam [5:0] S_WT_CO = 6'd28;
+localparam [5:0] S_WT_STORE = 6'd29;
+localparam [5:0] S_MARK_IDR = 6'd30;
+localparam [5:0] S_MARK_ADAPT = 6'd31;
+localparam [5:0] S_MMCO = 6'd32;
+localparam [5:0] S_MMCO_A = 6'd33;
+localparam [5:0] S_MMCO_B = 6'd34;
+localparam [5:0] S_CABAC_INIT = 6'd35;
+localparam [5:0] S_QP = 6'd36;
+localparam [5:0] S_DBK_IDC = 6'd37;
+localparam [5:0] S_ALPHA = 6'd38;
+localparam [5:0] S_BETA = 6'd39;
+localparam [5:0] S_ALIGN = 6'd40;
+localparam [5:0] S_CHECK = 6'd41;
+localparam [5:0] S_REC = 6'd42;
+localparam [5:0] S_START = 6'd43;
+localparam [5:0] S_ERR = 6'd44;
+localparam [5:0] S_SKIP = 6'd45;
+
+localparam [1:0] F_UE = 2'd0;
+localparam [1:0] F_SE = 2'd1;
+localparam [1:0] F_U = 2'd2;
+localparam [1:0] F_NONE = 2'd3;
