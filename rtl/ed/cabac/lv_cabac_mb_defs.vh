@@ -35,6 +35,7 @@
 `define LV_MBS_PCM_INIT             5'd26
 `define LV_MBS_ERR                  5'd27
 `define LV_MBS_DONE                 5'd28
+`define LV_MBS_PART                 5'd29
 
 // Neighbor entry fields, one entry per MB
 `define LV_NB_SKIP                  0

@@ -203,10 +203,10 @@ module lv_cabac_mb_next #(
     localparam S_PCM_INIT = `LV_MBS_PCM_INIT;
     localparam S_ERR = `LV_MBS_ERR;
     localparam S_DONE = `LV_MBS_DONE;
+    localparam S_PART = `LV_MBS_PART;
 
     // Neighbor entry fields
     localparam NB_W = `LV_NB_W;
-
 
     // Largest difference magnitude, reached only by -32768
     localparam MVD_MAX = 17'd32768;
@@ -931,20 +931,9 @@ module lv_cabac_mb_next #(
                         state_next   = S_IDLE;
                     end
                 end
-                default: begin
-                    state_next = S_IDLE;
-                end
-            endcase
-
-            // Partitions known: reference indices, then vectors
-            if (types_done) begin
-                bin_idx_next = 6'd0;
-                value_next   = 6'd0;
-                if (part_next == `LV_PART_8X8 && (state_reg == S_MBTYPE)) begin
-                    state_next = S_SUB;
-                    blk_next   = 4'd0;
-                end else begin
-                    umask = use_mask(part_next, pred0_next, pred1_next, subs_next);
+                S_PART: begin
+                    // Partitions known: reference indices, then vectors
+                    umask = use_mask(part_reg, pred0_reg, pred1_reg, subs_reg);
                     rmask = umask & nref_mask;
                     if (rmask != 8'd0) begin
                         state_next = S_REF;
@@ -957,6 +946,23 @@ module lv_cabac_mb_next #(
                     end else begin
                         state_next = S_CBP;
                     end
+                end
+                default: begin
+                    state_next = S_IDLE;
+                end
+            endcase
+
+            // The walk over the partitions starts a cycle after the types are
+            // known, in a state without a bin, so that the first partition
+            // and its context come from registers.
+            if (types_done) begin
+                bin_idx_next = 6'd0;
+                value_next   = 6'd0;
+                if (part_next == `LV_PART_8X8 && (state_reg == S_MBTYPE)) begin
+                    state_next = S_SUB;
+                    blk_next   = 4'd0;
+                end else begin
+                    state_next = S_PART;
                 end
             end
 
