@@ -12,6 +12,8 @@ module lv_bsr (
     input  wire                  job_desc,
     input  wire [`LV_ADDR_W-1:0] job_addr,
     input  wire [          31:0] job_len,
+    // Address of the job's last byte, from registers of the caller
+    input  wire [`LV_ADDR_W-1:0] job_last,
     input  wire                  stop,
     output wire                  idle,
     output wire                  axi_error,
@@ -83,8 +85,6 @@ module lv_bsr (
     reg [7:0] last_byte_reg;
     reg src_done_reg;
 
-    // Buffers never wrap the address space, so the carry out is dropped
-    wire [`LV_ADDR_W-1:0] job_last = job_addr + {8'd0, job_len} - 1'b1;
 
     // ------------------------------------------------------------------------
     // Slot state, one slot per local ID
@@ -604,6 +604,10 @@ module lv_bsr (
     wire [9:0] consume_ext = {4'd0, bw_consume};
     wire consume_past = consume_ext > win_total;
     wire [8:0] fill_next = consume_past ? 9'd0 : win_total[8:0] - {3'd0, bw_consume};
+    // The window stays valid when the consume leaves enough bits, which is
+    // checked against a bound formed before the consume arrives.
+    wire [9:0] valid_room = win_total - WIN_VALID_FILL[9:0];
+    wire fill_valid = (win_total >= WIN_VALID_FILL[9:0]) && (consume_ext <= valid_room);
     wire end_next = win_end_reg || (tok_accept && tok_end_reg);
     wire [2:0] tz_next = (tok_accept && tok_count_reg != 3'd0 && tok_last_byte != 8'd0) ?
         tok_last_tz : win_tz_reg;
@@ -648,7 +652,7 @@ module lv_bsr (
             win_tz_reg      <= tz_next;
             win_overrun_reg <= win_overrun_reg || consume_past;
             win_phase_reg   <= win_phase_reg + bw_consume[2:0];
-            win_valid_reg   <= end_next || (fill_next >= WIN_VALID_FILL[8:0]);
+            win_valid_reg   <= end_next || fill_valid;
             win_left_reg    <= left_next;
         end
     end

@@ -94,6 +94,7 @@ module lv_ed #(
     reg [3:0] state_reg;
     reg [`LV_TAG_W-1:0] tag_reg;
     reg [`LV_ADDR_W-1:0] desc_addr_reg;
+    reg [`LV_ADDR_W-1:0] desc_last_reg;
     reg [`LV_WD_W-1:0] wd_limit_reg;
     reg [`LV_CYC_W-1:0] cycles_reg;
     reg wd_fired_reg;
@@ -118,6 +119,7 @@ module lv_ed #(
     wire [15:0] desc_frame_num_reg;
     wire [`LV_ADDR_W-1:0] desc_bs_addr_reg;
     wire [31:0] desc_bs_len_reg;
+    wire [`LV_ADDR_W-1:0] desc_bs_last_reg;
     wire [`LV_DPB_CNT_W-1:0] desc_num_dpb_reg;
     reg [`LV_MBADDR_W-1:0] pic_mbs_reg;
 
@@ -136,6 +138,7 @@ module lv_ed #(
     wire bsr_job_desc = (state_reg == ED_DESC_START);
     wire [`LV_ADDR_W-1:0] bsr_job_addr = bsr_job_desc ? desc_addr_reg : desc_bs_addr_reg;
     wire [31:0] bsr_job_len = bsr_job_desc ? `LV_DESC_BYTES : desc_bs_len_reg;
+    wire [`LV_ADDR_W-1:0] bsr_job_last = bsr_job_desc ? desc_last_reg : desc_bs_last_reg;
     wire bsr_idle;
     wire bsr_axi_error;
     wire abort;
@@ -162,6 +165,7 @@ module lv_ed #(
         .job_desc      (bsr_job_desc),
         .job_addr      (bsr_job_addr),
         .job_len       (bsr_job_len),
+        .job_last      (bsr_job_last),
         .stop          (abort),
         .idle          (bsr_idle),
         .axi_error     (bsr_axi_error),
@@ -224,6 +228,7 @@ module lv_ed #(
         .desc_frame_num_reg  (desc_frame_num_reg),
         .desc_bs_addr_reg    (desc_bs_addr_reg),
         .desc_bs_len_reg     (desc_bs_len_reg),
+        .desc_bs_last_reg    (desc_bs_last_reg),
         .desc_num_dpb_reg    (desc_num_dpb_reg)
     );
 
@@ -538,6 +543,7 @@ module lv_ed #(
             state_reg       <= ED_IDLE;
             tag_reg         <= {`LV_TAG_W{1'b0}};
             desc_addr_reg   <= {`LV_ADDR_W{1'b0}};
+            desc_last_reg   <= {`LV_ADDR_W{1'b0}};
             wd_limit_reg    <= {`LV_WD_W{1'b0}};
             cycles_reg      <= {`LV_CYC_W{1'b0}};
             wd_fired_reg    <= 1'b0;
@@ -573,6 +579,7 @@ module lv_ed #(
                         state_reg      <= ED_DESC_START;
                         tag_reg        <= s_start_tag;
                         desc_addr_reg  <= s_start_desc_addr;
+                        desc_last_reg  <= s_start_desc_addr + `LV_DESC_BYTES - 1'b1;
                         wd_limit_reg   <= s_start_wd_limit;
                         cycles_reg     <= {`LV_CYC_W{1'b0}};
                         wd_fired_reg   <= 1'b0;

@@ -23,7 +23,8 @@ module lv_ed_desc (
     output reg  [             15:0] desc_frame_num_reg,
     output reg  [   `LV_ADDR_W-1:0] desc_bs_addr_reg,
     output reg  [             31:0] desc_bs_len_reg,
-    output reg  [`LV_DPB_CNT_W-1:0] desc_num_dpb_reg
+    output reg  [`LV_DPB_CNT_W-1:0] desc_num_dpb_reg,
+    output reg  [   `LV_ADDR_W-1:0] desc_bs_last_reg
 );
 
     always @(posedge clk) begin
@@ -40,6 +41,7 @@ module lv_ed_desc (
             desc_bs_addr_reg     <= {`LV_ADDR_W{1'b0}};
             desc_bs_len_reg      <= 32'd0;
             desc_num_dpb_reg     <= {`LV_DPB_CNT_W{1'b0}};
+            desc_bs_last_reg     <= {`LV_ADDR_W{1'b0}};
         end else begin
             // Beat 0: picture fields
             if (load_first) begin
@@ -60,6 +62,11 @@ module lv_ed_desc (
                 desc_bs_len_reg  <= data[32*6+:32];
                 desc_num_dpb_reg <= data[32*7+:`LV_DPB_CNT_W];
             end
+
+            // Last byte of the bitstream buffer, a cycle after its fields and
+            // long before the read starts. Buffers never wrap the address
+            // space, so the carry out is dropped.
+            desc_bs_last_reg <= desc_bs_addr_reg + {8'd0, desc_bs_len_reg} - 1'b1;
         end
     end
 
