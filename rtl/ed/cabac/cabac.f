@@ -11,6 +11,7 @@ lv_cabac_resid.v
 lv_cabac_mb_ctx.v
 lv_cabac_mb_nbr.v
 lv_cabac_mb_words.v
+lv_cabac_mb_mvd.v
 lv_cabac_mb_next.v
 lv_cabac_mb.v
 lv_cabac_rec_buf.v

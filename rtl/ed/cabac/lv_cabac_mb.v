@@ -161,11 +161,11 @@ module lv_cabac_mb #(
     reg  [    15:0] subs_reg;
     reg  [    39:0] refs_reg;
     reg  [    63:0] modes_reg;
-    reg  [   383:0] absmvd_reg;
+    wire [   383:0] absmvd_reg;
     reg  [     7:0] refgt0_reg;
     reg  [     5:0] nmvd_reg;
     reg  [    15:0] mvd_x_reg;
-    reg  [    31:0] mvd_mem                                                 [0:31];
+    wire [    31:0] mvd_pair_low;
 
     // Element cursors
     reg  [     3:0] blk_reg;
@@ -370,11 +370,8 @@ module lv_cabac_mb #(
     // Emission order: header, word 1, word 2, vector pairs
     wire [ 5:0] mvd_words = {1'b0, nmvd_reg[5:1]} + {5'd0, nmvd_reg[0]};
     wire [ 6:0] emit_last_index = 7'd2 + {1'b0, mvd_words};
-    // The pair number is below 16, so four bits of the difference are exact.
-    wire [ 3:0] mvd_pair_offset = emit_reg[3:0] - 4'd3;
-    wire [ 4:0] mvd_pair_index = {mvd_pair_offset, 1'b0};
-    wire [31:0] mvd_pair_low = mvd_mem[mvd_pair_index];
-    wire [31:0] mvd_pair_high = mvd_mem[mvd_pair_index+5'd1];
+    wire [ 4:0] mvd_pair_index;
+    wire [31:0] mvd_pair_high;
 
     genvar spec;
     generate
@@ -590,47 +587,33 @@ module lv_cabac_mb #(
 
 
     // ------------------------------------------------------------------------
+    // Vector differences of the MB
+    // ------------------------------------------------------------------------
+    lv_cabac_mb_mvd u_mvd (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .advance    (advance),
+        .clear      ((state_reg == S_EOS) || ((state_reg == S_IDLE) && sd_start)),
+        .sign_bin   (state_reg == S_MVD_SIGN),
+        .write_en   (mvd_write_spec[bin0] && advance),
+        .write_index(nmvd_reg[4:0]),
+        .write_data (mvd_write_data_spec[bin0]),
+        .part_reg   (part_reg),
+        .subs_reg   (subs_reg),
+        .pos_reg    (pos_reg[2:0]),
+        .sub_reg    (sub_reg),
+        .comp_reg   (comp_reg),
+        .value      (mvd_value_reg[15:0]),
+        .emit_reg   (emit_reg[3:0]),
+        .absmvd_reg (absmvd_reg),
+        .pair_index (mvd_pair_index),
+        .pair_low   (mvd_pair_low),
+        .pair_high  (mvd_pair_high)
+    );
+
+    // ------------------------------------------------------------------------
     // Registers
     // ------------------------------------------------------------------------
-    always @(posedge clk) begin
-        if (mvd_write_spec[bin0] && advance) begin
-            mvd_mem[nmvd_reg[4:0]] <= mvd_write_data_spec[bin0];
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Vector difference magnitudes of the MB, for later contexts
-    // ------------------------------------------------------------------------
-    // A component ends on its sign bin, and the sign does not change the
-    // magnitude, so the write does not wait for the bin. A component of zero
-    // ends on its first prefix bin and is not written, because its blocks
-    // still hold the zero of the MB start.
-    wire [7:0] loc = part_loc(part_reg, subs_reg, pos_reg[1:0], sub_reg);
-    wire [5:0] magnitude = mvd_mag({1'b0, mvd_value_reg[15:0]});
-    integer bx;
-    integer by;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            absmvd_reg <= 384'h0;
-        end else if (advance) begin
-            if ((state_reg == S_EOS) || ((state_reg == S_IDLE) && sd_start)) begin
-                absmvd_reg <= 384'h0;
-            end else if (state_reg == S_MVD_SIGN) begin
-                for (by = 0; by < 4; by = by + 1) begin
-                    for (bx = 0; bx < 4; bx = bx + 1) begin
-                        if ((bx >= {30'd0, loc[7:6]}) &&
-                            (bx <= {30'd0, loc[7:6]} + {30'd0, loc[3:2]}) &&
-                            (by >= {30'd0, loc[5:4]}) &&
-                            (by <= {30'd0, loc[5:4]} + {30'd0, loc[1:0]})) begin
-                            absmvd_reg[((pos_reg[2]*16+by*4+bx)*2+comp_reg)*6+:6] <= magnitude;
-                        end
-                    end
-                end
-            end
-        end
-    end
-
     always @(posedge clk) begin
         if (!rst_n) begin
             state_reg              <= S_IDLE;
