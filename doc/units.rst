@@ -196,10 +196,10 @@ parser state and picks its next value by the bin the arithmetic decoder
 returns. The state after each value of the bin is formed by one module,
 ``lv_cabac_mb_next``, of which the parser holds one copy per value, and the
 record words, which do not depend on the bin, by ``lv_cabac_mb_words``. Both
-modules are combinational. The vector difference magnitudes of the MB, which
-only the contexts of later components read, are written by ``lv_cabac_mb``
-itself on the sign bin of a component, whose value does not change them. The
-ports of ``lv_cabac_mb_next`` are given by
+modules are combinational. The vector differences of the MB and their
+magnitudes are kept by ``lv_cabac_mb_mvd``. The magnitudes, which only the
+contexts of later components read, are written on the sign bin of a component,
+whose value does not change them. The ports of ``lv_cabac_mb_next`` are given by
 group in the table below.
 
 .. table:: lv_cabac_mb_next ports
@@ -247,6 +247,70 @@ the table below, and is taken only with the valid of the bin's copy.
    PCM samples      every        Two 32-bit sample groups, first byte lowest
    Other            any          Error record of the slice's error code
    ================ ============ ================================================
+
+Once the MB types of an inter MB are known, the parser spends one cycle in a
+state without a bin (``LV_MBS_PART``), in which it finds the first partition
+with a reference index or a vector from registers. The context of the first
+bin of the walk then does not wait for the type decode. This costs one cycle
+for each inter MB that is not skipped.
+
+The suffixes of vector differences (UEG3) and of coefficient levels (UEG0) are
+decoded by one module, ``lv_cabac_ueg``, with the largest k and the largest
+value as parameters. It takes one or two bypass bins, and forms its result for
+both values of the second bin, which only picks one.
+
+2.5 CABAC residual parser
+-------------------------
+
+The residual parser (``lv_cabac_resid``) holds its state and, like the MB
+parser, picks between two successor states formed by ``lv_cabac_resid_next``,
+one copy per value of the bin. Its modules are listed in the table below.
+
+.. table:: CABAC residual parser modules
+
+   ====================== ==========================================================
+   Module                 Function
+   ====================== ==========================================================
+   lv_cabac_resid         State registers, coefficient position stack, block after
+                          a block end
+   lv_cabac_resid_next    Successor state, record header and entry, next operation
+   lv_cabac_resid_start   First two coded blocks of an MB and their first contexts,
+                          registered
+   lv_cabac_blk_next      Next coded block from a position, its category and the
+                          context of its first bin
+   lv_cabac_coef_ctx      Contexts of the significance map and level bins
+   lv_cabac_ueg           UEGk suffix step, shared with the MB parser
+   ====================== ==========================================================
+
+The coded block after the current one, its category and the context of its
+first bin (coded_block_flag, or the first significance bin of an 8x8 block)
+are registered with the state. A block end only selects these registers, so
+the next-block search and the neighbor flags are off the path to the context
+banks. At a block end the block after the next one is found from registers,
+because no flag is set in that cycle. The first two blocks of an MB are taken
+from registers that ``lv_cabac_resid_start`` loads while the MB parser writes
+its record words. The MB parser's cbp, transform and neighbor registers are
+settled at least three cycles before the residual parser starts, so two
+register stages are in time. The successor state leaves out ``advance``,
+because every result is taken only when the engine advances.
+
+2.6 CAVLC parser and header modules
+-----------------------------------
+
+The CAVLC parser's next state, window consumption and record commands are
+formed by ``lv_cavlc_ctrl``, and the I_PCM alignment and sample words by
+``lv_cavlc_pcm``. The parser states are listed once in
+``lv_cavlc_states.vh``. In the slice header parser, ``lv_slice_field`` decodes
+the field of the current state from the window head (fixed length, ue(v) and
+se(v)), with the states in ``lv_slice_hdr_states.vh``. The entropy decoder
+keeps the descriptor fields in ``lv_ed_desc`` and forms and selects its record
+words in ``lv_ed_words``.
+
+The bitstream reader takes the address of a job's last byte from the
+sequencer's registers (``job_last``), so that no address sum lies between the
+job start and the reader's block registers. The sum for the bitstream buffer
+is registered a cycle after its descriptor fields arrive, and the one for the
+descriptor when the start is accepted.
 
 3 Reconstruction engine (lv_engine)
 ===================================
