@@ -143,8 +143,10 @@ module lv_ref_list (
     endfunction
 
     // ------------------------------------------------------------------------
-    // Rank sort, one entry of one kind a step, two stages
+    // Rank sort, one entry of one kind a step, three stages
     // ------------------------------------------------------------------------
+    // The key of the entry being ranked is registered before the compare, so
+    // that its select from the sixteen entries is off the compare path.
     reg init_busy_reg;
     reg init_done_reg;
     reg [1:0] step_kind_reg;
@@ -154,6 +156,10 @@ module lv_ref_list (
     reg [3:0] rank_index_reg;
     reg [DPB-1:0] less_reg;
     reg swap_pending_reg;
+    reg key_valid_reg;
+    reg [1:0] key_kind_reg;
+    reg [3:0] key_index_reg;
+    reg [KEY_W-1:0] own_key_reg;
 
     reg [3:0] init_list_reg[0:2][0:DPB-1];
     reg [4:0] init_len_reg;
@@ -173,7 +179,7 @@ module lv_ref_list (
     always @(*) begin
         for (e = 0; e < DPB; e = e + 1) begin
             other_key = sort_key(
-                step_kind_reg,
+                key_kind_reg,
                 long_reg[e],
                 before_reg[e],
                 pic_num_reg[e],
@@ -181,7 +187,7 @@ module lv_ref_list (
                 frame_idx_reg[e]
             );
             less_next[e] = in_list[e] &&
-                ((other_key < own_key) || (other_key == own_key && e < step_index_reg));
+                ((other_key < own_key_reg) || (other_key == own_key_reg && e < key_index_reg));
         end
     end
 
@@ -208,6 +214,10 @@ module lv_ref_list (
             rank_index_reg   <= 4'd0;
             less_reg         <= {DPB{1'b0}};
             swap_pending_reg <= 1'b0;
+            key_valid_reg    <= 1'b0;
+            key_kind_reg     <= 2'd0;
+            key_index_reg    <= 4'd0;
+            own_key_reg      <= {KEY_W{1'b0}};
             init_len_reg     <= 5'd0;
             for (k = 0; k < 3; k = k + 1) begin
                 for (e = 0; e < DPB; e = e + 1) begin
@@ -220,16 +230,23 @@ module lv_ref_list (
             step_kind_reg  <= KIND_P;
             step_index_reg <= 4'd0;
             rank_valid_reg <= 1'b0;
+            key_valid_reg  <= 1'b0;
             for (k = 0; k < 3; k = k + 1) begin
                 for (e = 0; e < DPB; e = e + 1) begin
                     init_list_reg[k][e] <= 4'd0;
                 end
             end
         end else begin
+            // Stage 0: key of the entry
+            key_valid_reg  <= init_busy_reg;
+            key_kind_reg   <= step_kind_reg;
+            key_index_reg  <= step_index_reg;
+            own_key_reg    <= own_key;
+
             // Stage 1: compare against every entry
-            rank_valid_reg <= init_busy_reg && in_list[step_index_reg];
-            rank_kind_reg  <= step_kind_reg;
-            rank_index_reg <= step_index_reg;
+            rank_valid_reg <= key_valid_reg && in_list[key_index_reg];
+            rank_kind_reg  <= key_kind_reg;
+            rank_index_reg <= key_index_reg;
             less_reg       <= less_next;
             if (init_busy_reg) begin
                 step_index_reg <= step_index_reg + 1'b1;
@@ -248,7 +265,7 @@ module lv_ref_list (
             end
 
             // Final step after the last rank is written
-            if (swap_pending_reg && !rank_valid_reg) begin
+            if (swap_pending_reg && !key_valid_reg && !rank_valid_reg) begin
                 swap_pending_reg <= 1'b0;
                 init_done_reg    <= 1'b1;
                 init_len_reg     <= list_count;

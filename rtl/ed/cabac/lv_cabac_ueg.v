@@ -25,12 +25,14 @@ module lv_cabac_ueg #(
     // left, so the second is taken only then.
     wire two_bins = (unary && (k != 5'd0)) || (!unary && (fixed_left >= 5'd2));
 
-    // Result as {unary, k, fixed_left, value, done, error}
+    // Result as {unary, k, fixed_left, value, done, error}. The two bins add
+    // different powers of two, so their sum is an OR and one adder serves.
     function [STEP_W-1:0] step;
         input second;
         reg            unary_now;
         reg     [ 4:0] k_now;
         reg     [ 4:0] left_now;
+        reg     [16:0] added;
         reg     [16:0] sum;
         reg            failed;
         reg            suffix_done;
@@ -40,7 +42,7 @@ module lv_cabac_ueg #(
             unary_now   = unary;
             k_now       = k;
             left_now    = fixed_left;
-            sum         = value;
+            added       = 17'd0;
             failed      = 1'b0;
             suffix_done = 1'b0;
             suffix_bin  = 1'b0;
@@ -50,7 +52,7 @@ module lv_cabac_ueg #(
                 if (!suffix_done && ((n == 0) || two_bins)) begin
                     if (unary_now) begin
                         if (suffix_bin) begin
-                            sum = sum + (17'd1 << k_now);
+                            added = added | (17'd1 << k_now);
                             if (k_now == K_MAX) begin
                                 failed = 1'b1;
                             end
@@ -63,13 +65,14 @@ module lv_cabac_ueg #(
                     end else begin
                         left_now = left_now - 5'd1;
                         if (suffix_bin) begin
-                            sum = sum + (17'd1 << left_now);
+                            added = added | (17'd1 << left_now);
                         end
                         suffix_done = (left_now == 5'd0);
                     end
                 end
             end
 
+            sum = value + added;
             if (suffix_done && (sum > VALUE_MAX)) begin
                 failed = 1'b1;
             end
