@@ -101,6 +101,7 @@ module lv_cabac #(
     wire [  `LV_CTX_IDX_W-1:0] resid_ctx1;
     wire                       resid_start0;
     wire                       resid_start1;
+    wire                       resid_start_armed;
     wire                       resid_selected0;
     wire                       resid_selected1;
     wire                       resid_running;
@@ -370,6 +371,7 @@ module lv_cabac #(
         .ctx_inc_if1        (mb_inc1),
         .resid_start_if0    (resid_start0),
         .resid_start_if1    (resid_start1),
+        .resid_start_armed  (resid_start_armed),
         .resid_selected_if0 (resid_selected0),
         .resid_selected_if1 (resid_selected1),
         .resid_running      (resid_running),
@@ -413,6 +415,7 @@ module lv_cabac #(
         .cancel          (overrun_taken),
         .start_if0       (resid_start0),
         .start_if1       (resid_start1),
+        .start_armed     (resid_start_armed),
         .bin0            (bin0),
         .bin1            (bin1),
         .cbp_luma        (mb_cbp_luma),

@@ -50,6 +50,7 @@ module lv_cabac_mb #(
     // Residual parser
     output wire                     resid_start_if0,
     output wire                     resid_start_if1,
+    output wire                     resid_start_armed,
     output wire                     resid_selected_if0,
     output wire                     resid_selected_if1,
     output wire                     resid_running,
@@ -237,7 +238,6 @@ module lv_cabac_mb #(
     assign fetch_enable = (state_reg != S_IDLE) && (state_reg != S_DONE) && (state_reg != S_ERR);
 
 
-
     wire [7:0] nref_mask = {{4{nref1_reg != 5'd0}}, {4{nref0_reg != 5'd0}}};
 
     // No sub-partition below 8x8
@@ -370,6 +370,12 @@ module lv_cabac_mb #(
     // Emission order: header, word 1, word 2, vector pairs
     wire [ 5:0] mvd_words = {1'b0, nmvd_reg[5:1]} + {5'd0, nmvd_reg[0]};
     wire [ 6:0] emit_last_index = 7'd2 + {1'b0, mvd_words};
+
+    // The residual parser starts if this cycle advances, unless an error is
+    // raised. Formed from registers only, so the residual parser can pick its
+    // first context without waiting for the advance.
+    assign resid_start_armed = (state_reg == S_EMIT) && (emit_reg == emit_last_index) &&
+        !pcm_reg && ((cbp_luma_reg != 4'd0) || (cbp_chroma_reg != 2'd0) || i16_reg);
     wire [ 4:0] mvd_pair_index;
     wire [31:0] mvd_pair_high;
 

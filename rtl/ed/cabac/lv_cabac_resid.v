@@ -12,6 +12,7 @@ module lv_cabac_resid (
     input  wire                     cancel,
     input  wire                     start_if0,
     input  wire                     start_if1,
+    input  wire                     start_armed,
     input  wire                     bin0,
     input  wire                     bin1,
     input  wire [              3:0] cbp_luma,
@@ -270,6 +271,7 @@ module lv_cabac_resid (
             ) u_next (
                 .enable               (enable),
                 .start                ((spec != 0) ? start_if1 : start_if0),
+                .start_armed          (start_armed),
                 .bin1                 (bin1),
                 .cbp_luma             (cbp_luma),
                 .mb_t8x8              (mb_t8x8),

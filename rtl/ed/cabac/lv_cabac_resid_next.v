@@ -9,6 +9,7 @@ module lv_cabac_resid_next #(
 ) (
     input  wire                     enable,
     input  wire                     start,
+    input  wire                     start_armed,
     input  wire                     bin1,
     input  wire [              3:0] cbp_luma,
     input  wire                     mb_t8x8,
@@ -437,7 +438,12 @@ module lv_cabac_resid_next #(
     always @* begin
         op_mode_next = `LV_OP_NONE;
         ctx_next     = 10'd0;
-        if (active_next && (start_now || block_end)) begin
+        // The first context of an MB is selected by the MB parser's registers,
+        // ahead of the start itself, which waits for the advance.
+        if (start_armed) begin
+            op_mode_next = `LV_OP_REG;
+            ctx_next     = start_ctx_reg;
+        end else if (active_next && block_end) begin
             op_mode_next = `LV_OP_REG;
             ctx_next     = cbf_ctx_next;
         end else if (active_next) begin

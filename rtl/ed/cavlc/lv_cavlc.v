@@ -120,6 +120,7 @@ module lv_cavlc #(
     wire [             6:0] header_words;
 
     wire [             4:0] state_next;
+    wire                    state_leave;
     wire [             6:0] error_span;
     wire [             1:0] err_next;
     wire [             5:0] fsm_consume;
@@ -487,6 +488,7 @@ module lv_cavlc #(
         .resid_error_span  (resid_error_span),
         .bw_consume        (bw_consume),
         .state_next        (state_next),
+        .state_leave       (state_leave),
         .err_next          (err_next),
         .fsm_consume       (fsm_consume),
         .fsm_moves         (fsm_moves),
@@ -545,7 +547,7 @@ module lv_cavlc #(
             pcm_word_valid_reg <= 1'b0;
         end else begin
             sd_done <= 1'b0;
-            if (state_reg != state_next) begin
+            if (state_leave) begin
                 state_reg <= state_next;
                 count_reg <= 7'd0;
             end else if ((fsm_push && (state_reg != S_PCM_DATA)) || fsm_moves ||

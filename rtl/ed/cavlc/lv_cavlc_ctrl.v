@@ -66,6 +66,9 @@ module lv_cavlc_ctrl (
     // Next state
     output reg  [             5:0] bw_consume,
     output reg  [             4:0] state_next,
+    // The state changes, formed beside the next state so that it needs no
+    // compare after it
+    output reg                     state_leave,
     output reg  [             1:0] err_next,
     output reg  [             5:0] fsm_consume,
     output reg                     fsm_moves,
@@ -101,6 +104,7 @@ module lv_cavlc_ctrl (
 
     always @(*) begin
         state_next    = state_reg;
+        state_leave   = 1'b0;
         err_next      = ERR_NONE;
         fsm_consume   = 6'd0;
         use_eg        = 1'b0;
@@ -121,7 +125,8 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ORDER;
                     end
                     if (eg_done) begin
-                        state_next = (eg_word == 32'd1) ? S_MB_TYPE : S_SKIP_MB;
+                        state_next  = (eg_word == 32'd1) ? S_MB_TYPE : S_SKIP_MB;
+                        state_leave = 1'b1;
                     end
                 end
             end
@@ -136,7 +141,8 @@ module lv_cavlc_ctrl (
                     mb_end     = 1'b1;
                     advance_mb = 1'b1;
                     if (run_left_reg == 32'd1) begin
-                        state_next = S_SKIP_NEXT;
+                        state_next  = S_SKIP_NEXT;
+                        state_leave = 1'b1;
                     end
                 end
             end
@@ -149,17 +155,23 @@ module lv_cavlc_ctrl (
                     end
                     if (eg_done) begin
                         if (type_nxn) begin
-                            state_next = t8x8_mode_reg ? S_T8_INTRA : S_PRED_MODE;
+                            state_next  = t8x8_mode_reg ? S_T8_INTRA : S_PRED_MODE;
+                            state_leave = 1'b1;
                         end else if (type_pcm) begin
-                            state_next = S_PCM_ALIGN;
+                            state_next  = S_PCM_ALIGN;
+                            state_leave = 1'b1;
                         end else if (type_intra) begin
-                            state_next = S_CHROMA;
+                            state_next  = S_CHROMA;
+                            state_leave = 1'b1;
                         end else if (type_direct) begin
-                            state_next = S_CBP;
+                            state_next  = S_CBP;
+                            state_leave = 1'b1;
                         end else if (type_eight) begin
-                            state_next = S_SUB_TYPE;
+                            state_next  = S_SUB_TYPE;
+                            state_leave = 1'b1;
                         end else begin
-                            state_next = S_REF;
+                            state_next  = S_REF;
+                            state_leave = 1'b1;
                         end
                     end
                 end
@@ -171,6 +183,7 @@ module lv_cavlc_ctrl (
                     end
                     fsm_consume = {3'd0, pcm_pad};
                     state_next  = S_PCM_HDR;
+                    state_leave = 1'b1;
                 end
             end
             S_PCM_HDR: begin
@@ -180,7 +193,8 @@ module lv_cavlc_ctrl (
                     default: fsm_cmd_word = 64'd0;
                 endcase
                 if (fsm_push && (count_reg[1:0] == 2'd2)) begin
-                    state_next = S_PCM_DATA;
+                    state_next  = S_PCM_DATA;
+                    state_leave = 1'b1;
                 end
             end
             S_PCM_DATA: begin
@@ -190,7 +204,8 @@ module lv_cavlc_ctrl (
                 fsm_cmd_word  = pcm_word;
                 if (!pcm_word_valid_reg || fsm_push) begin
                     if (count_reg == 7'd96) begin
-                        state_next = S_MB_END;
+                        state_next  = S_MB_END;
+                        state_leave = 1'b1;
                     end else if (bw_valid) begin
                         fsm_consume = 6'd32;
                     end
@@ -200,13 +215,15 @@ module lv_cavlc_ctrl (
                 if (bw_valid) begin
                     fsm_consume = 6'd1;
                     state_next  = S_PRED_MODE;
+                    state_leave = 1'b1;
                 end
             end
             S_PRED_MODE: begin
                 if (bw_valid) begin
                     fsm_consume = bw_lead ? 6'd1 : 6'd4;
                     if (count_reg + 7'd1 == (mb_t8x8 ? 7'd4 : 7'd16)) begin
-                        state_next = S_CHROMA;
+                        state_next  = S_CHROMA;
+                        state_leave = 1'b1;
                     end
                 end
             end
@@ -217,7 +234,8 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ENTROPY;
                     end
                     if (eg_done) begin
-                        state_next = mb_intra16 ? S_QPD : S_CBP;
+                        state_next  = mb_intra16 ? S_QPD : S_CBP;
+                        state_leave = 1'b1;
                     end
                 end
             end
@@ -228,14 +246,16 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ENTROPY;
                     end
                     if (eg_done && (count_reg[1:0] == 2'd3)) begin
-                        state_next = S_REF;
+                        state_next  = S_REF;
+                        state_leave = 1'b1;
                     end
                 end
             end
             S_REF: begin
                 if (!ref_present) begin
                     if (loop_last) begin
-                        state_next = S_MVD;
+                        state_next  = S_MVD;
+                        state_leave = 1'b1;
                     end
                 end else if (bw_valid) begin
                     if (ref_single) begin
@@ -247,14 +267,16 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ENTROPY;
                     end
                     if (ref_ready && loop_last) begin
-                        state_next = S_MVD;
+                        state_next  = S_MVD;
+                        state_leave = 1'b1;
                     end
                 end
             end
             S_MVD: begin
                 if (!loop_uses) begin
                     if (loop_last) begin
-                        state_next = S_CBP;
+                        state_next  = S_CBP;
+                        state_leave = 1'b1;
                     end
                 end else if (bw_valid) begin
                     use_eg = 1'b1;
@@ -262,7 +284,8 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ENTROPY;
                     end
                     if (eg_done && mvd_last) begin
-                        state_next = S_CBP;
+                        state_next  = S_CBP;
+                        state_leave = 1'b1;
                     end
                 end
             end
@@ -273,11 +296,14 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ENTROPY;
                     end
                     if (eg_done) begin
-                        state_next = S_HDR;
+                        state_next  = S_HDR;
+                        state_leave = 1'b1;
                         if ((cbp_value[3:0] != 4'd0) && t8x8_allowed) begin
-                            state_next = S_T8_INTER;
+                            state_next  = S_T8_INTER;
+                            state_leave = 1'b1;
                         end else if (cbp_value != 6'd0) begin
-                            state_next = S_QPD;
+                            state_next  = S_QPD;
+                            state_leave = 1'b1;
                         end
                     end
                 end
@@ -286,6 +312,7 @@ module lv_cavlc_ctrl (
                 if (bw_valid) begin
                     fsm_consume = 6'd1;
                     state_next  = S_QPD;
+                    state_leave = 1'b1;
                 end
             end
             S_QPD: begin
@@ -295,7 +322,8 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ENTROPY;
                     end
                     if (eg_done) begin
-                        state_next = S_HDR;
+                        state_next  = S_HDR;
+                        state_leave = 1'b1;
                     end
                 end
             end
@@ -308,28 +336,32 @@ module lv_cavlc_ctrl (
                     default: fsm_cmd_word = mvd_word;
                 endcase
                 if (fsm_push && (count_reg + 7'd1 == header_words)) begin
-                    state_next = S_RESID_GO;
+                    state_next  = S_RESID_GO;
+                    state_leave = 1'b1;
                 end
             end
             S_RESID_GO: begin
                 resid_start = 1'b1;
                 state_next  = S_RESID;
+                state_leave = 1'b1;
             end
             S_RESID: begin
                 if (resid_error) begin
                     err_next = ERR_ENTROPY;
                 end
                 if (resid_done) begin
-                    state_next = S_MB_END;
+                    state_next  = S_MB_END;
+                    state_leave = 1'b1;
                 end
             end
             S_MB_END: begin
                 fsm_cmd_valid = 1'b1;
                 fsm_cmd_type  = CMD_END;
                 if (fsm_push) begin
-                    mb_end     = 1'b1;
-                    advance_mb = 1'b1;
-                    state_next = S_NEXT;
+                    mb_end      = 1'b1;
+                    advance_mb  = 1'b1;
+                    state_next  = S_NEXT;
+                    state_leave = 1'b1;
                 end
             end
             S_NEXT, S_SKIP_NEXT: begin
@@ -338,11 +370,14 @@ module lv_cavlc_ctrl (
                         err_next = ERR_ORDER;
                     end
                     if (bw_rbsp_left == 7'd0) begin
-                        state_next = S_DRAIN;
+                        state_next  = S_DRAIN;
+                        state_leave = 1'b1;
                     end else if (slice_i || (state_reg == S_SKIP_NEXT)) begin
-                        state_next = S_MB_TYPE;
+                        state_next  = S_MB_TYPE;
+                        state_leave = 1'b1;
                     end else begin
-                        state_next = S_SKIP_RUN;
+                        state_next  = S_SKIP_RUN;
+                        state_leave = 1'b1;
                     end
                 end
             end
@@ -351,14 +386,16 @@ module lv_cavlc_ctrl (
                 fsm_cmd_type  = CMD_ERR;
                 fsm_cmd_word  = err_word;
                 if (fsm_push) begin
-                    state_next = S_ERR_END;
+                    state_next  = S_ERR_END;
+                    state_leave = 1'b1;
                 end
             end
             S_ERR_END: begin
                 fsm_cmd_valid = 1'b1;
                 fsm_cmd_type  = CMD_END;
                 if (fsm_push) begin
-                    state_next = S_DRAIN;
+                    state_next  = S_DRAIN;
+                    state_leave = 1'b1;
                 end
             end
             default: ;
@@ -380,6 +417,7 @@ module lv_cavlc_ctrl (
         // does nothing but enter S_ERR.
         if (err_pending_reg) begin
             state_next    = S_ERR;
+            state_leave   = (state_reg != S_ERR);
             err_next      = ERR_NONE;
             fsm_consume   = 6'd0;
             fsm_moves     = 1'b0;
