@@ -28,7 +28,13 @@ module lv_cabac_ueg #(
     // Result as {unary, k, fixed_left, value, done, error}. The two bins add
     // different powers of two, so their sum is an OR and one adder serves.
     function [STEP_W-1:0] step;
+        input first;
         input second;
+        input both;
+        input unary_in;
+        input [4:0] k_in;
+        input [4:0] left_in;
+        input [16:0] value_in;
         reg            unary_now;
         reg     [ 4:0] k_now;
         reg     [ 4:0] left_now;
@@ -39,17 +45,17 @@ module lv_cabac_ueg #(
         reg            suffix_bin;
         integer        n;
         begin
-            unary_now   = unary;
-            k_now       = k;
-            left_now    = fixed_left;
+            unary_now   = unary_in;
+            k_now       = k_in;
+            left_now    = left_in;
             added       = 17'd0;
             failed      = 1'b0;
             suffix_done = 1'b0;
             suffix_bin  = 1'b0;
 
             for (n = 0; n < 2; n = n + 1) begin
-                suffix_bin = (n == 0) ? bin0 : second;
-                if (!suffix_done && ((n == 0) || two_bins)) begin
+                suffix_bin = (n == 0) ? first : second;
+                if (!suffix_done && ((n == 0) || both)) begin
                     if (unary_now) begin
                         if (suffix_bin) begin
                             added = added | (17'd1 << k_now);
@@ -72,7 +78,7 @@ module lv_cabac_ueg #(
                 end
             end
 
-            sum = value + added;
+            sum = value_in + added;
             if (suffix_done && (sum > VALUE_MAX)) begin
                 failed = 1'b1;
             end
@@ -82,8 +88,8 @@ module lv_cabac_ueg #(
 
     // The second bin comes late from the engine, so both outcomes are formed
     // and it only picks one.
-    wire [STEP_W-1:0] step_if0 = step(1'b0);
-    wire [STEP_W-1:0] step_if1 = step(1'b1);
+    wire [STEP_W-1:0] step_if0 = step(bin0, 1'b0, two_bins, unary, k, fixed_left, value);
+    wire [STEP_W-1:0] step_if1 = step(bin0, 1'b1, two_bins, unary, k, fixed_left, value);
 
     assign {unary_next, k_next, fixed_left_next, value_next, done, error} = bin1 ? step_if1 :
         step_if0;
