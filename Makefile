@@ -36,7 +36,7 @@ elab:
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------
-MODELS     := lv_fp lv_l2pipe
+MODELS     := lv_fp lv_l2pipe lv_l1fill
 
 model: $(addprefix model-,$(MODELS))
 
