@@ -1,0 +1,29 @@
+[tasks]
+rings
+rings_reach
+
+[options]
+vcd_sim on
+rings: mode prove
+rings: depth 2
+rings_reach: mode cover
+rings_reach: depth 20
+
+[engines]
+rings: abc pdr
+rings_reach: smtbmc yices
+
+[script]
+read_slang -I . --top lv_regs_formal lv_regs_formal.sv lv_regs.v lv_regs_ctx.v lv_regs_perf.v
+prep -top lv_regs_formal
+flatten
+setundef -undriven -anyseq
+opt_clean
+
+[files]
+lv_regs_formal.sv
+../../rtl/include/lv_defs.vh
+../../rtl/include/lv_strobe.vh
+../../rtl/top/lv_regs.v
+../../rtl/top/lv_regs_ctx.v
+../../rtl/top/lv_regs_perf.v
