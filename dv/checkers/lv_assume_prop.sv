@@ -138,5 +138,20 @@ module lv_regs_prop #(
     endgenerate
 endmodule
 
+// ============================================================================
+// Engine sequencer: the reference fetch idle at a picture start
+// ============================================================================
+module lv_engine_prop (
+    input wire clk,
+    input wire rst_n,
+    input wire start_go,
+    input wire job_valid,
+    input wire ref_axi_idle
+);
+    a_start_fetch_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        start_go |-> !job_valid && ref_axi_idle);
+endmodule
+
 bind lv_sched lv_sched_prop #(.NUM_RE(NUM_RE)) u_lv_sched_prop (.*);
 bind lv_regs lv_regs_prop #(.NUM_ED(NUM_ED), .NUM_CTX(NUM_CTX)) u_lv_regs_prop (.*);
+bind lv_engine lv_engine_prop u_lv_engine_prop (.*);
