@@ -10,7 +10,7 @@ TESTS      ?=
 
 export BUILD
 
-.PHONY: all lint test elab model mutants formal clean format synth synth-edge synth-units synth-ram pnr
+.PHONY: all lint test elab model mutants formal formal-long clean format synth synth-edge synth-units synth-ram pnr
 
 FORMAT     := verible-verilog-format --indentation_spaces=4 --column_limit=100 --inplace
 
@@ -75,12 +75,15 @@ coverage:
 	VERILATOR=$(VERILATOR) bash dv/coverage/run_coverage.sh $(COV_TESTS)
 
 # ----------------------------------------------------------------------------
-# Formal proofs listed in dv/formal/proofs, one or more by id with PROOFS
+# Formal proofs of dv/formal/proofs, and of proofs_long outside CI, by id with PROOFS
 # ----------------------------------------------------------------------------
 PROOFS     ?=
 
 formal:
 	bash dv/formal/run_proofs.sh $(PROOFS)
+
+formal-long:
+	FORMAL_LIST=proofs_long bash dv/formal/run_proofs.sh $(PROOFS)
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy against its test

@@ -368,6 +368,51 @@ module lv_sched_formal #(
     end
 `endif
 
+`ifdef LV_FORMAL_FENCE
+    // ------------------------------------------------------------------------
+    // Fence-active flag of each engine, set by a start and cleared by a clear
+    // ------------------------------------------------------------------------
+    reg [NUM_RE-1:0] fence_flag_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fence_flag_reg <= {NUM_RE{1'b0}};
+        end else begin
+            for (g = 0; g < NUM_RE; g = g + 1) begin
+                if (start_take[g]) begin
+                    fence_flag_reg[g] <= re_start_fence_active;
+                end else if (re_fence_clear[g]) begin
+                    fence_flag_reg[g] <= 1'b0;
+                end
+            end
+        end
+    end
+
+    // A fenced picture whose partner finishes after the start
+    always @(*) begin
+        if (rst_n) begin
+            c_fence_flag: cover ((fence_flag_reg[0] && done_take[1]) ||
+                                 (fence_flag_reg[1] && done_take[0]));
+        end
+    end
+
+    // An engine's progress falls only when it starts a picture, so the
+    // other engine's flag must be clear by the cycle after that start.
+    generate
+        for (e = 0; e < NUM_RE; e = e + 1) begin : g_fence
+            always @(*) begin
+`ifdef LV_FENCE_ENGINE
+                if (rst_n && start_take[1-e] && fence_flag_reg[e] && e == `LV_FENCE_ENGINE) begin
+`else
+                if (rst_n && start_take[1-e] && fence_flag_reg[e]) begin
+`endif
+                    f7_start_unfenced: assert (re_fence_clear[e]);
+                end
+            end
+        end
+    endgenerate
+`endif
+
 `ifdef LV_FORMAL_ORDER
     // ------------------------------------------------------------------------
     // Admission order of a watched pair of tags

@@ -2,9 +2,9 @@
 # ============================================================================
 # run_proofs.sh : run the proof tasks, two at a time, and count results
 # ============================================================================
-# Usage: run_proofs.sh [id ...]   (default: every line of dv/formal/proofs)
+# Usage: run_proofs.sh [id ...]   (default: every line of the proof list)
 # FORMAL_JOBS sets how many proofs run at once (2), FORMAL_TIMEOUT overrides
-# every proof's own time limit.
+# every proof's own time limit and FORMAL_LIST names the proof list (proofs).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root/dv/formal"
@@ -13,6 +13,7 @@ case "$build" in /*) ;; *) build=$root/$build ;; esac
 out=$build/formal
 mkdir -p "$out"
 jobs=${FORMAL_JOBS:-2}
+list=${FORMAL_LIST:-proofs}
 
 command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
 
@@ -33,7 +34,7 @@ run_one() {
     fi
     if [ $rc -eq 0 ] && [ "$status" = PASS ]; then
         line="PASS $id ($file $task, $seconds s)"
-        [ "$listed" = known ] && line="$line; listed as a known failure but now passes, so remove its mark in dv/formal/proofs"
+        [ "$listed" = known ] && line="$line; listed as a known failure but now passes, so remove its mark in dv/formal/$list"
     else
         trace=$(sed -n 's/.*counterexample trace[^:]*: \(.*\)/\1/p' "$log" | head -1)
         line="${status:-ERROR} $id ($file $task, exit $rc, $seconds s${trace:+, trace $trace}; see $log)"
@@ -53,11 +54,11 @@ while read -r id file task limit listed; do
         continue
     fi
     case "$limit" in
-        ''|*[!0-9]*) echo "formal: $id has no time limit in dv/formal/proofs"; exit 1 ;;
+        ''|*[!0-9]*) echo "formal: $id has no time limit in dv/formal/$list"; exit 1 ;;
     esac
     [ -f "$file" ] || { echo "formal: $id names $file, which is missing"; exit 1; }
     ids+=("$id"); files+=("$file"); tasks+=("$task"); limits+=("$limit"); marks+=("${listed:-}")
-done < proofs
+done < "$list"
 
 # ----------------------------------------------------------------------------
 # Proofs, at most $jobs at once

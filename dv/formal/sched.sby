@@ -3,6 +3,9 @@ busy
 order
 order_reach
 bound
+fence0
+fence1
+fence_reach
 
 [options]
 vcd_sim on
@@ -12,18 +15,28 @@ order: depth 2
 order_reach: mode cover
 order_reach: depth 30
 bound: mode prove
+fence0: mode prove
+fence1: mode prove
+fence_reach: mode cover
+fence_reach: depth 46
 
 [engines]
 busy: abc pdr
 order: smtbmc bitwuzla
 order_reach: smtbmc yices
 bound: abc pdr
+fence0: abc pdr
+fence1: abc pdr
+fence_reach: smtbmc yices
 
 [script]
 busy: read_slang -I . -D LV_FORMAL_BUSY --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 order: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 order_reach: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 bound: read_slang -I . -D LV_FORMAL_DISPATCH --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+fence0: read_slang -I . -D LV_FORMAL_FENCE -D LV_FENCE_ENGINE=0 -G DONE_LIMIT=24 --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+fence1: read_slang -I . -D LV_FORMAL_FENCE -D LV_FENCE_ENGINE=1 -G DONE_LIMIT=24 --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+fence_reach: read_slang -I . -D LV_FORMAL_FENCE -G DONE_LIMIT=24 --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 prep -top lv_sched_formal
 flatten
 setundef -undriven -anyseq
