@@ -1,0 +1,33 @@
+[tasks]
+bounds
+bounds_bmc
+bounds_reach
+
+[options]
+vcd_sim on
+bounds: mode prove
+bounds_bmc: mode bmc
+bounds_bmc: depth 40
+bounds_reach: mode cover
+bounds_reach: depth 30
+
+[engines]
+bounds: abc pdr
+bounds_bmc: abc bmc3
+bounds_reach: smtbmc yices
+
+[script]
+read_slang -I . --top lv_rc_comp_formal lv_rc_comp_formal.sv lv_rc_comp.v lv_rc_row_enc_free.v lv_ram_tp_free.v lv_fifo.v
+prep -top lv_rc_comp_formal
+flatten
+memory_map
+setundef -undriven -anyseq
+opt_clean
+
+[files]
+lv_rc_comp_formal.sv
+lv_rc_row_enc_free.v
+lv_ram_tp_free.v
+../../rtl/include/lv_defs.vh
+../../rtl/re/pixel/lv_rc_comp.v
+../../rtl/common/lv_fifo.v
