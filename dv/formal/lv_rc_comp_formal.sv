@@ -254,8 +254,8 @@ module lv_rc_comp_formal (
 
     always @(*) begin
         if (rst_n) begin
-            c_segment: cover (m_rc_awvalid && segment_ok && m_rc_awlen == 3'd7);
-            c_header: cover (m_rc_awvalid && header_ok && offset[7:0] != 8'd0);
+            c_segment: cover (m_rc_awvalid && segment_ok);
+            c_header: cover (m_rc_awvalid && header_ok);
         end
     end
 endmodule

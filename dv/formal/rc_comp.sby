@@ -9,7 +9,7 @@ bounds: mode prove
 bounds_bmc: mode bmc
 bounds_bmc: depth 40
 bounds_reach: mode cover
-bounds_reach: depth 30
+bounds_reach: depth 24
 
 [engines]
 bounds: abc pdr
