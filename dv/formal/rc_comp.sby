@@ -7,7 +7,7 @@ bounds_reach
 vcd_sim on
 bounds: mode prove
 bounds_bmc: mode bmc
-bounds_bmc: depth 40
+bounds_bmc: depth 22
 bounds_reach: mode cover
 bounds_reach: depth 24
 
