@@ -605,6 +605,16 @@ fails the target, except for a task marked there as a listed failure, which
 is reported as a known issue. A listed failure that passes is reported as
 such, so that its mark can be removed.
 
+``make formal-long`` runs the tasks of ``dv/formal/proofs_long`` in the same
+way, outside CI. They take longer than CI allows, are bounded runs of a
+stated depth, or are undecided and stay listed.
+
+The proof assumptions that concern another unit are also written as
+concurrent assertions of the unit that produces them, in
+``dv/checkers/lv_assume_prop.sv``: the fence and tag rules at the scheduler,
+the ring rules at the register unit and the fetch's idle state at the
+engine. Section 7.3 gives which of them are proved.
+
 7.1 Harnesses
 -------------
 
@@ -633,7 +643,7 @@ The harnesses are given in the table below.
    * - ``lv_sched_formal``
      - ``lv_sched`` with two engines, two EDs and two contexts
      - Admission, status writer, reference table RAM
-     - Admission of a tag not in flight, engines that finish within 4 cycles, invalidation answered within 2
+     - Admission of a tag not in flight, engines that finish within 4 cycles (24 in the fence tasks, so that a partner can still run when a fenced picture starts), invalidation answered within 2
    * - ``lv_sched_status_formal``
      - ``lv_sched_status`` with two contexts
      - None
@@ -646,15 +656,29 @@ The harnesses are given in the table below.
      - ``lv_rc_row_enc`` and ``lv_rc_row_dec``, four rows
      - None
      - Any 64-byte tile
+   * - ``lv_rc_row_formal``
+     - ``lv_rc_row_enc`` and ``lv_rc_row_dec``, one row, or ``lv_rc_rice_step`` alone
+     - None
+     - Any 16-byte row, or for the step any 25-bit window, value and k
+   * - ``lv_rc_comp_formal``
+     - ``lv_rc_comp``
+     - Both row coders (free code and length, four-cycle valid kept) and the tile store RAM (free read data)
+     - One picture of 1 to 4 by 1 to 3 MBs at any 4,096-byte aligned base, with the geometry and section offsets of the interface specification, section 5.1, tiles inside the picture, each once, its two beats in a row, any flush and memory timing
+   * - ``lv_regs_formal``
+     - ``lv_regs`` with ``lv_regs_ctx`` and ``lv_regs_perf``, two EDs and two contexts
+     - None
+     - Any register traffic and scheduler events, except that the scheduler leaves idle only while CTRL_ENABLE is set and marks a context active only while it is enabled
 
 7.2 Results
 -----------
 
-The results below were measured with ``make formal`` on a machine with a load
-average between 60 and 77. The whole list took 2 minutes 47 seconds, and its
-time limits bound a run at about 10.5 minutes. Times vary by a factor of
-about two with the load, and the limits of F2-order and its cover task leave
-room for that.
+The results below were measured with ``make formal`` at commit 9b93e15 on a
+machine with a load average between 110 and 124, except the tasks marked
+``make formal-long``, which were run one by one on the same commit's
+harnesses. The whole CI list took 6 minutes 44 seconds (20 passed and 3
+listed failures), and its time limits bound a run at about 13 minutes. Times
+vary by a factor of about two with the load, and the limits of F2-order,
+F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
 
 .. list-table:: Proof results
    :header-rows: 1
@@ -668,27 +692,27 @@ room for that.
    * - F1-lane
      - Every tile leaving the lane's tag check, hit or miss, and every miss on its read port lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
      - k-induction, depth 2, bitwuzla
-     - 11 s
+     - 61 s
      - Proved
    * - F1-layout
      - The fetch's layout gives one pitch unit and a CbCr offset of 4,096 bytes from the first window of a picture on, and the harness's watched base matches the engine's table
      - k-induction, depth 3, yices
-     - 3 s
+     - 7 s
      - Proved
    * - F1-window
      - Every window handed to a lane has its first tile row no later than its last, its last row and column inside the picture, and a row offset of the CbCr offset plus 256 per tile row
      - k-induction, depth 3, yices
-     - 2 s
+     - 8 s
      - Proved
    * - F1-base
      - Every window of the watched entry carries that entry's base
      - k-induction, depth 1, bitwuzla
-     - 7 s
+     - 15 s
      - Proved
    * - F1-issue
      - Every tile read leaving the fetch meets the rule of F1-lane
      - k-induction, depth 3, yices
-     - 3 s
+     - 8 s
      - Proved
    * - F1-progress
      - The write-back's progress never exceeds the leading tile rows whose raw luma, raw CbCr and motion writes have all been acknowledged, from the addresses of the acknowledged bursts
@@ -698,12 +722,12 @@ room for that.
    * - F2-busy
      - A fenced reference entry and a buffer reuse hold are set only while the other engine runs a picture
      - abc pdr
-     - 13 s
+     - 33 s
      - Proved
    * - F2-order
      - A fence or a hold for the picture being dispatched names only the other engine's picture when that picture was admitted earlier
      - k-induction, depth 2, bitwuzla
-     - 94 s
+     - 236 s
      - Proved
    * - F2-dispatch
      - The picture at the head of the order starts within 2 * (4 + 2) + 2 + 30 = 44 cycles of being ready
@@ -713,22 +737,67 @@ room for that.
    * - F3-bounds
      - Every burst of the write-back lies inside its picture's buffer (interface specification, section 5.1), the abort fill of every section included
      - k-induction, depth 2, bitwuzla
-     - 16 s
+     - 39 s
      - Proved
    * - F3-status
      - Every status entry is written inside its context's status ring, at base + 64 * (index mod size) (interface specification, section 3.3)
      - k-induction, depth 2, yices
-     - 3 s
+     - 5 s
      - Proved
    * - F3-ring
      - Every record burst of an ED lies inside its record ring
      - k-induction, depth 2, yices
-     - 2 s
+     - 6 s
      - Proved
    * - F4-roundtrip
      - A coded tile (every row at most 128 bits, under 512 bits in all) comes back unchanged through the row coder and decoder, with no bad row
      - k-induction, depth 2, yices
      - 30 s
+     - Listed failure, undecided (section 7.4)
+   * - F4-rice
+     - The Golomb-Rice step of the row decoder reads every code of the interface specification, section 6.1 (any value from 0 to 511 and any k, followed by any bits), as its value and its length
+     - k-induction, depth 1, yices
+     - 4 s
+     - Proved
+   * - F4-row
+     - One row: the decoder holds the row code shifted by the current code's offset and the samples decoded so far, and returns the row unchanged with no bad flag, from the encoder lemmas below and F4-rice
+     - k-induction, depth 2, bitwuzla (``make formal-long``)
+     - 600 s
+     - Listed failure, undecided (section 7.4)
+   * - F4-enc
+     - Encoder lemmas: the stage registers hold the coded row, every code and size is as the interface specification, section 6.1, gives for the chosen k, and the offsets are prefix sums of the sizes
+     - abc pdr (``make formal-long``)
+     - 600 s
+     - Listed failure, undecided (section 7.4)
+   * - F4-place
+     - Placement lemma: every code lies at its offset in the row code when the row fits in 128 bits, for any codes that are zero past their sizes
+     - k-induction, depth 1, bitwuzla (``make formal-long``)
+     - 600 s
+     - Listed failure, undecided (section 7.4)
+   * - F3-comp
+     - Every write burst of the compressor is a segment of at most 8 beats at the start of a 256-byte slot of the compressed luma or CbCr section, or a single header beat, 32-byte aligned, inside a size header section (interface specification, sections 5.1, 6.2 and 6.3), and no segment is queued with 0 or more than 8 beats
+     - abc pdr (``make formal-long``)
+     - 600 s
+     - Listed failure, undecided (section 7.4)
+   * - F3-comp-bmc
+     - F3-comp from reset, bounded
+     - abc bmc3, depth 22 (``make formal-long``)
+     - 610 s
+     - Proved to depth 22, which holds the first segment and header writes of a picture (F3-comp-reach, steps 11 and 15)
+   * - F3-regs
+     - While CTRL_ENABLE is set or the scheduler is busy, the record ring registers hold, and while a context is enabled or active its descriptor and status ring registers hold. While enabled, every ring passes the checks of the interface specification, sections 3.1 and 3.3
+     - abc pdr
+     - 63 s
+     - Proved
+   * - F7-fence0
+     - While engine 0's fence-active flag is set (set by a start with the fence flag, cleared by the scheduler's clear), the scheduler takes a start of engine 1 only in a cycle in which it sends engine 0 the clear, so engine 1's progress never falls under an active fence
+     - abc pdr
+     - 37 s
+     - Proved
+   * - F7-fence1
+     - The same for engine 1's flag and a start of engine 0
+     - abc pdr (``make formal-long``)
+     - 1,200 s
      - Listed failure, undecided (section 7.4)
 
 The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach, F3-reach,
@@ -737,14 +806,24 @@ entry (step 5), a CbCr window of list 1 on the watched entry (step 14), a
 fence against the other engine's picture for the watched pair (step 27), a
 fill burst and a motion section burst (steps 16 and 14), a status entry in
 the last slot of a ring of more than one entry (step 6) and a record burst
-(step 5). They took 4, 5, 34, 16, 3 and 3 s in the run above.
+(step 5). They took 15, 10, 95, 35, 3 and 5 s in the run above.
+F3-regs-reach reaches the core and a context enabled (step 14), F7-fence-reach
+a fenced start of engine 1 whose partner then finishes (step 44, 127 s, in
+``make formal-long``), and F3-comp-reach a segment write and a header write
+(steps 11 and 15, 59 s). A fenced start of engine 0 was not reached within
+46 steps, so F7-fence0 has no cover of its own case.
 
 The induction proofs were checked against deliberate faults applied to copies
 of the RTL, never to the tree: a CbCr fence that needs progress above 2c
 instead of 2c+1 fails F1-lane, and a write-back bound check without its end
 comparison fails F3-bounds, a status position masked with the ring size
-instead of the size minus one fails F3-status, and record bursts not cut at
-their 256-byte block fail F3-ring.
+instead of the size minus one fails F3-status, record bursts not cut at
+their 256-byte block fail F3-ring, and a context ring register write
+accepted while the context is enabled fails F3-regs. Two faults in the
+scheduler's fence clears, one that drops the late clear and one that drops
+the clear at a partner's finish, were run against F7-fence0 and gave no
+counterexample in 3 minutes each, with abc pdr past frame 70, so F7-fence0
+is not shown to catch them.
 
 Taken together, F1-lane, F1-window, F1-base, F1-layout and F1-issue show
 that a reference read of a fenced entry is issued only for rows below the
@@ -778,16 +857,16 @@ Each assumption of a harness and what discharges it is listed below.
      - F1-lane
    * - A picture starts only with the lane's input queue, walk, tag check and miss queue empty and no window offered, and with the fetch's job register and stages empty
      - F1-lane, F1-window, F1-base, F1-issue
-     - Engine sequencer, not proved. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, except that ``a_f1_start_idle`` does not yet check the input queue
+     - Engine sequencer, not proved, because it needs the whole motion path in one harness. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, except that ``a_f1_start_idle`` does not yet check the input queue, and ``a_start_fetch_idle`` at the engine (no job offered to the fetch and its reads idle at a start)
    * - Partner progress does not fall while the fence-active flag is set
      - F1-lane, F1-issue
-     - SVA ``a_f1_progress_grows`` in every test. The rule of the interface specification, section 8.3, that no progress of a new picture is published before the fence naming the previous one clears, is not proved
+     - F7-fence for the scheduler: an engine's start is taken while the other engine's flag is set only in the cycle that clears it. That an engine's progress falls only at its own start is read from ``lv_wb_progress``, whose progress register is reset only by a start, and is not proved. SVA ``a_f7_start_unfenced0`` and ``a_f7_start_unfenced1`` at the scheduler and ``a_f1_progress_grows`` in every test
    * - Layout rules (pitch, CbCr offset, watched base)
      - F1-window, F1-base, F1-issue
      - F1-layout
    * - Admission presents only a tag not in flight
      - F2-busy, F2-order
-     - Tag management of the admission and status units, not proved. The F2 twins in every top-level test
+     - Tag management of the admission and status units, not proved. SVA ``a_admit_fresh_tag`` at the scheduler, which keeps a tag in flight from its admission until the status unit frees it, longer than the harness's engine run, and the F2 twins in every top-level test
    * - Engines finish within 4 cycles, invalidation is answered within 2
      - F2-dispatch
      - Environment bounds of the lemma only
@@ -796,7 +875,7 @@ Each assumption of a harness and what discharges it is listed below.
      - Not discharged. The compressor's own writes and a second picture's start are outside the proof (section 7.4)
    * - Ring registers constant, sizes and bases as the register checks accept them
      - F3-status, F3-ring
-     - Register unit's write rules (interface specification, sections 3.1 and 3.3), not proved. SVA ``a_f3_status`` and ``a_f3_ring`` in every test
+     - F3-regs, which assumes that the scheduler leaves idle and marks a context active only while enabled. A ring inside the address space, which the status harness also assumes, is required neither by the specification nor by the register unit and is not discharged. SVA ``a_ring_held``, ``a_ring_legal``, ``a_ctx_ring_held`` and ``a_ctx_ring_legal`` at the register unit, and ``a_f3_status`` and ``a_f3_ring`` in every test
    * - Each tile once per picture, records in MB order
      - F1-progress
      - Deblocking and MV unit order, not proved
@@ -825,19 +904,48 @@ obtained.
   invariants did not finish its 22nd step in 5 minutes. The SVA twin passes
   in rc_decomp on 400 random tiles (343 coded). Packing into segments and
   the header checks are not in the harness.
+- The one-row harness splits F4 into tasks that assume one another without
+  a loop: F4-rice proves the decoder's Golomb-Rice step on its own, F4-enc
+  the encoder's stage registers, codes, sizes and offsets, F4-place the
+  placement of each code at its offset from those sizes and offsets, and
+  F4-row the decoder's state sample by sample from all three. The tile
+  follows from four rows, because the rows are coded and decoded
+  independently and every row decoder takes 15 busy cycles and one done
+  cycle, which F4-row states as a schedule common to all rows. Only F4-rice
+  is decided. F4-enc, in a form without the zero-tail lemma, was still open
+  with abc pdr at frame 5 after 8 minutes. F4-place did not finish in 2
+  minutes with bitwuzla nor in 6 with abc pdr, nor for one code alone in 4
+  minutes with bitwuzla. F4-row did not finish its induction step in 10
+  minutes, and F4-row-bmc, a bounded run of one row from reset with no
+  lemmas, did not finish its 22nd step, the first decoded row, in 4
+  minutes.
+- F7-fence1 is undecided: abc pdr proved the engine 0 half in the combined
+  task and ran 20 minutes on the engine 1 half without a result. Its SVA
+  twin ``a_f7_start_unfenced1`` passes in the top-level tests.
+- F3-comp is undecided: abc pdr ran 3 minutes without a result. An
+  induction proof needs invariants on the 32 segment entries, the ready
+  queue and the drain registers tied to the harness's record of tiles sent,
+  which were not written. F3-comp-bmc bounds it from reset instead: abc bmc3
+  found no counterexample in 22 steps (610 s), whose last steps took 2 and
+  7 minutes, so deeper runs were not made. A segment write is reached at
+  step 11 and a header write at step 15.
 
 F3 covers the raw write-back, its motion records, the abort fill of every
-section, the status entries and the record rings. The compressor's writes of
-the compressed copy and its size headers are not proved, and a start of a
-second picture while bursts of the first are still queued is outside the
-harness. Bound checks of the compressor's writes run in simulation only.
+section, the status entries, the record rings and the ring registers. The
+compressor's writes of the compressed copy and its size headers are proved
+only to the depth of F3-comp-bmc, with row lengths of 26 to 176 bits as the
+row format gives them (interface specification, section 6.1), which the
+coder proofs do not yet discharge. The abort fill of the compressed
+sections with the compressed copy on, and a start of a second picture while
+bursts of the first are still queued, are outside the harnesses. Bound
+checks of the compressor's writes also run in simulation.
 
-Three further properties are planned and have no harness: the ED never
-writes at or past the released ring position plus the ring size (F5), every
-consumed descriptor gets exactly one status entry, in descriptor order per
-context (F6), and the fence-active flag clears only after the partner's
-picture completes, with no progress of a new picture published before (F7).
-F7 would discharge the progress assumption of F1-lane.
+Two further properties are planned and have no harness: the ED never
+writes at or past the released ring position plus the ring size (F5), and
+every consumed descriptor gets exactly one status entry, in descriptor order
+per context (F6). F7 covers the scheduler's part of the progress assumption
+of F1-lane. That the fence-active flag clears only after the partner's
+picture completes is not proved.
 
 8 Performance measurements
 ==========================
@@ -937,6 +1045,12 @@ before its RTL is written. ``make model`` runs the models outside CI. Each
 model must finish within five minutes, and what a model leaves out is stated
 in its file. Each counterexample becomes a test.
 
+M3 is the smallest case in which fills collide: two tiles of one slot with
+reads queued, their fills returning in either order, and a third tile that
+must wait. It leaves out the second lane and the shared read port, the window
+walk, the two beats of a fill, the L2 and decompressor behind the port and
+the picture start. Its rumur output is compiled with ``-O2 -mcx16``.
+
 .. list-table:: Protocol models
    :header-rows: 1
    :widths: 8 62 16 14
@@ -953,6 +1067,10 @@ in its file. Each counterexample becomes a test.
      - The L2 pipeline, cycle by cycle, which reads its tags and writes them later: lookups, sector fills, merges and invalidation, with only the stalls and bypasses of the design
      - Data, order, deadlock
      - Runs without error (make model, lv_l2pipe), at the sizes of the interface specification, section 8.8
+   * - M3
+     - One L1 lane with reservations held from the miss on (architecture design review, finding 14): a miss into a slot without queued reads reserves the slot, a miss into a slot with queued reads reserves a holding entry, fills return in any order and each is checked against the reservation its ID names, and a deferred fill is written only after the older fill has landed and its reads are done
+     - Ownership, data, order, deadlock
+     - Runs without error (make model, lv_l1fill): 466,921 states in 12 s at two slots, three tiles per slot and one holding entry, seven reads a run. A copy in which the deferred fill is also written to the slot on arrival fails at once
 
 10 Mutant campaign
 ==================
