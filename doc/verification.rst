@@ -797,8 +797,8 @@ F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
    * - F7-fence1
      - The same for engine 1's flag and a start of engine 0
      - abc pdr (``make formal-long``)
-     - 1,200 s
-     - Listed failure, undecided (section 7.4)
+     - 171 s
+     - Listed failure, counterexample at step 67 (section 7.4)
 
 The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach, F3-reach,
 F3-status-reach and F3-ring-reach reach a fenced CbCr miss of the watched
@@ -860,7 +860,7 @@ Each assumption of a harness and what discharges it is listed below.
      - Engine sequencer, not proved, because it needs the whole motion path in one harness. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, except that ``a_f1_start_idle`` does not yet check the input queue, and ``a_start_fetch_idle`` at the engine (no job offered to the fetch and its reads idle at a start)
    * - Partner progress does not fall while the fence-active flag is set
      - F1-lane, F1-issue
-     - F7-fence for the scheduler: an engine's start is taken while the other engine's flag is set only in the cycle that clears it. That an engine's progress falls only at its own start is read from ``lv_wb_progress``, whose progress register is reset only by a start, and is not proved. SVA ``a_f7_start_unfenced0`` and ``a_f7_start_unfenced1`` at the scheduler and ``a_f1_progress_grows`` in every test
+     - F7-fence0 for the scheduler: engine 1's start is taken while engine 0's flag is set only in the cycle that clears it. F7-fence1 fails for engine 1's flag after engine 1 finished first (section 7.4), so the assumption holds only while the fenced engine runs a picture. That an engine's progress falls only at its own start is read from ``lv_wb_progress``, whose progress register is reset only by a start, and is not proved. SVA ``a_f7_start_unfenced0`` and ``a_f7_start_unfenced1`` at the scheduler and ``a_f1_progress_grows`` in every test
    * - Layout rules (pitch, CbCr offset, watched base)
      - F1-window, F1-base, F1-issue
      - F1-layout
@@ -883,8 +883,8 @@ Each assumption of a harness and what discharges it is listed below.
 7.4 Listed failures and limits
 ------------------------------
 
-The tasks below stay listed failures of ``make formal``, with the best result
-obtained.
+The tasks below stay listed failures of ``make formal`` or
+``make formal-long``, with the best result obtained.
 
 - F1-progress is undecided. abc pdr stopped at 330 s in an earlier run and
   at the 30 s limit of ``make formal``. An induction proof would need the
@@ -919,9 +919,17 @@ obtained.
   minutes, and F4-row-bmc, a bounded run of one row from reset with no
   lemmas, did not finish its 22nd step, the first decoded row, in 4
   minutes.
-- F7-fence1 is undecided: abc pdr proved the engine 0 half in the combined
-  task and ran 20 minutes on the engine 1 half without a result. Its SVA
-  twin ``a_f7_start_unfenced1`` passes in the top-level tests.
+- F7-fence1 fails. In its counterexample engine 1 starts a picture fenced
+  on engine 0's picture (step 43) and finishes first (step 44). Engine 0
+  then finishes (step 45), and the scheduler sends no clear, because it
+  clears only an engine that is still busy. Engine 1's flag therefore stays
+  set while engine 0 starts its next picture (step 67), whose progress
+  starts again from zero. Engine 1 is idle then and reads nothing, so no
+  read is at risk, but the assumption of F1-lane and F1-issue does not hold
+  as written, and the flag is not cleared when the other picture completes
+  as the interface specification, section 8.3, states. The SVA twins
+  ``a_f7_start_unfenced1`` and ``a_f1_progress_grows`` pass in the
+  top-level tests, which do not reach this order.
 - F3-comp is undecided: abc pdr ran 3 minutes without a result. An
   induction proof needs invariants on the 32 segment entries, the ready
   queue and the drain registers tied to the harness's record of tiles sent,
@@ -944,8 +952,8 @@ Two further properties are planned and have no harness: the ED never
 writes at or past the released ring position plus the ring size (F5), and
 every consumed descriptor gets exactly one status entry, in descriptor order
 per context (F6). F7 covers the scheduler's part of the progress assumption
-of F1-lane. That the fence-active flag clears only after the partner's
-picture completes is not proved.
+of F1-lane, for engine 0's flag only. That the fence-active flag clears only
+after the partner's picture completes is not proved.
 
 8 Performance measurements
 ==========================
