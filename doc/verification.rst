@@ -930,10 +930,10 @@ The tasks below stay listed failures of ``make formal`` or
   as the interface specification, section 8.3, states. The SVA twins
   ``a_f7_start_unfenced1`` and ``a_f1_progress_grows`` pass in the
   top-level tests, which do not reach this order.
-- F3-comp is undecided: abc pdr ran 3 minutes without a result. An
-  induction proof needs invariants on the 32 segment entries, the ready
-  queue and the drain registers tied to the harness's record of tiles sent,
-  which were not written. F3-comp-bmc bounds it from reset instead: abc bmc3
+- F3-comp is undecided: abc pdr ran 10 minutes, to frame 13, without a
+  result. An induction proof needs invariants on the 32 segment entries,
+  the ready queue and the drain registers tied to the harness's record of
+  tiles sent, which were not written. F3-comp-bmc bounds it from reset instead: abc bmc3
   found no counterexample in 22 steps (610 s), whose last steps took 2 and
   7 minutes, so deeper runs were not made. A segment write is reached at
   step 11 and a header write at step 15.
