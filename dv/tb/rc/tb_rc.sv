@@ -462,6 +462,7 @@ module tb_rc;
         ref_wr_compressed <= compressed;
         @(posedge clk);
         ref_wr_valid <= 1'b0;
+        @(posedge clk);
     endtask
 
     // raw planes and the damaged copy, written straight into memory
@@ -512,6 +513,7 @@ module tb_rc;
         first = -1;
         fork
             begin
+                int gap;
                 for (int plane = 0; plane < 2; plane++) begin
                     for (int row = 0; row < (plane ? 2 : 4) * height_mbs; row++) begin
                         for (int x = 0; x < width_mbs; x++) begin
@@ -558,12 +560,15 @@ module tb_rc;
                             end
                             if (first < 0) first = cycles;
                             reads++;
-                            ref_arvalid <= 1'b0;
-                            if (!timed && $urandom_range(3) == 0) repeat ($urandom_range(3))
-                                @(posedge clk);
+                            gap = !timed && $urandom_range(3) == 0 ? $urandom_range(3) : 0;
+                            if (gap > 0) begin
+                                ref_arvalid <= 1'b0;
+                                repeat (gap) @(posedge clk);
+                            end
                         end
                     end
                 end
+                ref_arvalid <= 1'b0;
             end
             begin
                 int answered;
@@ -725,6 +730,7 @@ module tb_rc;
     longint last_beat;
 
     task automatic send_tile(int plane, int row, int x);
+        int gap;
         for (int half = 0; half < 2; half++) begin
             tile_valid <= 1'b1;
             tile_beat <= tile_data[plane][row][x][256*half+:256];
@@ -745,8 +751,14 @@ module tb_rc;
             end
             if (first_beat < 0) first_beat = cycles;
             last_beat = cycles;
-            tile_valid <= 1'b0;
-            if (gaps) repeat ($urandom_range(3) == 0 ? $urandom_range(4) : 0) @(posedge clk);
+            // Valid goes low only for a gap of a cycle or more. Verilator
+            // 5.052 can keep the first of two non-blocking assignments to one
+            // variable in one time step, which would drop the next beat.
+            gap = gaps && $urandom_range(3) == 0 ? $urandom_range(4) : 0;
+            if (gap > 0) begin
+                tile_valid <= 1'b0;
+                repeat (gap) @(posedge clk);
+            end
         end
     endtask
 
@@ -774,6 +786,7 @@ module tb_rc;
                 end
             end
         end
+        tile_valid <= 1'b0;
         start = cycles;
         while (cycles - start < WATCHDOG) begin
             bit complete;

@@ -190,7 +190,6 @@ module tb_rc_row_limit;
             tile_half <= half[0];
             @(posedge clk);
             while (!tile_ready) @(posedge clk);
-            tile_valid <= 1'b0;
         end
     endtask
 
@@ -316,6 +315,10 @@ module tb_rc_row_limit;
             for (int r = 0; r < 4; r++) send_tile(0, r, x);
             for (int r = 0; r < 2; r++) send_tile(1, r, x);
         end
+        // Valid goes low once, after the last beat. Verilator 5.052 can keep
+        // the first of two non-blocking assignments to one variable in one
+        // time step, which would drop the next beat after a low.
+        tile_valid <= 1'b0;
         begin
             longint start;
             start = cycles;
