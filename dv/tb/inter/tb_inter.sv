@@ -21,12 +21,14 @@ module tb_inter;
     // ------------------------------------------------------------------------
     // Stimulus and expected beats
     // ------------------------------------------------------------------------
-    reg     [543:0] rw_mem        [0:MAX_ROWS-1];
+    reg     [551:0] rw_mem        [0:MAX_ROWS-1];
     reg     [119:0] pw_mem        [0:MAX_PWS-1];
     reg     [135:0] pred_mem      [0:MAX_PREDS-1];
     integer         group_mbs     [0:MAX_GROUPS-1];
     string          group_name    [0:MAX_GROUPS-1];
     reg             group_timed   [0:MAX_GROUPS-1];
+    integer         group_budget  [0:MAX_GROUPS-1];
+    integer         pair_budget   [0:MAX_GROUPS-1];
     integer         preds_before  [0:MAX_GROUPS];
     integer         n_groups;
     integer         n_rows;
@@ -50,7 +52,12 @@ module tb_inter;
             $finish;
         end
         for (int g = 0; g < n_groups; g++) begin
-            code = $fscanf(fd, "%s %d", group_name[g], group_mbs[g]);
+            code = $fscanf(fd, "%s %d %d %d", group_name[g], group_mbs[g], group_budget[g],
+                           pair_budget[g]);
+            if (code != 4) begin
+                $error("group line %0d of inter_cfg.txt unreadable", g);
+                $finish;
+            end
             group_timed[g] = (group_name[g] != "random");
         end
         $fclose(fd);
@@ -75,7 +82,7 @@ module tb_inter;
     reg                        rw_valid;
     wire                       rw_ready;
     reg  [               31:0] rw_index;
-    wire [              543:0] rw_beat = rw_mem[rw_index];
+    wire [              551:0] rw_beat = rw_mem[rw_index];
     reg                        pw_valid;
     wire                       pw_ready;
     reg  [               31:0] pw_index;
@@ -95,6 +102,7 @@ module tb_inter;
         .rw_data0    (rw_beat[255:0]),
         .rw_data1    (rw_beat[511:256]),
         .rw_plane    (rw_beat[512]),
+        .rw_rows     (rw_beat[545:544]),
         .rw_first    (rw_beat[513]),
         .rw_last     (rw_beat[514]),
         .rw_mb_last  (rw_beat[515]),
@@ -123,6 +131,7 @@ module tb_inter;
     integer active_group = 0;
     integer group_start [0:MAX_GROUPS-1];
     integer group_end   [0:MAX_GROUPS-1];
+    integer mb_end      [0:MAX_PREDS/24-1];
     integer idle = 0;
 
     always @(posedge clk) cycle <= cycle + 1;
@@ -222,6 +231,7 @@ module tb_inter;
                     end
                 end
                 group_end[group_of(pred_count)] = cycle;
+                if (expect_beat[133]) mb_end[pred_count/24] = cycle;
             end
             pred_count = pred_count + 1;
         end
@@ -250,9 +260,36 @@ module tb_inter;
             errors = errors + 1;
         end
         for (int g = 0; g < n_groups; g++) begin
+            real per_mb;
+            integer first_mb;
+            integer worst_pair;
+            per_mb = real'(group_end[g] - group_start[g] + 1) / group_mbs[g];
             $display("cycles per MB, %s partitions%s: %0.2f", group_name[g],
-                     group_timed[g] ? " without flow control" : " under flow control",
-                     real'(group_end[g] - group_start[g] + 1) / group_mbs[g]);
+                     group_timed[g] ? " without flow control" : " under flow control", per_mb);
+            if (group_budget[g] > 0) begin
+                checks = checks + 1;
+                if (per_mb > group_budget[g]) begin
+                    $error("%s: %0.2f cycles per MB against a budget of %0d", group_name[g],
+                           per_mb, group_budget[g]);
+                    errors = errors + 1;
+                end
+            end
+            // Two consecutive MBs: from the end of the MB before them to the
+            // end of the second, so the pipeline fill is not counted
+            if (pair_budget[g] > 0) begin
+                first_mb = preds_before[g] / 24;
+                worst_pair = 0;
+                for (int m = first_mb + 1; m + 1 < first_mb + group_mbs[g]; m++)
+                    if (mb_end[m+1] - mb_end[m-1] > worst_pair)
+                        worst_pair = mb_end[m+1] - mb_end[m-1];
+                $display("cycles per two MBs, %s, worst: %0d", group_name[g], worst_pair);
+                checks = checks + 1;
+                if (worst_pair > pair_budget[g] || worst_pair == 0) begin
+                    $error("%s: %0d cycles for two MBs against a budget of %0d", group_name[g],
+                           worst_pair, pair_budget[g]);
+                    errors = errors + 1;
+                end
+            end
         end
         if (errors == 0 && checks > 0) begin
             $display("TEST PASSED checks=%0d", checks);

@@ -14,6 +14,7 @@ module lv_inter (
     input  wire [255:0] rw_data0,
     input  wire [255:0] rw_data1,
     input  wire         rw_plane,
+    input  wire [  1:0] rw_rows,
     input  wire         rw_first,
     input  wire         rw_last,
     input  wire         rw_mb_last,
@@ -40,45 +41,55 @@ module lv_inter (
     // ------------------------------------------------------------------------
     // Constants
     // ------------------------------------------------------------------------
-    localparam ROW_W = 168;
-    localparam HALF_W = 240;
     localparam LUMA_LEAD = 5;
     localparam CHROMA_LEAD = 1;
     localparam MB_ROWS = 24;
     localparam CHROMA_ROW0 = 16;
     localparam BLOCKS = 24;
     localparam PW_DEPTH = 64;
+    localparam STAGES = 3;
+
+    localparam PITCH_NARROW = 2'd0;
+    localparam PITCH_MID = 2'd1;
+    localparam PITCH_WIDE = 2'd2;
+
+    localparam WIDTH_4 = 2'd0;
+    localparam WIDTH_8 = 2'd1;
+    localparam WIDTH_16 = 2'd2;
 
     // ------------------------------------------------------------------------
     // Pipeline control
     // ------------------------------------------------------------------------
-    reg                 wr_sel_reg;
-    reg                 rd_sel_reg;
-    reg  [         1:0] full_reg;
+    reg wr_sel_reg;
+    reg rd_sel_reg;
+    reg [1:0] full_reg;
+    reg split_reg;
 
-    reg                 s2_write_reg;
-    reg                 s2_part_last_reg;
-    reg                 s2_mb_last_reg;
-    reg  [         4:0] s2_row_reg;
-    reg  [         3:0] s2_x_reg;
-    reg  [         4:0] s2_width_reg;
+    reg s2_write_reg;
+    reg s2_part_last_reg;
+    reg s2_mb_last_reg;
+    reg [4:0] s2_row_reg;
+    reg [3:0] s2_x_reg;
+    reg [1:0] s2_width_reg;
+    reg [2:0] s2_mask_reg;
 
-    // Weighting stages, the row written from the last
-    reg  [         2:0] weight_write_reg;
-    reg  [         2:0] weight_mb_last_reg;
-    reg  [         4:0] weight_row_reg                                              [0:2];
-    reg  [         3:0] weight_x_reg                                                [0:2];
-    reg  [         4:0] weight_width_reg                                            [0:2];
+    // Weighting stages, the rows written from the last
+    reg [STAGES-1:0] weight_write_reg;
+    reg [STAGES-1:0] weight_mb_last_reg;
+    reg [4:0] weight_row_reg[0:STAGES-1];
+    reg [3:0] weight_x_reg[0:STAGES-1];
+    reg [1:0] weight_width_reg[0:STAGES-1];
+    reg [2:0] weight_mask_reg[0:STAGES-1];
 
-    wire                pw_valid;
+    wire pw_valid;
     wire [`LV_PW_W-1:0] pw_data;
-    wire                write_blocked = weight_write_reg[2] && full_reg[wr_sel_reg];
-    wire                weight_blocked = s2_write_reg && !pw_valid;
-    wire                advance = !write_blocked && !weight_blocked;
-    wire                accept = rw_valid && advance;
-    wire                pw_pop = advance && s2_write_reg && s2_part_last_reg;
+    wire write_blocked = weight_write_reg[STAGES-1] && full_reg[wr_sel_reg];
+    wire weight_blocked = s2_write_reg && !pw_valid;
+    wire advance = !write_blocked && !weight_blocked;
+    wire take_in = advance && !split_reg;
+    wire pw_pop = advance && s2_write_reg && s2_part_last_reg;
 
-    assign rw_ready = advance;
+    assign rw_ready = take_in;
 
     // ------------------------------------------------------------------------
     // Partition weights
@@ -101,113 +112,255 @@ module lv_inter (
     );
 
     // ------------------------------------------------------------------------
-    // Window row shift registers
+    // Input register
     // ------------------------------------------------------------------------
-    reg [ ROW_W-1:0] row0_reg [0:5];
-    reg [HALF_W-1:0] half0_reg[0:5];
-    reg [ ROW_W-1:0] row1_reg [0:5];
-    reg [HALF_W-1:0] half1_reg[0:5];
+    reg         in_valid_reg;
+    reg [255:0] in_data0_reg;
+    reg [255:0] in_data1_reg;
+    reg [  1:0] in_rows_reg;
+    reg [  1:0] in_pred_reg;
+    reg         in_plane_reg;
+    reg         in_first_reg;
+    reg         in_last_reg;
+    reg         in_mb_last_reg;
+    reg [  2:0] in_frac0_x_reg;
+    reg [  2:0] in_frac0_y_reg;
+    reg [  2:0] in_frac1_x_reg;
+    reg [  2:0] in_frac1_y_reg;
+    reg [  1:0] in_blk_x_reg;
+    reg [  1:0] in_blk_y_reg;
+    reg [  1:0] in_width_reg;
 
-    function signed [14:0] tap_row;
-        input [47:0] samples;
-        begin
-            tap_row = $signed({7'd0, samples[7:0]}) + $signed({7'd0, samples[47:40]}) -
-                15'sd5 * ($signed({7'd0, samples[15:8]}) + $signed({7'd0, samples[39:32]})) +
-                15'sd20 * ($signed({7'd0, samples[23:16]}) + $signed({7'd0, samples[31:24]}));
-        end
-    endfunction
-
-    reg [HALF_W-1:0] half0_in;
-    reg [HALF_W-1:0] half1_in;
-    integer lane;
-    always @(*) begin
-        for (lane = 0; lane < 16; lane = lane + 1) begin
-            half0_in[15*lane+:15] = tap_row(rw_data0[8*lane+:48]);
-            half1_in[15*lane+:15] = tap_row(rw_data1[8*lane+:48]);
-        end
-    end
-
-    integer index;
     always @(posedge clk) begin
-        if (accept) begin
-            for (index = 0; index < 5; index = index + 1) begin
-                row0_reg[index]  <= row0_reg[index+1];
-                half0_reg[index] <= half0_reg[index+1];
-                row1_reg[index]  <= row1_reg[index+1];
-                half1_reg[index] <= half1_reg[index+1];
-            end
-            row0_reg[5]  <= rw_data0[ROW_W-1:0];
-            half0_reg[5] <= half0_in;
-            row1_reg[5]  <= rw_data1[ROW_W-1:0];
-            half1_reg[5] <= half1_in;
+        if (!rst_n) begin
+            in_valid_reg <= 1'b0;
+        end else if (take_in) begin
+            in_valid_reg <= rw_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (take_in && rw_valid) begin
+            in_data0_reg   <= rw_data0;
+            in_data1_reg   <= rw_data1;
+            in_rows_reg    <= rw_rows;
+            in_pred_reg    <= rw_pred;
+            in_plane_reg   <= rw_plane;
+            in_first_reg   <= rw_first;
+            in_last_reg    <= rw_last;
+            in_mb_last_reg <= rw_mb_last;
+            in_frac0_x_reg <= rw_frac0_x;
+            in_frac0_y_reg <= rw_frac0_y;
+            in_frac1_x_reg <= rw_frac1_x;
+            in_frac1_y_reg <= rw_frac1_y;
+            in_blk_x_reg   <= rw_blk_x;
+            in_blk_y_reg   <= rw_blk_y;
+            in_width_reg   <= rw_width;
         end
     end
 
     // ------------------------------------------------------------------------
-    // Row counting and stage 0 control
+    // Operations
     // ------------------------------------------------------------------------
+    // A beat gives one output row per window row whose six (luma) or two
+    // (CbCr) rows are complete, in lane groups of the partition width. Three
+    // CbCr rows of an 8-wide partition need 24 lanes, so such a beat is
+    // filtered in two operations, rows 0 and 1 and then row 2, and the
+    // input waits a cycle.
+    wire consume = advance && in_valid_reg && !split_reg;
     reg [4:0] row_count_reg;
-    wire [4:0] row_index = rw_first ? 5'd0 : row_count_reg;
-    wire [4:0] lead = rw_plane ? CHROMA_LEAD[4:0] : LUMA_LEAD[4:0];
-    wire [4:0] block_width = 5'd4 << rw_width;
-    wire [4:0] out_row_luma = {1'b0, rw_blk_y, 2'b00} + row_index - LUMA_LEAD[4:0];
-    wire [4:0] out_row_chroma = CHROMA_ROW0[4:0] + {2'b00, rw_blk_y, 1'b0} + row_index
-        - CHROMA_LEAD[4:0];
 
-    reg s0_write_reg;
-    reg s0_part_last_reg;
-    reg s0_mb_last_reg;
-    reg s0_plane_reg;
+    wire [4:0] row_base = in_first_reg ? 5'd0 : row_count_reg;
+    wire [4:0] rows_in = {3'd0, in_rows_reg};
+    wire [4:0] lead = in_plane_reg ? CHROMA_LEAD[4:0] : LUMA_LEAD[4:0];
+    wire [1:0] in_pitch = (in_width_reg == WIDTH_16) ? PITCH_WIDE :
+        (!in_plane_reg && in_width_reg == WIDTH_8) ? PITCH_MID : PITCH_NARROW;
+    wire       in_split = in_plane_reg && (in_width_reg == WIDTH_8) && (in_rows_reg == 2'd3) &&
+        (row_base >= CHROMA_LEAD[4:0]);
+
+    // Output row o of the beat (0 to 2) ends at window row row_base + o +
+    // rows - 3, and lane group g holds output row group_base + g.
+    wire [1:0] group_base = (in_width_reg == WIDTH_4) ? 2'd0 :
+        (in_width_reg == WIDTH_8 && !in_plane_reg) ? 2'd1 :
+        (in_width_reg == WIDTH_8 && !in_split) ? 2'd1 :
+        (in_width_reg == WIDTH_8) ? 2'd0 : 2'd2;
+    wire [1:0] groups = (in_width_reg == WIDTH_4) ? 2'd3 : (in_width_reg == WIDTH_8) ? 2'd2 : 2'd1;
+
+    reg [2:0] group_mask;
+    reg [4:0] group_end;
+    integer group;
+    always @(*) begin
+        for (group = 0; group < 3; group = group + 1) begin
+            group_end = group[4:0] + {3'd0, group_base} + rows_in;
+            group_mask[group] = (group < {30'd0, groups}) && (group_end >= 5'd3) &&
+                (group_end <= rows_in + 5'd2) && (row_base + group_end >= 5'd3 + lead);
+        end
+    end
+
+    wire [4:0] first_out = row_base + {3'd0, group_base} + rows_in - 5'd3 - lead;
+    wire [4:0] last_out = row_base + rows_in - 5'd1 - lead;
+    wire [4:0] luma_row0 = {1'b0, in_blk_y_reg, 2'b00};
+    wire [4:0] chroma_row0 = CHROMA_ROW0[4:0] + {2'b00, in_blk_y_reg, 1'b0};
+    wire [4:0] mb_row0 = (in_plane_reg ? chroma_row0 : luma_row0) + first_out;
+
+    reg        split_part_last_reg;
+    reg        split_mb_last_reg;
+    reg  [4:0] split_row_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            split_reg     <= 1'b0;
+            row_count_reg <= 5'd0;
+        end else if (advance) begin
+            split_reg <= consume && in_split;
+            if (consume) begin
+                row_count_reg <= row_base + rows_in;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (consume) begin
+            split_part_last_reg <= in_plane_reg && in_last_reg;
+            split_mb_last_reg   <= in_mb_last_reg && in_last_reg;
+            split_row_reg       <= chroma_row0 + last_out;
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Stage 0: operation fields and the row histories
+    // ------------------------------------------------------------------------
+    reg       s0_write_reg;
+    reg       s0_part_last_reg;
+    reg       s0_mb_last_reg;
+    reg [4:0] s0_row_reg;
+    reg [1:0] s0_base_reg;
+    reg [2:0] s0_mask_reg;
+    reg       s0_plane_reg;
     reg [1:0] s0_pred_reg;
     reg [2:0] s0_frac0_x_reg;
     reg [2:0] s0_frac0_y_reg;
     reg [2:0] s0_frac1_x_reg;
     reg [2:0] s0_frac1_y_reg;
-    reg [4:0] s0_row_reg;
     reg [3:0] s0_x_reg;
-    reg [4:0] s0_width_reg;
-
-    reg s1_write_reg;
-    reg s1_part_last_reg;
-    reg s1_mb_last_reg;
-    reg s1_plane_reg;
-    reg [1:0] s1_pred_reg;
-    reg [4:0] s1_row_reg;
-    reg [3:0] s1_x_reg;
-    reg [4:0] s1_width_reg;
+    reg [1:0] s0_width_reg;
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            row_count_reg <= 5'd0;
             s0_write_reg <= 1'b0;
-            s1_write_reg <= 1'b0;
-            s2_write_reg <= 1'b0;
-            weight_write_reg <= 3'd0;
         end else if (advance) begin
-            if (rw_valid) begin
-                row_count_reg <= row_index + 1'b1;
-            end
-            s0_write_reg <= rw_valid && (row_index >= lead);
-            s1_write_reg <= s0_write_reg;
-            s2_write_reg <= s1_write_reg;
-            weight_write_reg <= {weight_write_reg[1:0], s2_write_reg};
+            s0_write_reg <= split_reg || (consume && (group_mask != 3'b000));
         end
     end
 
     always @(posedge clk) begin
         if (advance) begin
-            s0_part_last_reg    <= rw_plane && rw_last;
-            s0_mb_last_reg      <= rw_mb_last && rw_last;
-            s0_plane_reg        <= rw_plane;
-            s0_pred_reg         <= rw_pred;
-            s0_frac0_x_reg      <= rw_frac0_x;
-            s0_frac0_y_reg      <= rw_frac0_y;
-            s0_frac1_x_reg      <= rw_frac1_x;
-            s0_frac1_y_reg      <= rw_frac1_y;
-            s0_row_reg          <= rw_plane ? out_row_chroma : out_row_luma;
-            s0_x_reg            <= {rw_blk_x, 2'b00};
-            s0_width_reg        <= block_width;
+            if (split_reg) begin
+                s0_part_last_reg <= split_part_last_reg;
+                s0_mb_last_reg   <= split_mb_last_reg;
+                s0_row_reg       <= split_row_reg;
+                s0_base_reg      <= 2'd2;
+                s0_mask_reg      <= 3'b001;
+            end else begin
+                s0_part_last_reg <= in_plane_reg && in_last_reg && !in_split;
+                s0_mb_last_reg   <= in_mb_last_reg && in_last_reg && !in_split;
+                s0_row_reg       <= mb_row0;
+                s0_base_reg      <= group_base;
+                s0_mask_reg      <= group_mask;
+            end
+        end
+        if (consume) begin
+            s0_plane_reg   <= in_plane_reg;
+            s0_pred_reg    <= in_pred_reg;
+            s0_frac0_x_reg <= in_frac0_x_reg;
+            s0_frac0_y_reg <= in_frac0_y_reg;
+            s0_frac1_x_reg <= in_frac1_x_reg;
+            s0_frac1_y_reg <= in_frac1_y_reg;
+            s0_x_reg       <= {in_blk_x_reg, 2'b00};
+            s0_width_reg   <= in_width_reg;
+        end
+    end
 
+    wire [ 863:0] luma0_taps;
+    wire [1529:0] luma0_halves;
+    wire [ 127:0] chroma0_top_a;
+    wire [ 127:0] chroma0_top_b;
+    wire [ 127:0] chroma0_bottom_a;
+    wire [ 127:0] chroma0_bottom_b;
+    wire [ 863:0] luma1_taps;
+    wire [1529:0] luma1_halves;
+    wire [ 127:0] chroma1_top_a;
+    wire [ 127:0] chroma1_top_b;
+    wire [ 127:0] chroma1_bottom_a;
+    wire [ 127:0] chroma1_bottom_b;
+
+    lv_inter_rows u_rows0 (
+        .clk            (clk),
+        .shift          (consume),
+        .rows           (in_rows_reg),
+        .pitch          (in_pitch),
+        .data           (in_data0_reg),
+        .width_code     (s0_width_reg),
+        .group_base     (s0_base_reg),
+        .luma_taps      (luma0_taps),
+        .luma_halves    (luma0_halves),
+        .chroma_top_a   (chroma0_top_a),
+        .chroma_top_b   (chroma0_top_b),
+        .chroma_bottom_a(chroma0_bottom_a),
+        .chroma_bottom_b(chroma0_bottom_b)
+    );
+
+    lv_inter_rows u_rows1 (
+        .clk            (clk),
+        .shift          (consume),
+        .rows           (in_rows_reg),
+        .pitch          (in_pitch),
+        .data           (in_data1_reg),
+        .width_code     (s0_width_reg),
+        .group_base     (s0_base_reg),
+        .luma_taps      (luma1_taps),
+        .luma_halves    (luma1_halves),
+        .chroma_top_a   (chroma1_top_a),
+        .chroma_top_b   (chroma1_top_b),
+        .chroma_bottom_a(chroma1_bottom_a),
+        .chroma_bottom_b(chroma1_bottom_b)
+    );
+
+    // ------------------------------------------------------------------------
+    // Stages 1 and 2 beside the filters
+    // ------------------------------------------------------------------------
+    reg           s1_write_reg;
+    reg           s1_part_last_reg;
+    reg           s1_mb_last_reg;
+    reg           s1_plane_reg;
+    reg     [1:0] s1_pred_reg;
+    reg     [4:0] s1_row_reg;
+    reg     [3:0] s1_x_reg;
+    reg     [1:0] s1_width_reg;
+    reg     [2:0] s1_mask_reg;
+    reg           s2_plane_reg;
+    reg     [1:0] s2_pred_reg;
+
+    integer       stage;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            s1_write_reg     <= 1'b0;
+            s2_write_reg     <= 1'b0;
+            weight_write_reg <= {STAGES{1'b0}};
+            s2_plane_reg     <= 1'b0;
+            s2_pred_reg      <= 2'b01;
+        end else if (advance) begin
+            s1_write_reg     <= s0_write_reg;
+            s2_write_reg     <= s1_write_reg;
+            weight_write_reg <= {weight_write_reg[STAGES-2:0], s2_write_reg};
+            s2_plane_reg     <= s1_plane_reg;
+            s2_pred_reg      <= s1_pred_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (advance) begin
             s1_part_last_reg    <= s0_part_last_reg;
             s1_mb_last_reg      <= s0_mb_last_reg;
             s1_plane_reg        <= s0_plane_reg;
@@ -215,21 +368,25 @@ module lv_inter (
             s1_row_reg          <= s0_row_reg;
             s1_x_reg            <= s0_x_reg;
             s1_width_reg        <= s0_width_reg;
+            s1_mask_reg         <= s0_mask_reg;
 
             s2_part_last_reg    <= s1_part_last_reg;
             s2_mb_last_reg      <= s1_mb_last_reg;
             s2_row_reg          <= s1_row_reg;
             s2_x_reg            <= s1_x_reg;
             s2_width_reg        <= s1_width_reg;
+            s2_mask_reg         <= s1_mask_reg;
 
-            weight_mb_last_reg  <= {weight_mb_last_reg[1:0], s2_mb_last_reg};
+            weight_mb_last_reg  <= {weight_mb_last_reg[STAGES-2:0], s2_mb_last_reg};
             weight_row_reg[0]   <= s2_row_reg;
             weight_x_reg[0]     <= s2_x_reg;
             weight_width_reg[0] <= s2_width_reg;
-            for (index = 1; index < 3; index = index + 1) begin
-                weight_row_reg[index] <= weight_row_reg[index-1];
-                weight_x_reg[index] <= weight_x_reg[index-1];
-                weight_width_reg[index] <= weight_width_reg[index-1];
+            weight_mask_reg[0]  <= s2_mask_reg;
+            for (stage = 1; stage < STAGES; stage = stage + 1) begin
+                weight_row_reg[stage]   <= weight_row_reg[stage-1];
+                weight_x_reg[stage]     <= weight_x_reg[stage-1];
+                weight_width_reg[stage] <= weight_width_reg[stage-1];
+                weight_mask_reg[stage]  <= weight_mask_reg[stage-1];
             end
         end
     end
@@ -243,78 +400,50 @@ module lv_inter (
     wire [127:0] chroma1_pred;
 
     lv_inter_luma u_luma0 (
-        .clk    (clk),
-        .advance(advance),
-        .row0   (row0_reg[0]),
-        .row1   (row0_reg[1]),
-        .row2   (row0_reg[2]),
-        .row3   (row0_reg[3]),
-        .row4   (row0_reg[4]),
-        .row5   (row0_reg[5]),
-        .half0  (half0_reg[0]),
-        .half1  (half0_reg[1]),
-        .half2  (half0_reg[2]),
-        .half3  (half0_reg[3]),
-        .half4  (half0_reg[4]),
-        .half5  (half0_reg[5]),
-        .frac_x (s0_frac0_x_reg[1:0]),
-        .frac_y (s0_frac0_y_reg[1:0]),
-        .pred   (luma0_pred)
+        .clk       (clk),
+        .advance   (advance),
+        .taps      (luma0_taps),
+        .halves    (luma0_halves),
+        .frac_x    (s0_frac0_x_reg[1:0]),
+        .frac_y    (s0_frac0_y_reg[1:0]),
+        .width_code(s0_width_reg),
+        .pred      (luma0_pred)
     );
 
     lv_inter_chroma u_chroma0 (
-        .clk       (clk),
-        .advance   (advance),
-        .top_row   (row0_reg[4]),
-        .bottom_row(row0_reg[5]),
-        .frac_x    (s0_frac0_x_reg),
-        .frac_y    (s0_frac0_y_reg),
-        .pred      (chroma0_pred)
+        .clk     (clk),
+        .advance (advance),
+        .top_a   (chroma0_top_a),
+        .top_b   (chroma0_top_b),
+        .bottom_a(chroma0_bottom_a),
+        .bottom_b(chroma0_bottom_b),
+        .frac_x  (s0_frac0_x_reg),
+        .frac_y  (s0_frac0_y_reg),
+        .pred    (chroma0_pred)
     );
 
     lv_inter_luma u_luma1 (
-        .clk    (clk),
-        .advance(advance),
-        .row0   (row1_reg[0]),
-        .row1   (row1_reg[1]),
-        .row2   (row1_reg[2]),
-        .row3   (row1_reg[3]),
-        .row4   (row1_reg[4]),
-        .row5   (row1_reg[5]),
-        .half0  (half1_reg[0]),
-        .half1  (half1_reg[1]),
-        .half2  (half1_reg[2]),
-        .half3  (half1_reg[3]),
-        .half4  (half1_reg[4]),
-        .half5  (half1_reg[5]),
-        .frac_x (s0_frac1_x_reg[1:0]),
-        .frac_y (s0_frac1_y_reg[1:0]),
-        .pred   (luma1_pred)
+        .clk       (clk),
+        .advance   (advance),
+        .taps      (luma1_taps),
+        .halves    (luma1_halves),
+        .frac_x    (s0_frac1_x_reg[1:0]),
+        .frac_y    (s0_frac1_y_reg[1:0]),
+        .width_code(s0_width_reg),
+        .pred      (luma1_pred)
     );
 
     lv_inter_chroma u_chroma1 (
-        .clk       (clk),
-        .advance   (advance),
-        .top_row   (row1_reg[4]),
-        .bottom_row(row1_reg[5]),
-        .frac_x    (s0_frac1_x_reg),
-        .frac_y    (s0_frac1_y_reg),
-        .pred      (chroma1_pred)
+        .clk     (clk),
+        .advance (advance),
+        .top_a   (chroma1_top_a),
+        .top_b   (chroma1_top_b),
+        .bottom_a(chroma1_bottom_a),
+        .bottom_b(chroma1_bottom_b),
+        .frac_x  (s0_frac1_x_reg),
+        .frac_y  (s0_frac1_y_reg),
+        .pred    (chroma1_pred)
     );
-
-    // Plane and lists at the weighting stage
-
-    reg       s2_plane_reg;
-    reg [1:0] s2_pred_reg;
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            s2_plane_reg <= 1'b0;
-            s2_pred_reg  <= 2'b01;
-        end else if (advance) begin
-            s2_plane_reg <= s1_plane_reg;
-            s2_pred_reg  <= s1_pred_reg;
-        end
-    end
 
     // ------------------------------------------------------------------------
     // Weighted sample prediction, three stages
@@ -335,24 +464,50 @@ module lv_inter (
     // ------------------------------------------------------------------------
     // MB buffers, raster rows: 16 luma rows then 8 CbCr rows
     // ------------------------------------------------------------------------
-    reg     [127:0] buffer0_reg                                              [0:MB_ROWS-1];
-    reg     [127:0] buffer1_reg                                              [0:MB_ROWS-1];
+    // Lane group g of the weighted row goes to buffer row write_row + g.
+    reg [127:0] buffer0_reg[0:MB_ROWS-1];
+    reg [127:0] buffer1_reg[0:MB_ROWS-1];
 
-    wire    [ 15:0] lane_mask = (16'd1 << weight_width_reg[2]) - 1'b1;
-    wire    [ 15:0] byte_mask = lane_mask << weight_x_reg[2];
-    wire    [127:0] write_data = row_pred << {weight_x_reg[2], 3'b000};
-    wire            write_now = weight_write_reg[2] && !full_reg[wr_sel_reg];
-    wire    [  4:0] write_row = weight_row_reg[2];
+    wire [1:0] write_width = weight_width_reg[STAGES-1];
+    wire [3:0] write_x = weight_x_reg[STAGES-1];
+    wire [2:0] write_mask = weight_mask_reg[STAGES-1];
+    wire [4:0] write_row = weight_row_reg[STAGES-1];
+    wire    [ 15:0] lane_mask = (write_width == WIDTH_4) ? 16'h000F :
+        (write_width == WIDTH_8) ? 16'h00FF : 16'hFFFF;
+    wire [15:0] byte_mask = lane_mask << write_x;
+    wire write_now = weight_write_reg[STAGES-1] && !full_reg[wr_sel_reg];
 
-    integer         byte_index;
+    reg [127:0] group_data[0:2];
+    always @(*) begin
+        group_data[0] = row_pred << {write_x, 3'b000};
+        group_data[1] = ((write_width == WIDTH_4) ? {32'd0, row_pred[127:32]} :
+            {64'd0, row_pred[127:64]}) << {write_x, 3'b000};
+        group_data[2] = {64'd0, row_pred[127:64]} << {write_x, 3'b000};
+    end
+
+    // Rows wrap at 32, so a group before the first output row of the window
+    // may carry a row below zero.
+    wire [4:0] group_row[0:2];
+    assign group_row[0] = write_row;
+    assign group_row[1] = write_row + 5'd1;
+    assign group_row[2] = write_row + 5'd2;
+
+    integer write_group;
+    integer byte_index;
     always @(posedge clk) begin
         if (write_now) begin
-            for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1) begin
-                if (byte_mask[byte_index]) begin
-                    if (wr_sel_reg) begin
-                        buffer1_reg[write_row][8*byte_index+:8] <= write_data[8*byte_index+:8];
-                    end else begin
-                        buffer0_reg[write_row][8*byte_index+:8] <= write_data[8*byte_index+:8];
+            for (write_group = 0; write_group < 3; write_group = write_group + 1) begin
+                if (write_mask[write_group]) begin
+                    for (byte_index = 0; byte_index < 16; byte_index = byte_index + 1) begin
+                        if (byte_mask[byte_index]) begin
+                            if (wr_sel_reg) begin
+                                buffer1_reg[group_row[write_group]][8*byte_index+:8] <=
+                                    group_data[write_group][8*byte_index+:8];
+                            end else begin
+                                buffer0_reg[group_row[write_group]][8*byte_index+:8] <=
+                                    group_data[write_group][8*byte_index+:8];
+                            end
+                        end
                     end
                 end
             end

@@ -6,9 +6,12 @@
 module lv_inter_chroma (
     input  wire         clk,
     input  wire         advance,
-    // Two window rows of interleaved CbCr, the upper in top_row
-    input  wire [167:0] top_row,
-    input  wire [167:0] bottom_row,
+    // Per lane, the sample and the same component one pair to the right,
+    // of the upper and the lower window row
+    input  wire [127:0] top_a,
+    input  wire [127:0] top_b,
+    input  wire [127:0] bottom_a,
+    input  wire [127:0] bottom_b,
     input  wire [  2:0] frac_x,
     input  wire [  2:0] frac_y,
     output reg  [127:0] pred
@@ -27,16 +30,14 @@ module lv_inter_chroma (
 
     reg [13:0] sum_reg[0:LANES-1];
 
-    // Interleaved samples: the same component one pair to the right is two
-    // bytes on.
     integer lane;
     always @(posedge clk) begin
         if (advance) begin
             for (lane = 0; lane < LANES; lane = lane + 1) begin
-                sum_reg[lane] <= weight_a * top_row[8*lane+:8]
-                    + weight_b * top_row[8*(lane+2)+:8]
-                    + weight_c * bottom_row[8*lane+:8]
-                    + weight_d * bottom_row[8*(lane+2)+:8];
+                sum_reg[lane] <= weight_a * top_a[8*lane+:8]
+                    + weight_b * top_b[8*lane+:8]
+                    + weight_c * bottom_a[8*lane+:8]
+                    + weight_d * bottom_b[8*lane+:8];
             end
         end
     end

@@ -4,27 +4,20 @@
 `include "lv_defs.vh"
 
 module lv_inter_luma (
-    input  wire         clk,
-    input  wire         advance,
-    // Six window rows, row 5 the newest, 21 samples each
-    input  wire [167:0] row0,
-    input  wire [167:0] row1,
-    input  wire [167:0] row2,
-    input  wire [167:0] row3,
-    input  wire [167:0] row4,
-    input  wire [167:0] row5,
-    // Horizontal intermediates of the same rows, 16 lanes of 15 bits
-    input  wire [239:0] half0,
-    input  wire [239:0] half1,
-    input  wire [239:0] half2,
-    input  wire [239:0] half3,
-    input  wire [239:0] half4,
-    input  wire [239:0] half5,
-    input  wire [  1:0] frac_x,
-    input  wire [  1:0] frac_y,
-    output reg  [127:0] pred
+    input  wire          clk,
+    input  wire          advance,
+    // Six taps of 18 lanes, the oldest row first, one sample per lane
+    input  wire [ 863:0] taps,
+    // Horizontal intermediates of the same rows, 17 lanes of 15 bits
+    input  wire [1529:0] halves,
+    input  wire [   1:0] frac_x,
+    input  wire [   1:0] frac_y,
+    // Lane groups: 4 lanes five apart, 8 lanes nine apart, or 16 lanes
+    input  wire [   1:0] width_code,
+    output reg  [ 127:0] pred
 );
-    localparam LANES = 16;
+    localparam LANES = 17;
+    localparam TAP_LANES = 18;
 
     // ------------------------------------------------------------------------
     // Stage 1: vertical filters
@@ -54,46 +47,49 @@ module lv_inter_luma (
         end
     endfunction
 
+    reg [1:0] width_code_reg;
+
     integer lane;
     always @(posedge clk) begin
         if (advance) begin
-            for (lane = 0; lane <= LANES; lane = lane + 1) begin
+            for (lane = 0; lane < TAP_LANES; lane = lane + 1) begin
                 vert_reg[lane] <= tap_int(
-                    row0[8*(lane+2)+:8],
-                    row1[8*(lane+2)+:8],
-                    row2[8*(lane+2)+:8],
-                    row3[8*(lane+2)+:8],
-                    row4[8*(lane+2)+:8],
-                    row5[8*(lane+2)+:8]
+                    taps[8*lane+:8],
+                    taps[144+8*lane+:8],
+                    taps[288+8*lane+:8],
+                    taps[432+8*lane+:8],
+                    taps[576+8*lane+:8],
+                    taps[720+8*lane+:8]
                 );
-                full_reg[lane] <= row2[8*(lane+2)+:8];
+                full_reg[lane] <= taps[288+8*lane+:8];
             end
             for (lane = 0; lane < LANES; lane = lane + 1) begin
                 center_reg[lane] <= tap_half(
                     $signed(
-                        half0[15*lane+:15]
+                        halves[15*lane+:15]
                     ),
                     $signed(
-                        half1[15*lane+:15]
+                        halves[255+15*lane+:15]
                     ),
                     $signed(
-                        half2[15*lane+:15]
+                        halves[510+15*lane+:15]
                     ),
                     $signed(
-                        half3[15*lane+:15]
+                        halves[765+15*lane+:15]
                     ),
                     $signed(
-                        half4[15*lane+:15]
+                        halves[1020+15*lane+:15]
                     ),
                     $signed(
-                        half5[15*lane+:15])
+                        halves[1275+15*lane+:15])
                 );
-                below_reg[lane] <= row3[8*(lane+2)+:8];
-                half_reg[lane] <= $signed(half2[15*lane+:15]);
-                half_next_reg[lane] <= $signed(half3[15*lane+:15]);
+                below_reg[lane] <= taps[432+8*lane+:8];
+                half_reg[lane] <= $signed(halves[510+15*lane+:15]);
+                half_next_reg[lane] <= $signed(halves[765+15*lane+:15]);
             end
             frac_x_reg <= frac_x;
             frac_y_reg <= frac_y;
+            width_code_reg <= width_code;
         end
     end
 
@@ -122,24 +118,25 @@ module lv_inter_luma (
         end
     endfunction
 
-    reg [  7:0] sample_g;
-    reg [  7:0] sample_right;
-    reg [  7:0] sample_below;
-    reg [  7:0] sample_b;
-    reg [  7:0] sample_s;
-    reg [  7:0] sample_h;
-    reg [  7:0] sample_m;
-    reg [  7:0] sample_j;
-    reg [  7:0] operand_p;
-    reg [  7:0] operand_q;
+    reg [        7:0] sample_g;
+    reg [        7:0] sample_right;
+    reg [        7:0] sample_below;
+    reg [        7:0] sample_b;
+    reg [        7:0] sample_s;
+    reg [        7:0] sample_h;
+    reg [        7:0] sample_m;
+    reg [        7:0] sample_j;
+    reg [        7:0] operand_p;
+    reg [        7:0] operand_q;
     // Bit 0 is dropped by the averaging shift.
     /* verilator lint_off UNUSEDSIGNAL */
-    reg [  8:0] pair_sum;
+    reg [        8:0] pair_sum;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [127:0] pred_next;
+    reg [8*LANES-1:0] lane_pred;
+    reg [      127:0] pred_next;
 
     always @(*) begin
-        pred_next = 128'd0;
+        lane_pred = {(8 * LANES) {1'b0}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
             sample_g     = full_reg[lane];
             sample_right = full_reg[lane+1];
@@ -221,7 +218,19 @@ module lv_inter_luma (
                 end
             endcase
             pair_sum = {1'b0, operand_p} + {1'b0, operand_q} + 9'd1;
-            pred_next[8*lane+:8] = pair_sum[8:1];
+            lane_pred[8*lane+:8] = pair_sum[8:1];
+        end
+    end
+
+    // Groups packed to the partition width: output x of group x / width
+    integer out_lane;
+    always @(*) begin
+        for (out_lane = 0; out_lane < 16; out_lane = out_lane + 1) begin
+            case (width_code_reg)
+                2'd0: pred_next[8*out_lane+:8] = lane_pred[8*(out_lane+out_lane/4)+:8];
+                2'd1: pred_next[8*out_lane+:8] = lane_pred[8*(out_lane+out_lane/8)+:8];
+                default: pred_next[8*out_lane+:8] = lane_pred[8*out_lane+:8];
+            endcase
         end
     end
 

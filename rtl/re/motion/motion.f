@@ -3,6 +3,7 @@
 lv_inter_luma.v
 lv_inter_chroma.v
 lv_inter_weight.v
+lv_inter_rows.v
 lv_inter.v
 lv_mvd_pred.v
 lv_mvd_out.v
