@@ -118,22 +118,22 @@ module lv_inter_luma (
         end
     endfunction
 
-    reg [        7:0] sample_g;
-    reg [        7:0] sample_right;
-    reg [        7:0] sample_below;
-    reg [        7:0] sample_b;
-    reg [        7:0] sample_s;
-    reg [        7:0] sample_h;
-    reg [        7:0] sample_m;
-    reg [        7:0] sample_j;
-    reg [        7:0] operand_p;
-    reg [        7:0] operand_q;
+    reg  [        7:0] sample_g;
+    reg  [        7:0] sample_right;
+    reg  [        7:0] sample_below;
+    reg  [        7:0] sample_b;
+    reg  [        7:0] sample_s;
+    reg  [        7:0] sample_h;
+    reg  [        7:0] sample_m;
+    reg  [        7:0] sample_j;
+    reg  [        7:0] operand_p;
+    reg  [        7:0] operand_q;
     // Bit 0 is dropped by the averaging shift.
     /* verilator lint_off UNUSEDSIGNAL */
-    reg [        8:0] pair_sum;
+    reg  [        8:0] pair_sum;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [8*LANES-1:0] lane_pred;
-    reg [      127:0] pred_next;
+    reg  [8*LANES-1:0] lane_pred;
+    wire [      127:0] pred_next;
 
     always @(*) begin
         lane_pred = {(8 * LANES) {1'b0}};
@@ -223,16 +223,17 @@ module lv_inter_luma (
     end
 
     // Groups packed to the partition width: output x of group x / width
-    integer out_lane;
-    always @(*) begin
-        for (out_lane = 0; out_lane < 16; out_lane = out_lane + 1) begin
-            case (width_code_reg)
-                2'd0: pred_next[8*out_lane+:8] = lane_pred[8*(out_lane+out_lane/4)+:8];
-                2'd1: pred_next[8*out_lane+:8] = lane_pred[8*(out_lane+out_lane/8)+:8];
-                default: pred_next[8*out_lane+:8] = lane_pred[8*out_lane+:8];
-            endcase
+    genvar out_lane;
+    generate
+        for (out_lane = 0; out_lane < 16; out_lane = out_lane + 1) begin : g_out
+            localparam LANE4 = (out_lane < 12) ? out_lane + out_lane / 4 : 0;
+            localparam LANE8 = out_lane + out_lane / 8;
+
+            assign pred_next[8*out_lane+:8] =
+                (width_code_reg == 2'd0) ? ((out_lane < 12) ? lane_pred[8*LANE4+:8] : 8'd0) :
+                (width_code_reg == 2'd1) ? lane_pred[8*LANE8+:8] : lane_pred[8*out_lane+:8];
         end
-    end
+    endgenerate
 
     always @(posedge clk) begin
         if (advance) begin

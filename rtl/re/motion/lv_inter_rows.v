@@ -14,13 +14,13 @@ module lv_inter_rows (
     input  wire [   1:0] width_code,
     input  wire [   1:0] group_base,
     // Luma filter lanes: six taps of 18 lanes, six halves of 17 lanes
-    output reg  [ 863:0] luma_taps,
-    output reg  [1529:0] luma_halves,
+    output wire [ 863:0] luma_taps,
+    output wire [1529:0] luma_halves,
     // Chroma filter lanes: the two samples of the upper and lower row
-    output reg  [ 127:0] chroma_top_a,
-    output reg  [ 127:0] chroma_top_b,
-    output reg  [ 127:0] chroma_bottom_a,
-    output reg  [ 127:0] chroma_bottom_b
+    output wire [ 127:0] chroma_top_a,
+    output wire [ 127:0] chroma_top_b,
+    output wire [ 127:0] chroma_bottom_a,
+    output wire [ 127:0] chroma_bottom_b
 );
     // ------------------------------------------------------------------------
     // Constants
@@ -92,35 +92,45 @@ module lv_inter_rows (
     // ------------------------------------------------------------------------
     // History, the newest row in slot 7
     // ------------------------------------------------------------------------
-    reg [ROW_W-1:0] row_reg[0:SLOTS-1];
+    reg [ ROW_W-1:0] row_reg [0:SLOTS-1];
     reg [HALF_W-1:0] half_reg[0:SLOTS-1];
-    reg [ROW_W-1:0] row_next[0:SLOTS-1];
-    reg [HALF_W-1:0] half_next[0:SLOTS-1];
-    integer slot;
-    integer source;
 
-    always @(*) begin
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-            source = slot + {30'd0, rows};
-            if (source >= SLOTS) begin
-                row_next[slot]  = beat_row[source-SLOTS];
-                half_next[slot] = beat_half[source-SLOTS];
-            end else begin
-                row_next[slot]  = row_reg[source];
-                half_next[slot] = half_reg[source];
+    genvar slot;
+    generate
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+            localparam ONE = (slot + 1 < SLOTS) ? slot + 1 : 0;
+            localparam TWO = (slot + 2 < SLOTS) ? slot + 2 : 0;
+            localparam THREE = (slot + 3 < SLOTS) ? slot + 3 : 0;
+            localparam BEAT_ONE = (slot + 1 < SLOTS) ? 0 : slot + 1 - SLOTS;
+            localparam BEAT_TWO = (slot + 2 < SLOTS) ? 0 : slot + 2 - SLOTS;
+            localparam BEAT_THREE = (slot + 3 < SLOTS) ? 0 : slot + 3 - SLOTS;
+
+            always @(posedge clk) begin
+                if (shift) begin
+                    case (rows)
+                        2'd1: begin
+                            row_reg[slot] <= (slot + 1 < SLOTS) ? row_reg[ONE] : beat_row[BEAT_ONE];
+                            half_reg[slot] <= (slot + 1 < SLOTS) ? half_reg[ONE] :
+                                beat_half[BEAT_ONE];
+                        end
+                        2'd2: begin
+                            row_reg[slot] <= (slot + 2 < SLOTS) ? row_reg[TWO] : beat_row[BEAT_TWO];
+                            half_reg[slot] <= (slot + 2 < SLOTS) ? half_reg[TWO] :
+                                beat_half[BEAT_TWO];
+                        end
+                        2'd3: begin
+                            row_reg[slot]  <= (slot + 3 < SLOTS) ? row_reg[THREE] :
+                                beat_row[BEAT_THREE];
+                            half_reg[slot] <= (slot + 3 < SLOTS) ? half_reg[THREE] :
+                                beat_half[BEAT_THREE];
+                        end
+                        default: begin
+                        end
+                    endcase
+                end
             end
         end
-    end
-
-    integer load_slot;
-    always @(posedge clk) begin
-        if (shift) begin
-            for (load_slot = 0; load_slot < SLOTS; load_slot = load_slot + 1) begin
-                row_reg[load_slot]  <= row_next[load_slot];
-                half_reg[load_slot] <= half_next[load_slot];
-            end
-        end
-    end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Luma lanes
@@ -129,71 +139,78 @@ module lv_inter_rows (
     // lanes sit five apart for 4-wide partitions and nine apart for 8-wide
     // ones, so the lane after a group's last output holds the group's own
     // right-hand neighbour.
-    integer luma_lane;
-    integer tap;
-    integer luma_group;
-    integer luma_column;
+    genvar luma_lane;
+    genvar tap;
+    generate
+        for (luma_lane = 0; luma_lane < TAP_LANES; luma_lane = luma_lane + 1) begin : g_luma
+            localparam GROUP4 = (luma_lane / 5 > 2) ? 2 : luma_lane / 5;
+            localparam COLUMN4 = luma_lane - 5 * GROUP4;
+            localparam GROUP8 = 1 + luma_lane / 9;
+            localparam COLUMN8 = luma_lane - 9 * (luma_lane / 9);
+            localparam COLUMN16 = luma_lane;
+            localparam HALF16 = (luma_lane < 16) ? luma_lane : 15;
 
-    always @(*) begin
-        for (luma_lane = 0; luma_lane < TAP_LANES; luma_lane = luma_lane + 1) begin
-            case (width_code)
-                WIDTH_4: begin
-                    luma_group  = (luma_lane / 5 > 2) ? 2 : luma_lane / 5;
-                    luma_column = luma_lane - 5 * luma_group;
-                end
-                WIDTH_8: begin
-                    luma_group  = 1 + luma_lane / 9;
-                    luma_column = luma_lane - 9 * (luma_lane / 9);
-                end
-                default: begin
-                    luma_group  = 2;
-                    luma_column = luma_lane;
-                end
-            endcase
-            for (tap = 0; tap < 6; tap = tap + 1) begin
-                luma_taps[144*tap+8*luma_lane+:8] = row_reg[luma_group+tap][8*(luma_column+2)+:8];
-                if (luma_lane < HALF_LANES) begin
-                    luma_halves[255*tap+15*luma_lane+:15] = (luma_column < 16) ?
-                        half_reg[luma_group+tap][15*luma_column+:15] : 15'd0;
+            for (tap = 0; tap < 6; tap = tap + 1) begin : g_tap
+                assign luma_taps[144*tap+8*luma_lane+:8] =
+                    (width_code == WIDTH_4) ? row_reg[GROUP4+tap][8*(COLUMN4+2)+:8] :
+                    (width_code == WIDTH_8) ? row_reg[GROUP8+tap][8*(COLUMN8+2)+:8] :
+                    row_reg[2+tap][8*(COLUMN16+2)+:8];
+
+                if (luma_lane < HALF_LANES) begin : g_half
+                    assign luma_halves[255*tap+15*luma_lane+:15] =
+                        (width_code == WIDTH_4) ? half_reg[GROUP4+tap][15*COLUMN4+:15] :
+                        (width_code == WIDTH_8) ? half_reg[GROUP8+tap][15*COLUMN8+:15] :
+                        half_reg[2+tap][15*HALF16+:15];
                 end
             end
         end
-    end
+    endgenerate
 
     // ------------------------------------------------------------------------
     // Chroma lanes
     // ------------------------------------------------------------------------
     // Output row o reads slots o + 4 and o + 5. Lanes form groups of the
     // partition width in bytes, the first group being output row group_base.
-    integer chroma_lane;
-    integer chroma_group;
-    integer chroma_column;
+    genvar chroma_lane;
+    generate
+        for (chroma_lane = 0; chroma_lane < 16; chroma_lane = chroma_lane + 1) begin : g_chroma
+            localparam [1:0] GROUP4 = (chroma_lane < 4) ? 2'd0 : (chroma_lane < 8) ? 2'd1 : 2'd2;
+            localparam [4:0] COLUMN4 = chroma_lane - 4 * (chroma_lane / 4);
+            localparam [1:0] GROUP8 = (chroma_lane < 8) ? 2'd0 : 2'd1;
+            localparam [4:0] COLUMN8 = chroma_lane - 8 * (chroma_lane / 8);
+            localparam [4:0] COLUMN16 = chroma_lane;
 
-    always @(*) begin
-        for (chroma_lane = 0; chroma_lane < 16; chroma_lane = chroma_lane + 1) begin
-            case (width_code)
-                WIDTH_4: begin
-                    chroma_group  = (chroma_lane / 4 > 2) ? 2 : chroma_lane / 4;
-                    chroma_column = chroma_lane - 4 * (chroma_lane / 4);
-                end
-                WIDTH_8: begin
-                    chroma_group  = chroma_lane / 8;
-                    chroma_column = chroma_lane - 8 * (chroma_lane / 8);
-                end
-                default: begin
-                    chroma_group  = 0;
-                    chroma_column = chroma_lane;
-                end
-            endcase
-            chroma_group = chroma_group + {30'd0, group_base};
-            if (chroma_group > 2) begin
-                chroma_group = 2;
+            wire [2:0] group8 = {1'b0, GROUP8} + {1'b0, group_base};
+            reg  [1:0] group;
+            reg  [4:0] column;
+
+            always @(*) begin
+                case (width_code)
+                    WIDTH_4: begin
+                        group  = GROUP4;
+                        column = COLUMN4;
+                    end
+                    WIDTH_8: begin
+                        group  = (group8 > 3'd2) ? 2'd2 : group8[1:0];
+                        column = COLUMN8;
+                    end
+                    default: begin
+                        group  = 2'd2;
+                        column = COLUMN16;
+                    end
+                endcase
             end
-            chroma_top_a[8*chroma_lane+:8]    = row_reg[chroma_group+4][8*chroma_column+:8];
-            chroma_top_b[8*chroma_lane+:8]    = row_reg[chroma_group+4][8*(chroma_column+2)+:8];
-            chroma_bottom_a[8*chroma_lane+:8] = row_reg[chroma_group+5][8*chroma_column+:8];
-            chroma_bottom_b[8*chroma_lane+:8] = row_reg[chroma_group+5][8*(chroma_column+2)+:8];
+
+            wire [ROW_W-1:0] top = (group == 2'd0) ? row_reg[4] :
+                (group == 2'd1) ? row_reg[5] : row_reg[6];
+            wire [ROW_W-1:0] bottom = (group == 2'd0) ? row_reg[5] :
+                (group == 2'd1) ? row_reg[6] : row_reg[7];
+
+            assign chroma_top_a[8*chroma_lane+:8]    = top[8*column+:8];
+            assign chroma_top_b[8*chroma_lane+:8]    = top[8*(column+5'd2)+:8];
+            assign chroma_bottom_a[8*chroma_lane+:8] = bottom[8*column+:8];
+            assign chroma_bottom_b[8*chroma_lane+:8] = bottom[8*(column+5'd2)+:8];
         end
-    end
+    endgenerate
 
 endmodule
