@@ -1294,10 +1294,14 @@ a left neighbour. The checker of ``lv_deblock`` asserts the slot rules.
 
 ``lv_deblock_out`` runs one job at a time. A job reads the block rows of one
 slot in pairs of words, luma rows -1 to 2 and chroma rows -1 and 0 as tiles and
-luma row 3 and chroma row 1 into the line buffer, and takes about 22 cycles
-without back-pressure. The two halves of its line register are alternate tile
-buffers, so one block row is read while the tile before it is sent. The bottom job reads the line buffer column by column
-after the last MB of a picture. Its ports are given in the table below.
+luma row 3 and chroma row 1 into the line buffer, and takes about 18 cycles
+without back-pressure. The two halves of its tile register are alternate tile
+buffers, so one block row is read while the tile before it is sent. The line
+rows go to a line word register of their own, so they are read while the last
+tiles leave. The job writes the line word in the cycle after its last tile
+beat, and the next job can start in that cycle. The bottom job reads the line
+buffer column by column after the last MB of a picture. Its ports are given in
+the table below.
 
 .. table:: lv_deblock_out ports
 
@@ -1308,7 +1312,7 @@ after the last MB of a picture. Its ports are given in the table below.
    job_slot       in    2    Slot of the finished MB
    job_x, job_y   in    9    MB column and row
    bottom_start   in    1    Start the bottom job
-   busy           out   1    A job runs
+   busy           out   1    A job runs and is not writing its line word
    busy_slot      out   2    Slot of the running job
    busy_x         out   9    Column of the running job
    store_*        --    --   Output side of the store

@@ -68,6 +68,10 @@ module lv_deblock_out #(
     reg  [       1023:0] line_reg;
     reg  [          1:0] claimed_reg;
     reg  [          1:0] filled_reg;
+    // The line word has its own register, so the line units are read while
+    // the last tiles leave and the next job finds both tile buffers free.
+    reg  [       1023:0] line_word_reg;
+    reg  [          1:0] line_filled_reg;
 
     reg  [          2:0] em_unit_reg;
     reg                  em_half_reg;
@@ -76,7 +80,6 @@ module lv_deblock_out #(
 
     wire [`LV_MBX_W-1:0] last_x = pic_width_mbs - 1'b1;
 
-    assign busy      = busy_reg;
     assign busy_slot = slot_reg;
     assign busy_x    = x_reg;
 
@@ -90,8 +93,9 @@ module lv_deblock_out #(
     reg cap_pair_reg;
 
     wire rd_buffer = rd_unit_reg[0];
+    wire rd_line = (rd_unit_reg == U_LINE_LUMA) || (rd_unit_reg == U_LINE_CHROMA);
     wire      rd_issue = busy_reg && !bottom_reg && (rd_unit_reg != U_END) &&
-        (rd_pair_reg || !claimed_reg[rd_buffer]);
+        (rd_line || rd_pair_reg || !claimed_reg[rd_buffer]);
     wire rd_chroma = rd_unit_reg[2] && (rd_unit_reg != U_LINE_LUMA);
     wire [2:0] rd_row = (rd_unit_reg == U_LINE_LUMA) ? 3'd4 :
         (rd_unit_reg == U_LINE_CHROMA) ? 3'd2 : (rd_chroma ? {2'b00, rd_unit_reg[0]} :
@@ -112,12 +116,18 @@ module lv_deblock_out #(
     // block whose column parity equals the row parity.
     // Units 1, 3 and 5 read odd rows of the slot
     wire       cap_odd = cap_unit_reg[0] && (cap_unit_reg != U_LINE_CHROMA[2:0]);
+    wire       cap_line = (cap_unit_reg[2:1] == 2'b11);
     wire [9:0] cap_base = {cap_unit_reg[0], 9'd0} + {1'b0, cap_pair_reg, 8'd0};
 
     always @(posedge clk) begin
         if (cap_valid_reg) begin
-            line_reg[cap_base+{2'b00, cap_odd, 7'd0}+:128]  <= store_rd_data[127:0];
-            line_reg[cap_base+{2'b00, !cap_odd, 7'd0}+:128] <= store_rd_data[255:128];
+            if (cap_line) begin
+                line_word_reg[cap_base+{2'b00, cap_odd, 7'd0}+:128]  <= store_rd_data[127:0];
+                line_word_reg[cap_base+{2'b00, !cap_odd, 7'd0}+:128] <= store_rd_data[255:128];
+            end else begin
+                line_reg[cap_base+{2'b00, cap_odd, 7'd0}+:128]  <= store_rd_data[127:0];
+                line_reg[cap_base+{2'b00, !cap_odd, 7'd0}+:128] <= store_rd_data[255:128];
+            end
         end else if (busy_reg && bottom_reg && (phase_reg == B_WAIT)) begin
             line_reg <= line_rd_data;
         end
@@ -164,35 +174,42 @@ module lv_deblock_out #(
     // ------------------------------------------------------------------------
     // The line word is written once both line units are in and every tile
     // has left.
-    wire line_go = busy_reg && !bottom_reg && (em_unit_reg == U_TILES) && (filled_reg == 2'b11);
+    wire line_go = busy_reg && !bottom_reg && (em_unit_reg == U_TILES) &&
+        (line_filled_reg == 2'b11);
+    assign busy = busy_reg && !line_go;
 
-    assign line_wr_en   = line_go;
+    assign line_wr_en = line_go;
     assign line_wr_addr = x_reg[LINE_ADDR_W-1:0];
-    assign line_wr_data = line_reg;
-    assign line_rd_en   = busy_reg && bottom_reg && (phase_reg == B_READ);
+    assign line_wr_data = line_word_reg;
+    assign line_rd_en = busy_reg && bottom_reg && (phase_reg == B_READ);
 
     // ------------------------------------------------------------------------
     // Job sequencing
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
-            busy_reg      <= 1'b0;
-            bottom_reg    <= 1'b0;
-            rd_unit_reg   <= 4'd0;
-            rd_pair_reg   <= 1'b0;
-            cap_valid_reg <= 1'b0;
-            claimed_reg   <= 2'b00;
-            filled_reg    <= 2'b00;
-            em_unit_reg   <= 3'd0;
-            em_half_reg   <= 1'b0;
-            phase_reg     <= B_ADDR;
+            busy_reg        <= 1'b0;
+            bottom_reg      <= 1'b0;
+            rd_unit_reg     <= 4'd0;
+            rd_pair_reg     <= 1'b0;
+            cap_valid_reg   <= 1'b0;
+            claimed_reg     <= 2'b00;
+            filled_reg      <= 2'b00;
+            line_filled_reg <= 2'b00;
+            em_unit_reg     <= 3'd0;
+            em_half_reg     <= 1'b0;
+            phase_reg       <= B_ADDR;
         end else begin
             cap_valid_reg <= rd_issue;
-            if (!busy_reg) begin
+            // A job may start in the cycle the line word of the last one is
+            // written, so no cycle passes without a job.
+            if (!busy_reg || line_go) begin
+                busy_reg          <= 1'b0;
                 rd_unit_reg       <= 4'd0;
                 rd_pair_reg       <= 1'b0;
                 claimed_reg       <= 2'b00;
                 filled_reg        <= 2'b00;
+                line_filled_reg   <= 2'b00;
                 em_unit_reg       <= 3'd0;
                 em_half_reg       <= 1'b0;
                 bottom_chroma_reg <= 1'b0;
@@ -229,19 +246,19 @@ module lv_deblock_out #(
                         end
                     end
                 endcase
-            end else if (line_go) begin
-                busy_reg <= 1'b0;
             end else begin
                 // Reader
                 if (rd_issue) begin
                     rd_pair_reg <= !rd_pair_reg;
                     if (rd_pair_reg) begin
                         rd_unit_reg <= rd_unit_reg + 4'd1;
-                    end else begin
+                    end else if (!rd_line) begin
                         claimed_reg[rd_buffer] <= 1'b1;
                     end
                 end
-                if (cap_valid_reg && cap_pair_reg) begin
+                if (cap_valid_reg && cap_pair_reg && cap_line) begin
+                    line_filled_reg[cap_unit_reg[0]] <= 1'b1;
+                end else if (cap_valid_reg && cap_pair_reg) begin
                     filled_reg[cap_unit_reg[0]] <= 1'b1;
                 end
 
