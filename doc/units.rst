@@ -1294,8 +1294,9 @@ a left neighbour. The checker of ``lv_deblock`` asserts the slot rules.
 
 ``lv_deblock_out`` runs one job at a time. A job reads the block rows of one
 slot in pairs of words, luma rows -1 to 2 and chroma rows -1 and 0 as tiles and
-luma row 3 and chroma row 1 into the line buffer, and takes about 18 cycles
-without back-pressure. The two halves of its tile register are alternate tile
+luma row 3 and chroma row 1 into the line buffer. Without back-pressure it
+takes its 12 tile beats and four cycles more (the first reads and the line
+write). The two halves of its tile register are alternate tile
 buffers, so one block row is read while the tile before it is sent. The line
 rows go to a line word register of their own, so they are read while the last
 tiles leave. The job writes the line word in the cycle after its last tile
