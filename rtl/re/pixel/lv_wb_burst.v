@@ -243,7 +243,7 @@ module lv_wb_burst (
     wire                  acct_pop;
     wire [           4:0] wdata_count;
     wire [           2:0] aw_count;
-    wire [           2:0] wlen_count;
+    wire [           4:0] wlen_count;
     wire [           6:0] acct_count;
     reg  [           2:0] wbeat_reg;
 
@@ -277,9 +277,12 @@ module lv_wb_burst (
         .count  (aw_count)
     );
 
+    // One length per queued data beat at most. Tiles go out as bursts of
+    // two beats, so a queue of four lengths stopped the tile input while
+    // the data queue was half empty.
     lv_fifo #(
         .WIDTH(3),
-        .DEPTH(4)
+        .DEPTH(16)
     ) u_wlen (
         .clk    (clk),
         .rst_n  (rst_n),
