@@ -230,13 +230,12 @@ module lv_inter (
     // ------------------------------------------------------------------------
     // Stage 0: operation fields and the row histories
     // ------------------------------------------------------------------------
-    reg       s0_write_reg;
-    reg       s0_part_last_reg;
-    reg       s0_mb_last_reg;
+    reg s0_write_reg;
+    reg s0_part_last_reg;
+    reg s0_mb_last_reg;
     reg [4:0] s0_row_reg;
-    reg [1:0] s0_base_reg;
     reg [2:0] s0_mask_reg;
-    reg       s0_plane_reg;
+    reg s0_plane_reg;
     reg [1:0] s0_pred_reg;
     reg [2:0] s0_frac0_x_reg;
     reg [2:0] s0_frac0_y_reg;
@@ -244,6 +243,32 @@ module lv_inter (
     reg [2:0] s0_frac1_y_reg;
     reg [3:0] s0_x_reg;
     reg [1:0] s0_width_reg;
+    reg s0_select4_reg;
+    reg s0_select16_reg;
+    reg [2:0] s0_select8_low_reg;
+    reg [2:0] s0_select8_high_reg;
+
+    // CbCr lane groups of the next operation, decoded for the row histories
+    wire [1:0] next_width = consume ? in_width_reg : s0_width_reg;
+    wire [1:0] next_base = split_reg ? 2'd2 : group_base;
+    wire next_select8 = (next_width == WIDTH_8);
+
+    // Luma lane groups, one copy per list: 4, 8 or 16 wide
+    reg [2:0] s0_luma_select0_reg;
+    reg [2:0] s0_luma_select1_reg;
+    wire [2:0] next_luma_select = (next_width == WIDTH_4) ? 3'b001 : next_select8 ? 3'b010 : 3'b100;
+
+    always @(posedge clk) begin
+        if (advance) begin
+            s0_luma_select0_reg <= next_luma_select;
+            s0_luma_select1_reg <= next_luma_select;
+            s0_select4_reg <= (next_width == WIDTH_4);
+            s0_select16_reg <= (next_width != WIDTH_4) && !next_select8;
+            s0_select8_low_reg  <= {3{next_select8}} & ((next_base == 2'd0) ? 3'b001 :
+                (next_base == 2'd1) ? 3'b010 : 3'b100);
+            s0_select8_high_reg <= {3{next_select8}} & ((next_base == 2'd0) ? 3'b010 : 3'b100);
+        end
+    end
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -259,13 +284,11 @@ module lv_inter (
                 s0_part_last_reg <= split_part_last_reg;
                 s0_mb_last_reg   <= split_mb_last_reg;
                 s0_row_reg       <= split_row_reg;
-                s0_base_reg      <= 2'd2;
                 s0_mask_reg      <= 3'b001;
             end else begin
                 s0_part_last_reg <= in_plane_reg && in_last_reg && !in_split;
                 s0_mb_last_reg   <= in_mb_last_reg && in_last_reg && !in_split;
                 s0_row_reg       <= mb_row0;
-                s0_base_reg      <= group_base;
                 s0_mask_reg      <= group_mask;
             end
         end
@@ -295,35 +318,41 @@ module lv_inter (
     wire [ 127:0] chroma1_bottom_b;
 
     lv_inter_rows u_rows0 (
-        .clk            (clk),
-        .shift          (consume),
-        .rows           (in_rows_reg),
-        .pitch          (in_pitch),
-        .data           (in_data0_reg),
-        .width_code     (s0_width_reg),
-        .group_base     (s0_base_reg),
-        .luma_taps      (luma0_taps),
-        .luma_halves    (luma0_halves),
-        .chroma_top_a   (chroma0_top_a),
-        .chroma_top_b   (chroma0_top_b),
-        .chroma_bottom_a(chroma0_bottom_a),
-        .chroma_bottom_b(chroma0_bottom_b)
+        .clk                (clk),
+        .shift              (consume),
+        .rows               (in_rows_reg),
+        .pitch              (in_pitch),
+        .data               (in_data0_reg),
+        .luma_select        (s0_luma_select0_reg),
+        .chroma_select4     (s0_select4_reg),
+        .chroma_select16    (s0_select16_reg),
+        .chroma_select8_low (s0_select8_low_reg),
+        .chroma_select8_high(s0_select8_high_reg),
+        .luma_taps          (luma0_taps),
+        .luma_halves        (luma0_halves),
+        .chroma_top_a       (chroma0_top_a),
+        .chroma_top_b       (chroma0_top_b),
+        .chroma_bottom_a    (chroma0_bottom_a),
+        .chroma_bottom_b    (chroma0_bottom_b)
     );
 
     lv_inter_rows u_rows1 (
-        .clk            (clk),
-        .shift          (consume),
-        .rows           (in_rows_reg),
-        .pitch          (in_pitch),
-        .data           (in_data1_reg),
-        .width_code     (s0_width_reg),
-        .group_base     (s0_base_reg),
-        .luma_taps      (luma1_taps),
-        .luma_halves    (luma1_halves),
-        .chroma_top_a   (chroma1_top_a),
-        .chroma_top_b   (chroma1_top_b),
-        .chroma_bottom_a(chroma1_bottom_a),
-        .chroma_bottom_b(chroma1_bottom_b)
+        .clk                (clk),
+        .shift              (consume),
+        .rows               (in_rows_reg),
+        .pitch              (in_pitch),
+        .data               (in_data1_reg),
+        .luma_select        (s0_luma_select1_reg),
+        .chroma_select4     (s0_select4_reg),
+        .chroma_select16    (s0_select16_reg),
+        .chroma_select8_low (s0_select8_low_reg),
+        .chroma_select8_high(s0_select8_high_reg),
+        .luma_taps          (luma1_taps),
+        .luma_halves        (luma1_halves),
+        .chroma_top_a       (chroma1_top_a),
+        .chroma_top_b       (chroma1_top_b),
+        .chroma_bottom_a    (chroma1_bottom_a),
+        .chroma_bottom_b    (chroma1_bottom_b)
     );
 
     // ------------------------------------------------------------------------

@@ -11,8 +11,11 @@ module lv_inter_rows (
     input  wire [   1:0] pitch,
     input  wire [ 255:0] data,
     // Lane layout of the operation read from the history
-    input  wire [   1:0] width_code,
-    input  wire [   1:0] group_base,
+    input  wire [   2:0] luma_select,
+    input  wire          chroma_select4,
+    input  wire          chroma_select16,
+    input  wire [   2:0] chroma_select8_low,
+    input  wire [   2:0] chroma_select8_high,
     // Luma filter lanes: six taps of 18 lanes, six halves of 17 lanes
     output wire [ 863:0] luma_taps,
     output wire [1529:0] luma_halves,
@@ -34,8 +37,6 @@ module lv_inter_rows (
     localparam PITCH_NARROW = 2'd0;
     localparam PITCH_MID = 2'd1;
 
-    localparam WIDTH_4 = 2'd0;
-    localparam WIDTH_8 = 2'd1;
 
     // ------------------------------------------------------------------------
     // Horizontal intermediates of the beat's rows
@@ -152,15 +153,15 @@ module lv_inter_rows (
 
             for (tap = 0; tap < 6; tap = tap + 1) begin : g_tap
                 assign luma_taps[144*tap+8*luma_lane+:8] =
-                    (width_code == WIDTH_4) ? row_reg[GROUP4+tap][8*(COLUMN4+2)+:8] :
-                    (width_code == WIDTH_8) ? row_reg[GROUP8+tap][8*(COLUMN8+2)+:8] :
-                    row_reg[2+tap][8*(COLUMN16+2)+:8];
+                    ({8{luma_select[0]}} & row_reg[GROUP4+tap][8*(COLUMN4+2)+:8]) |
+                    ({8{luma_select[1]}} & row_reg[GROUP8+tap][8*(COLUMN8+2)+:8]) |
+                    ({8{luma_select[2]}} & row_reg[2+tap][8*(COLUMN16+2)+:8]);
 
                 if (luma_lane < HALF_LANES) begin : g_half
                     assign luma_halves[255*tap+15*luma_lane+:15] =
-                        (width_code == WIDTH_4) ? half_reg[GROUP4+tap][15*COLUMN4+:15] :
-                        (width_code == WIDTH_8) ? half_reg[GROUP8+tap][15*COLUMN8+:15] :
-                        half_reg[2+tap][15*HALF16+:15];
+                        ({15{luma_select[0]}} & half_reg[GROUP4+tap][15*COLUMN4+:15]) |
+                        ({15{luma_select[1]}} & half_reg[GROUP8+tap][15*COLUMN8+:15]) |
+                        ({15{luma_select[2]}} & half_reg[2+tap][15*HALF16+:15]);
                 end
             end
         end
@@ -170,46 +171,37 @@ module lv_inter_rows (
     // Chroma lanes
     // ------------------------------------------------------------------------
     // Output row o reads slots o + 4 and o + 5. Lanes form groups of the
-    // partition width in bytes, the first group being output row group_base.
+    // partition width in bytes. The choice comes decoded and registered, so
+    // that every byte is read from a fixed place through a five-way select.
     genvar chroma_lane;
     generate
         for (chroma_lane = 0; chroma_lane < 16; chroma_lane = chroma_lane + 1) begin : g_chroma
-            localparam [1:0] GROUP4 = (chroma_lane < 4) ? 2'd0 : (chroma_lane < 8) ? 2'd1 : 2'd2;
-            localparam [4:0] COLUMN4 = chroma_lane - 4 * (chroma_lane / 4);
-            localparam [1:0] GROUP8 = (chroma_lane < 8) ? 2'd0 : 2'd1;
-            localparam [4:0] COLUMN8 = chroma_lane - 8 * (chroma_lane / 8);
-            localparam [4:0] COLUMN16 = chroma_lane;
+            localparam GROUP4 = (chroma_lane < 4) ? 0 : (chroma_lane < 8) ? 1 : 2;
+            localparam COLUMN4 = chroma_lane - 4 * (chroma_lane / 4);
+            localparam COLUMN8 = chroma_lane - 8 * (chroma_lane / 8);
 
-            wire [2:0] group8 = {1'b0, GROUP8} + {1'b0, group_base};
-            reg  [1:0] group;
-            reg  [4:0] column;
+            wire [2:0] select8 = (chroma_lane < 8) ? chroma_select8_low : chroma_select8_high;
+            // Each lane reads four bytes of these rows.
+            /* verilator lint_off UNUSEDSIGNAL */
+            wire [ROW_W-1:0] top4 = row_reg[4+GROUP4];
+            wire [ROW_W-1:0] bottom4 = row_reg[5+GROUP4];
+            wire [ROW_W-1:0] top8 = ({ROW_W{select8[0]}} & row_reg[4]) |
+                ({ROW_W{select8[1]}} & row_reg[5]) | ({ROW_W{select8[2]}} & row_reg[6]);
+            wire [ROW_W-1:0] bottom8 = ({ROW_W{select8[0]}} & row_reg[5]) |
+                ({ROW_W{select8[1]}} & row_reg[6]) | ({ROW_W{select8[2]}} & row_reg[7]);
+            /* verilator lint_on UNUSEDSIGNAL */
 
-            always @(*) begin
-                case (width_code)
-                    WIDTH_4: begin
-                        group  = GROUP4;
-                        column = COLUMN4;
-                    end
-                    WIDTH_8: begin
-                        group  = (group8 > 3'd2) ? 2'd2 : group8[1:0];
-                        column = COLUMN8;
-                    end
-                    default: begin
-                        group  = 2'd2;
-                        column = COLUMN16;
-                    end
-                endcase
-            end
-
-            wire [ROW_W-1:0] top = (group == 2'd0) ? row_reg[4] :
-                (group == 2'd1) ? row_reg[5] : row_reg[6];
-            wire [ROW_W-1:0] bottom = (group == 2'd0) ? row_reg[5] :
-                (group == 2'd1) ? row_reg[6] : row_reg[7];
-
-            assign chroma_top_a[8*chroma_lane+:8]    = top[8*column+:8];
-            assign chroma_top_b[8*chroma_lane+:8]    = top[8*(column+5'd2)+:8];
-            assign chroma_bottom_a[8*chroma_lane+:8] = bottom[8*column+:8];
-            assign chroma_bottom_b[8*chroma_lane+:8] = bottom[8*(column+5'd2)+:8];
+            assign chroma_top_a[8*chroma_lane+:8] = ({8{chroma_select4}} & top4[8*COLUMN4+:8]) |
+                top8[8*COLUMN8+:8] | ({8{chroma_select16}} & row_reg[6][8*chroma_lane+:8]);
+            assign chroma_top_b[8*chroma_lane+:8] =
+                ({8{chroma_select4}} & top4[8*(COLUMN4+2)+:8]) | top8[8*(COLUMN8+2)+:8] |
+                ({8{chroma_select16}} & row_reg[6][8*(chroma_lane+2)+:8]);
+            assign chroma_bottom_a[8*chroma_lane+:8] =
+                ({8{chroma_select4}} & bottom4[8*COLUMN4+:8]) | bottom8[8*COLUMN8+:8] |
+                ({8{chroma_select16}} & row_reg[7][8*chroma_lane+:8]);
+            assign chroma_bottom_b[8*chroma_lane+:8] =
+                ({8{chroma_select4}} & bottom4[8*(COLUMN4+2)+:8]) | bottom8[8*(COLUMN8+2)+:8] |
+                ({8{chroma_select16}} & row_reg[7][8*(chroma_lane+2)+:8]);
         end
     endgenerate
 
