@@ -711,7 +711,7 @@ The compressor sits inside the write-back unit of every engine. When the
 picture was started with CTRL_RC_EN set (and the build has an L2), the
 write-back unit hands it every tile beat it takes, and a beat is taken only
 when both can accept it. The compressor codes the two rows of a beat in one
-cycle with two row coders of four pipeline stages, so it accepts a tile beat
+cycle with two row coders of five pipeline stages, so it accepts a tile beat
 every cycle (32 samples a cycle) while it has buffer room. It writes through
 its own write port ``m_rc_*`` (fabric slot WID_RC0 plus the engine index),
 one burst per segment and one single-beat burst per segment's size headers.
@@ -800,17 +800,19 @@ covers 200 cycles of write latency at the tile rate.
 
 The write-back unit (``lv_writeback``) holds the picture state, the buffer
 layout and the compressor, and three units of its own, listed below. The tile
-stream enters through a register slice, and the layout is computed from the
-registered picture size, so no path of the write-back unit starts at a port.
+and motion record streams enter through register slices, and the layout is
+computed from the registered picture size, so no path of the write-back unit
+starts at a port, and the ready of either stream is a flop.
 
 .. table:: Units of the write-back unit
 
    ================== ==========================================================
    Unit               Function
    ================== ==========================================================
-   ``lv_wb_source``   Tile input register, choice between tile beats, motion
-                      record beats and the abort fill, record order, and the
-                      tile beats handed to the compressor
+   ``lv_wb_source``   Tile and motion record input registers, choice between
+                      tile beats, motion record beats and the abort fill,
+                      record order, and the tile beats handed to the
+                      compressor
    ``lv_wb_burst``    Addresses of the beats (one input stage and two address
                       stages), the bounds check, bursts of up to eight beats
                       within a 256-byte block, the write port, and the units

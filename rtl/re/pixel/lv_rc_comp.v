@@ -70,20 +70,20 @@ module lv_rc_comp (
     // ------------------------------------------------------------------------
     // Any entry takes any segment. A tile finds its segment's entry by tag,
     // or takes the lowest free one, or waits while all are open.
-    reg                  busy_reg    [0:ENTRIES-1];
-    reg                  queued_reg  [0:ENTRIES-1];
-    reg                  plane_reg   [0:ENTRIES-1];
-    reg [`LV_TROW_W-1:0] row_reg     [0:ENTRIES-1];
-    reg [     SEG_W-1:0] seg_reg     [0:ENTRIES-1];
-    reg [           3:0] arrived_reg [0:ENTRIES-1];
-    reg [           3:0] expected_reg[0:ENTRIES-1];
-    reg [   TOTAL_W-1:0] total_reg   [0:ENTRIES-1];
+    reg                   busy_reg                         [0:ENTRIES-1];
+    reg                   queued_reg                       [0:ENTRIES-1];
+    reg                   plane_reg                        [0:ENTRIES-1];
+    reg  [`LV_TROW_W-1:0] row_reg                          [0:ENTRIES-1];
+    reg  [     SEG_W-1:0] seg_reg                          [0:ENTRIES-1];
+    reg  [           3:0] arrived_reg                      [0:ENTRIES-1];
+    reg  [           3:0] expected_reg                     [0:ENTRIES-1];
+    reg  [   TOTAL_W-1:0] total_reg                        [0:ENTRIES-1];
 
-    wire [SEG_W-1:0] in_seg = s_tile_x[`LV_MBX_W-1:2];
-    reg [ENTRY_W-1:0] in_entry;
-    reg               entry_mine;
-    reg               entry_free;
-    reg [ENTRY_W-1:0] free_entry;
+    wire [     SEG_W-1:0] in_seg = s_tile_x[`LV_MBX_W-1:2];
+    reg  [   ENTRY_W-1:0] in_entry;
+    reg                   entry_mine;
+    reg                   entry_free;
+    reg  [   ENTRY_W-1:0] free_entry;
 
     always @(*) begin
         entry_mine = 1'b0;
@@ -133,13 +133,13 @@ module lv_rc_comp (
     // ------------------------------------------------------------------------
     // Row coders, two rows a beat
     // ------------------------------------------------------------------------
-    localparam CODER_LATENCY = 4;
+    localparam CODER_LATENCY = 5;
 
-    wire                     coded_valid;
-    wire [              2:0] coded_k     [0:1];
-    wire [        LEN_W-1:0] coded_length[0:1];
-    wire [     ROW_BITS-1:0] coded_bits  [0:1];
-    wire                     coded_valid_b;
+    wire                coded_valid;
+    wire [         2:0] coded_k       [0:1];
+    wire [   LEN_W-1:0] coded_length  [0:1];
+    wire [ROW_BITS-1:0] coded_bits    [0:1];
+    wire                coded_valid_b;
 
     lv_rc_row_enc u_coder0 (
         .clk     (clk),
@@ -164,11 +164,11 @@ module lv_rc_comp (
     );
 
     // Beat fields beside the coders
-    reg [        DW-1:0] side_data_reg [0:CODER_LATENCY-1];
-    reg [   ENTRY_W-1:0] side_entry_reg[0:CODER_LATENCY-1];
-    reg [           1:0] side_column_reg[0:CODER_LATENCY-1];
-    reg                  side_half_reg [0:CODER_LATENCY-1];
-    reg                  side_valid_reg[0:CODER_LATENCY-1];
+    reg [     DW-1:0] side_data_reg  [0:CODER_LATENCY-1];
+    reg [ENTRY_W-1:0] side_entry_reg [0:CODER_LATENCY-1];
+    reg [        1:0] side_column_reg[0:CODER_LATENCY-1];
+    reg               side_half_reg  [0:CODER_LATENCY-1];
+    reg               side_valid_reg [0:CODER_LATENCY-1];
 
     always @(posedge clk) begin
         side_data_reg[0]   <= s_tile_data;
@@ -196,27 +196,26 @@ module lv_rc_comp (
         end
     end
 
-    wire [   DW-1:0] beat_data = side_data_reg[CODER_LATENCY-1];
+    wire [DW-1:0] beat_data = side_data_reg[CODER_LATENCY-1];
     wire [ENTRY_W-1:0] beat_entry = side_entry_reg[CODER_LATENCY-1];
-    wire [      1:0] beat_column = side_column_reg[CODER_LATENCY-1];
-    wire             beat_half = side_half_reg[CODER_LATENCY-1];
+    wire [1:0] beat_column = side_column_reg[CODER_LATENCY-1];
+    wire beat_half = side_half_reg[CODER_LATENCY-1];
 
     // ------------------------------------------------------------------------
     // Tile assembly: rows back to back, or raw
     // ------------------------------------------------------------------------
-    reg  [ TILE_BITS-1:0] bits_reg;
-    reg  [    LEN_W+1:0] position_reg;
-    reg  [ HDR_W/2-1:0] lengths_reg;
-    reg                  long_row_reg;
-    reg  [       DW-1:0] raw_low_reg;
+    reg [TILE_BITS-1:0] bits_reg;
+    reg [LEN_W+1:0] position_reg;
+    reg [HDR_W/2-1:0] lengths_reg;
+    reg long_row_reg;
+    reg [DW-1:0] raw_low_reg;
 
-    wire [    LEN_W+1:0] position = beat_half ? position_reg : {(LEN_W + 2) {1'b0}};
-    wire [    LEN_W+1:0] second = position + {2'b00, coded_length[0]};
-    wire [    LEN_W+1:0] after = second + {2'b00, coded_length[1]};
+    wire [LEN_W+1:0] position = beat_half ? position_reg : {(LEN_W + 2) {1'b0}};
+    wire [LEN_W+1:0] second = position + {2'b00, coded_length[0]};
+    wire [LEN_W+1:0] after = second + {2'b00, coded_length[1]};
     wire [ TILE_BITS-1:0] first_placed = {coded_bits[0], {(TILE_BITS - ROW_BITS) {1'b0}}} >>
         position;
-    wire [ TILE_BITS-1:0] second_placed = {coded_bits[1], {(TILE_BITS - ROW_BITS) {1'b0}}} >>
-        second;
+    wire [TILE_BITS-1:0] second_placed = {coded_bits[1], {(TILE_BITS - ROW_BITS) {1'b0}}} >> second;
     wire [ TILE_BITS-1:0] bits = (beat_half ? bits_reg : {TILE_BITS{1'b0}}) | first_placed |
         second_placed;
     wire long_row = (beat_half && long_row_reg) || (coded_length[0] > `LV_CMP_ROW_MAX_BITS) ||
@@ -245,15 +244,15 @@ module lv_rc_comp (
 
     wire [    HDR_W-1:0] tile_header = tile_raw ? {HDR_W{1'b0}} :
         {coded_length[1][7:0], coded_length[0][7:0], lengths_reg};
-    wire [ SIZE_W-1:0] tile_size = tile_raw ? 7'd64 : after[9:3] + {6'd0, |after[2:0]};
+    wire [SIZE_W-1:0] tile_size = tile_raw ? 7'd64 : after[9:3] + {6'd0, |after[2:0]};
     wire [TILE_BITS-1:0] tile_data = tile_raw ? {beat_data, raw_low_reg} : coded_bytes;
 
     // ------------------------------------------------------------------------
     // Tile store, four words an entry
     // ------------------------------------------------------------------------
-    wire                 store_rd_en;
+    wire store_rd_en;
     wire [ENTRY_W+1:0] store_rd_addr;
-    wire [   WORD_W-1:0] store_rd_data;
+    wire [WORD_W-1:0] store_rd_data;
 
     lv_ram_tp #(
         .WIDTH(WORD_W),
@@ -336,8 +335,16 @@ module lv_rc_comp (
         .count  (ready_count)
     );
 
-    assign pipe_empty = !take && !side_valid_reg[0] && !side_valid_reg[1] &&
-        !side_valid_reg[2] && !side_valid_reg[3];
+    reg side_busy;
+
+    always @(*) begin
+        side_busy = 1'b0;
+        for (i = 0; i < CODER_LATENCY; i = i + 1) begin
+            side_busy = side_busy || side_valid_reg[i];
+        end
+    end
+
+    assign pipe_empty = !take && !side_busy;
 
     always @(posedge clk) begin
         if (!rst_n || start) begin
@@ -371,19 +378,19 @@ module lv_rc_comp (
     reg  [     ACC_W-1:0] acc_reg;
     reg  [           6:0] fill_reg;
     reg  [           3:0] beats_left_reg;
-    reg  [ 4*HDR_W-1:0] headers_reg;
+    reg  [   4*HDR_W-1:0] headers_reg;
 
     wire [`LV_ADDR_W-1:0] data_addr;
     wire [`LV_ADDR_W-1:0] header_addr;
     wire [           3:0] data_beats = drain_total_reg[8:5] + {3'd0, |drain_total_reg[4:0]};
 
-    wire aw_ready;
-    wire acct_ready;
-    wire wdata_ready;
-    wire aw_push;
+    wire                  aw_ready;
+    wire                  acct_ready;
+    wire                  wdata_ready;
+    wire                  aw_push;
     wire [`LV_ADDR_W+2:0] aw_data;
-    wire w_push;
-    wire [DW+SW:0] w_data;
+    wire                  w_push;
+    wire [       DW+SW:0] w_data;
 
     // The entry's fields are read once, when it leaves the queue
     assign ready_pop = (drain_state_reg == D_IDLE) && ready_valid;
@@ -460,13 +467,13 @@ module lv_rc_comp (
                         drain_state_reg <= D_ADDR;
                     end
                 end
-                D_ADDR: drain_state_reg <= D_ISSUE;
+                D_ADDR:   drain_state_reg <= D_ISSUE;
                 D_ISSUE: begin
                     if (aw_ready && acct_ready) begin
                         drain_state_reg <= D_READ;
                     end
                 end
-                D_READ: drain_state_reg <= D_APPEND;
+                D_READ:   drain_state_reg <= D_APPEND;
                 D_APPEND: drain_state_reg <= D_EMIT;
                 D_EMIT: begin
                     if (!emit_needed) begin
@@ -478,7 +485,7 @@ module lv_rc_comp (
                         drain_state_reg <= D_IDLE;
                     end
                 end
-                default: drain_state_reg <= D_IDLE;
+                default:  drain_state_reg <= D_IDLE;
             endcase
         end
     end
@@ -492,7 +499,7 @@ module lv_rc_comp (
                 beats_left_reg   <= data_beats;
             end
             D_APPEND: begin
-                acc_reg  <= appended;
+                acc_reg <= appended;
                 fill_reg <= fill_after[6:0];
                 headers_reg[HDR_W*drain_column_reg+:HDR_W] <= read_header;
             end
@@ -516,7 +523,7 @@ module lv_rc_comp (
     localparam ACCT_W = 1 + `LV_TROW_W + 3;
 
     wire [`LV_ADDR_W+2:0] aw_head;
-    wire [      DW+SW:0] w_head;
+    wire [       DW+SW:0] w_head;
     wire                  w_valid;
     wire [    ACCT_W-1:0] acct_head;
     wire                  acct_valid;

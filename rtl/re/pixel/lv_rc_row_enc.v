@@ -27,7 +27,7 @@ module lv_rc_row_enc (
     // Stage 1: mapped differences and the row length of every k
     // ------------------------------------------------------------------------
     wire [U_W*CODES-1:0] mapped;
-    wire [    8*LEN_W-1:0] length_of_k;
+    wire [  8*LEN_W-1:0] length_of_k;
 
     generate
         for (g = 0; g < CODES; g = g + 1) begin : g_map
@@ -74,11 +74,11 @@ module lv_rc_row_enc (
     // ------------------------------------------------------------------------
     // Shortest k: every pair of lengths is compared at once, and k is the one
     // no other k beats. The lower k wins a tie.
-    reg [      7:0] best;
-    reg [      2:0] best_k;
-    reg [LEN_W-1:0] best_length;
-    integer         i;
-    integer         j;
+    reg     [      7:0] best;
+    reg     [      2:0] best_k;
+    reg     [LEN_W-1:0] best_length;
+    integer             i;
+    integer             j;
 
     always @(*) begin
         for (i = 0; i < 8; i = i + 1) begin
@@ -101,23 +101,37 @@ module lv_rc_row_enc (
         end
     end
 
+    // The choice of k is registered before the codes are formed: the
+    // compare tree and the shifts by k do not fit one cycle together.
+    reg [U_W*CODES-1:0] k_mapped_reg;
+    reg [          2:0] k_best_reg;
+    reg [    LEN_W-1:0] k_length_reg;
+    reg [          7:0] k_first_reg;
+    reg                 k_valid_reg;
+
+    always @(posedge clk) begin
+        k_mapped_reg <= a_mapped_reg;
+        k_best_reg   <= best_k;
+        k_length_reg <= best_length;
+        k_first_reg  <= a_first_reg;
+    end
+
     // Each code left-aligned: q ones, a zero and k low bits, or the escape
     wire [CODE_W*CODES-1:0] code;
     wire [     5*CODES-1:0] size;
 
     generate
         for (g = 0; g < CODES; g = g + 1) begin : g_codes
-            wire [U_W-1:0] value = a_mapped_reg[U_W*g+:U_W];
-            wire [U_W-1:0] quotient = value >> best_k;
+            wire [U_W-1:0] value = k_mapped_reg[U_W*g+:U_W];
+            wire [U_W-1:0] quotient = value >> k_best_reg;
             wire escape = (quotient >= `LV_CMP_ESC_ONES);
             wire [CODE_W-1:0] ones = ~({CODE_W{1'b1}} >> quotient[3:0]);
-            wire [CODE_W-1:0] low = {{(CODE_W - U_W) {1'b0}}, value & ~({U_W{1'b1}} << best_k)};
-            wire [4:0] shift = CODE_W[4:0] - 5'd1 - {1'b0, quotient[3:0]} - {2'd0, best_k};
+            wire [CODE_W-1:0] low = {{(CODE_W - U_W) {1'b0}}, value & ~({U_W{1'b1}} << k_best_reg)};
+            wire [4:0] shift = CODE_W[4:0] - 5'd1 - {1'b0, quotient[3:0]} - {2'd0, k_best_reg};
 
             assign code[CODE_W*g+:CODE_W] = escape ? {{`LV_CMP_ESC_ONES{1'b1}}, value} :
                 (ones | (low << shift));
-            assign size[5*g+:5] = escape ? CODE_W[4:0] :
-                quotient[4:0] + 5'd1 + {2'd0, best_k};
+            assign size[5*g+:5] = escape ? CODE_W[4:0] : quotient[4:0] + 5'd1 + {2'd0, k_best_reg};
         end
     endgenerate
 
@@ -131,9 +145,9 @@ module lv_rc_row_enc (
     always @(posedge clk) begin
         b_code_reg   <= code;
         b_size_reg   <= size;
-        b_k_reg      <= best_k;
-        b_first_reg  <= a_first_reg;
-        b_length_reg <= best_length;
+        b_k_reg      <= k_best_reg;
+        b_first_reg  <= k_first_reg;
+        b_length_reg <= k_length_reg;
     end
 
     // ------------------------------------------------------------------------
@@ -213,12 +227,14 @@ module lv_rc_row_enc (
     always @(posedge clk) begin
         if (!rst_n) begin
             a_valid_reg <= 1'b0;
+            k_valid_reg <= 1'b0;
             b_valid_reg <= 1'b0;
             c_valid_reg <= 1'b0;
             d_valid_reg <= 1'b0;
         end else begin
             a_valid_reg <= s_valid;
-            b_valid_reg <= a_valid_reg;
+            k_valid_reg <= a_valid_reg;
+            b_valid_reg <= k_valid_reg;
             c_valid_reg <= b_valid_reg;
             d_valid_reg <= c_valid_reg;
         end

@@ -108,26 +108,53 @@ module lv_wb_source (
     );
 
     // ------------------------------------------------------------------------
+    // Motion record input register
+    // ------------------------------------------------------------------------
+    // The record stream is registered like the tiles, so that its ready does
+    // not come out of the beat selection and the burst builder.
+    localparam MREC_W = `LV_MEM_DW + `LV_MBADDR_W + 3;
+
+    wire                    mrec_valid;
+    wire                    mrec_ready;
+    wire [  `LV_MEM_DW-1:0] mrec_data;
+    wire [`LV_MBADDR_W-1:0] mrec_mb_addr;
+    wire [             1:0] mrec_beat;
+    wire                    mrec_last;
+
+    lv_reg_slice #(
+        .WIDTH(MREC_W)
+    ) u_mrec_in (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(s_mrec_valid),
+        .s_ready(s_mrec_ready),
+        .s_data ({s_mrec_data, s_mrec_mb_addr, s_mrec_beat, s_mrec_last}),
+        .m_valid(mrec_valid),
+        .m_ready(mrec_ready),
+        .m_data ({mrec_data, mrec_mb_addr, mrec_beat, mrec_last})
+    );
+
+    // ------------------------------------------------------------------------
     // Selection
     // ------------------------------------------------------------------------
-    reg                     take_tile;
-    reg                     take_mrec;
-    reg                     take_fill;
-    reg                     lock_mrec_reg;
-    reg                     lock_tile_reg;
-    reg                     prefer_mrec_reg;
+    reg take_tile;
+    reg take_mrec;
+    reg take_fill;
+    reg lock_mrec_reg;
+    reg lock_tile_reg;
+    reg prefer_mrec_reg;
 
     // Records are counted in arrival order, so the column comes from a counter
-    reg [    `LV_MBX_W-1:0] mrec_col_reg;
-    reg [    `LV_MBY_W-1:0] mrec_row_reg;
-    reg [ `LV_MBADDR_W-1:0] mrec_next_reg;
+    reg [`LV_MBX_W-1:0] mrec_col_reg;
+    reg [`LV_MBY_W-1:0] mrec_row_reg;
+    reg [`LV_MBADDR_W-1:0] mrec_next_reg;
 
-    reg [              2:0] fill_phase_reg;
-    reg [   `LV_TROW_W-1:0] fill_luma_start_reg;
-    reg [   `LV_TROW_W-1:0] fill_chroma_start_reg;
-    reg [   `LV_TROW_W-1:0] fill_row_reg;
-    reg [    `LV_MBX_W-1:0] fill_x_reg;
-    reg [              1:0] fill_beat_reg;
+    reg [2:0] fill_phase_reg;
+    reg [`LV_TROW_W-1:0] fill_luma_start_reg;
+    reg [`LV_TROW_W-1:0] fill_chroma_start_reg;
+    reg [`LV_TROW_W-1:0] fill_row_reg;
+    reg [`LV_MBX_W-1:0] fill_x_reg;
+    reg [1:0] fill_beat_reg;
 
     wire [`LV_TROW_W-1:0] luma_rows = {height_mbs, 2'b00};
     wire [`LV_TROW_W-1:0] chroma_rows = {1'b0, height_mbs, 1'b0};
@@ -158,9 +185,9 @@ module lv_wb_source (
         m_beat_index     = {1'b0, tile_half};
         m_beat_unit_last = tile_half;
         m_beat_data      = tile_data;
-        m_beat_mb_addr   = s_mrec_mb_addr;
+        m_beat_mb_addr   = mrec_mb_addr;
         if (running) begin
-            if (s_mrec_valid && (lock_mrec_reg || (!lock_tile_reg && (prefer_mrec_reg ||
+            if (mrec_valid && (lock_mrec_reg || (!lock_tile_reg && (prefer_mrec_reg ||
                                                                        !tile_open)))) begin
                 take_mrec = 1'b1;
             end else if (tile_open && !lock_mrec_reg) begin
@@ -171,9 +198,9 @@ module lv_wb_source (
                 m_beat_kind      = KIND_MOTION;
                 m_beat_row       = {2'b00, mrec_row_reg};
                 m_beat_x         = mrec_col_reg;
-                m_beat_index     = s_mrec_beat;
-                m_beat_unit_last = s_mrec_last;
-                m_beat_data      = s_mrec_data;
+                m_beat_index     = mrec_beat;
+                m_beat_unit_last = mrec_last;
+                m_beat_data      = mrec_data;
             end else if (take_tile) begin
                 m_beat_valid = 1'b1;
             end
@@ -212,7 +239,7 @@ module lv_wb_source (
 
     // The next tile beat waits for the compressor's buffer room
     assign comp_wait = running && rc && tile_valid && tile_in_window && !m_comp_ready;
-    assign s_mrec_ready = (running && take_mrec && m_beat_ready) || sinking;
+    assign mrec_ready = (running && take_mrec && m_beat_ready) || sinking;
 
     // The compressor sees every tile beat taken, and a beat is taken only
     // when both can accept it
@@ -227,7 +254,13 @@ module lv_wb_source (
     // Record order
     // ------------------------------------------------------------------------
     wire fill_step = m_beat_ready && take_fill;
-    wire [`LV_MBADDR_W-1:0] mb_total = width_mbs * height_mbs;
+    // The picture size is held while the picture runs, so its product is
+    // taken from a register, off the path into the record counters.
+    reg [`LV_MBADDR_W-1:0] mb_total_reg;
+
+    always @(posedge clk) begin
+        mb_total_reg <= width_mbs * height_mbs;
+    end
 
     always @(posedge clk) begin
         if (!rst_n || start) begin
@@ -262,7 +295,7 @@ module lv_wb_source (
     // ------------------------------------------------------------------------
     // Abort fill
     // ------------------------------------------------------------------------
-    assign fill_phase_done = (fill_phase_reg == F_MOTION) ? (mrec_next_reg >= mb_total) :
+    assign fill_phase_done = (fill_phase_reg == F_MOTION) ? (mrec_next_reg >= mb_total_reg) :
         (fill_phase_reg == F_END) ? 1'b0 :
         fill_chroma ? (fill_row_reg >= chroma_rows) : (fill_row_reg >= luma_rows);
 
