@@ -181,9 +181,7 @@ module lv_inter (
     // Output row o of the beat (0 to 2) ends at window row row_base + o +
     // rows - 3, and lane group g holds output row group_base + g.
     wire [1:0] group_base = (in_width_reg == WIDTH_4) ? 2'd0 :
-        (in_width_reg == WIDTH_8 && !in_plane_reg) ? 2'd1 :
-        (in_width_reg == WIDTH_8 && !in_split) ? 2'd1 :
-        (in_width_reg == WIDTH_8) ? 2'd0 : 2'd2;
+        (in_width_reg == WIDTH_8) ? {1'b0, !in_split} : 2'd2;
     wire [1:0] groups = (in_width_reg == WIDTH_4) ? 2'd3 : (in_width_reg == WIDTH_8) ? 2'd2 : 2'd1;
 
     reg [2:0] group_mask;
