@@ -805,7 +805,7 @@ The compressor sits inside the write-back unit of every engine. When the
 picture was started with CTRL_RC_EN set (and the build has an L2), the
 write-back unit hands it every tile beat it takes, and a beat is taken only
 when both can accept it. The compressor codes the two rows of a beat in one
-cycle with two row coders of four pipeline stages, so it accepts a tile beat
+cycle with two row coders of five pipeline stages, so it accepts a tile beat
 every cycle (32 samples a cycle) while it has buffer room. It writes through
 its own write port ``m_rc_*`` (fabric slot WID_RC0 plus the engine index),
 one burst per segment and one single-beat burst per segment's size headers.
@@ -894,17 +894,19 @@ covers 200 cycles of write latency at the tile rate.
 
 The write-back unit (``lv_writeback``) holds the picture state, the buffer
 layout and the compressor, and three units of its own, listed below. The tile
-stream enters through a register slice, and the layout is computed from the
-registered picture size, so no path of the write-back unit starts at a port.
+and motion record streams enter through register slices, and the layout is
+computed from the registered picture size, so no path of the write-back unit
+starts at a port, and the ready of either stream is a flop.
 
 .. table:: Units of the write-back unit
 
    ================== ==========================================================
    Unit               Function
    ================== ==========================================================
-   ``lv_wb_source``   Tile input register, choice between tile beats, motion
-                      record beats and the abort fill, record order, and the
-                      tile beats handed to the compressor
+   ``lv_wb_source``   Tile and motion record input registers, choice between
+                      tile beats, motion record beats and the abort fill,
+                      record order, and the tile beats handed to the
+                      compressor
    ``lv_wb_burst``    Addresses of the beats (one input stage and two address
                       stages), the bounds check, bursts of up to eight beats
                       within a 256-byte block, the write port, and the units
@@ -1395,10 +1397,15 @@ a left neighbour. The checker of ``lv_deblock`` asserts the slot rules.
 
 ``lv_deblock_out`` runs one job at a time. A job reads the block rows of one
 slot in pairs of words, luma rows -1 to 2 and chroma rows -1 and 0 as tiles and
-luma row 3 and chroma row 1 into the line buffer, and takes about 22 cycles
-without back-pressure. The two halves of its line register are alternate tile
-buffers, so one block row is read while the tile before it is sent. The bottom job reads the line buffer column by column
-after the last MB of a picture. Its ports are given in the table below.
+luma row 3 and chroma row 1 into the line buffer. Without back-pressure it
+takes its 12 tile beats and four cycles more (the first reads and the line
+write). The two halves of its tile register are alternate tile
+buffers, so one block row is read while the tile before it is sent. The line
+rows go to a line word register of their own, so they are read while the last
+tiles leave. The job writes the line word in the cycle after its last tile
+beat, and the next job can start in that cycle. The bottom job reads the line
+buffer column by column after the last MB of a picture. Its ports are given in
+the table below.
 
 .. table:: lv_deblock_out ports
 
@@ -1409,7 +1416,7 @@ after the last MB of a picture. Its ports are given in the table below.
    job_slot       in    2    Slot of the finished MB
    job_x, job_y   in    9    MB column and row
    bottom_start   in    1    Start the bottom job
-   busy           out   1    A job runs
+   busy           out   1    A job runs and is not writing its line word
    busy_slot      out   2    Slot of the running job
    busy_x         out   9    Column of the running job
    store_*        --    --   Output side of the store
