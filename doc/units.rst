@@ -628,7 +628,10 @@ beat, row k of the beat in bytes 10k to 10k + 9 of each list's data. A row of
 beat, row k in bytes 16k to 16k + 15. Wider rows are sent one a beat. The
 last beat of a window carries the rows that remain, and ``rw_rows`` gives
 the count of every beat. The same rule holds for both lists of a beat, which
-have one window size.
+have one window size. The inter prediction unit takes beats of one to three
+rows by this rule. The window assembly of the reference fetch sends one row
+a beat in this release, which the rule allows for every window, so narrow
+partitions do not yet gain from it.
 
 .. table:: Reference window signals
 
@@ -657,8 +660,9 @@ have one window size.
 
 The inter prediction unit accepts one beat a cycle, filters the two lists in
 two filter lanes and sends the MB's 24 prediction beats once ``rw_mb_last``
-has been taken. A partition therefore takes h + 5 + h/2 + 1 cycles whether it
-uses one list or two.
+has been taken. A partition therefore takes one cycle a beat whether it uses
+one list or two, plus one cycle for each beat of three CbCr rows of an 8-wide
+partition that is not the first beat of its window.
 
 The fields of a list that ``job_pred`` does not name are zero. A direct
 partition or sub-MB is sent as the 16x16, 8x8 or 4x4 partitions that its

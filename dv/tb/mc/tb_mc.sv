@@ -230,6 +230,7 @@ module tb_mc;
         .s_pw_data   (pw_beat[`LV_PW_W-1:0]),
         .rw_valid    (rw_valid),
         .rw_ready    (rw_ready),
+        .rw_rows     (2'd1),
         .rw_pred     (rw_pred),
         .rw_data0    (rw_data0),
         .rw_data1    (rw_data1),

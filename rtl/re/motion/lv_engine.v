@@ -605,11 +605,15 @@ module lv_engine #(
     wire [ `LV_PRED_BLK_W-1:0] pred_blk;
     wire                       pred_mb_last;
 
+    // The window assembly sends one row a beat
+    localparam [1:0] RW_ROWS = 2'd1;
+
     lv_inter u_inter (
         .clk         (clk),
         .rst_n       (unit_rst_n),
         .rw_valid    (rw_valid),
         .rw_ready    (rw_ready),
+        .rw_rows     (RW_ROWS),
         .rw_pred     (rw_pred),
         .rw_data0    (rw_data0),
         .rw_data1    (rw_data1),
