@@ -3,7 +3,9 @@
 // ============================================================================
 `include "lv_defs.vh"
 
-module tb_top;
+module tb_top #(
+    parameter int NUM_RE = 2
+);
 
 `ifdef LV_TB_EDGE
     localparam int DW = 128;
@@ -92,11 +94,10 @@ module tb_top;
     // ------------------------------------------------------------------------
     // Design under test
     // ------------------------------------------------------------------------
+    // The full build with fewer engines is the core with the full build's
+    // parameters, because the wrapper fixes NUM_RE.
 `ifdef LV_TB_EDGE
     lv_vdec_edge u_dut (
-`else
-    lv_vdec_full u_dut (
-`endif
         .clk           (clk),
         .rst_n         (rst_n),
         .s_axil_awvalid(s_axil_awvalid),
@@ -155,6 +156,137 @@ module tb_top;
         .m_axi_rresp   (m_axi_rresp),
         .m_axi_rlast   (m_axi_rlast)
     );
+`else
+    if (NUM_RE == 2) begin : g_full
+        lv_vdec_full u_dut (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .s_axil_awvalid(s_axil_awvalid),
+            .s_axil_awready(s_axil_awready),
+            .s_axil_awaddr (s_axil_awaddr),
+            .s_axil_awprot (s_axil_awprot),
+            .s_axil_wvalid (s_axil_wvalid),
+            .s_axil_wready (s_axil_wready),
+            .s_axil_wdata  (s_axil_wdata),
+            .s_axil_wstrb  (s_axil_wstrb),
+            .s_axil_bvalid (s_axil_bvalid),
+            .s_axil_bready (s_axil_bready),
+            .s_axil_bresp  (s_axil_bresp),
+            .s_axil_arvalid(s_axil_arvalid),
+            .s_axil_arready(s_axil_arready),
+            .s_axil_araddr (s_axil_araddr),
+            .s_axil_arprot (s_axil_arprot),
+            .s_axil_rvalid (s_axil_rvalid),
+            .s_axil_rready (s_axil_rready),
+            .s_axil_rdata  (s_axil_rdata),
+            .s_axil_rresp  (s_axil_rresp),
+            .irq           (irq),
+            .m_axi_awvalid (m_axi_awvalid),
+            .m_axi_awready (m_axi_awready),
+            .m_axi_awid    (m_axi_awid),
+            .m_axi_awaddr  (m_axi_awaddr),
+            .m_axi_awlen   (m_axi_awlen),
+            .m_axi_awsize  (m_axi_awsize),
+            .m_axi_awburst (m_axi_awburst),
+            .m_axi_awlock  (m_axi_awlock),
+            .m_axi_awcache (m_axi_awcache),
+            .m_axi_awprot  (m_axi_awprot),
+            .m_axi_wvalid  (m_axi_wvalid),
+            .m_axi_wready  (m_axi_wready),
+            .m_axi_wdata   (m_axi_wdata),
+            .m_axi_wstrb   (m_axi_wstrb),
+            .m_axi_wlast   (m_axi_wlast),
+            .m_axi_bvalid  (m_axi_bvalid),
+            .m_axi_bready  (m_axi_bready),
+            .m_axi_bid     (m_axi_bid),
+            .m_axi_bresp   (m_axi_bresp),
+            .m_axi_arvalid (m_axi_arvalid),
+            .m_axi_arready (m_axi_arready),
+            .m_axi_arid    (m_axi_arid),
+            .m_axi_araddr  (m_axi_araddr),
+            .m_axi_arlen   (m_axi_arlen),
+            .m_axi_arsize  (m_axi_arsize),
+            .m_axi_arburst (m_axi_arburst),
+            .m_axi_arlock  (m_axi_arlock),
+            .m_axi_arcache (m_axi_arcache),
+            .m_axi_arprot  (m_axi_arprot),
+            .m_axi_rvalid  (m_axi_rvalid),
+            .m_axi_rready  (m_axi_rready),
+            .m_axi_rid     (m_axi_rid),
+            .m_axi_rdata   (m_axi_rdata),
+            .m_axi_rresp   (m_axi_rresp),
+            .m_axi_rlast   (m_axi_rlast)
+        );
+    end else begin : g_core
+        lv_vdec_core #(
+            .NUM_ED        (4),
+            .NUM_RE        (NUM_RE),
+            .NUM_CTX       (32),
+            .HAS_L2        (1),
+            .AXI_DW        (DW),
+            .MAX_WIDTH_MBS (480),
+            .MAX_HEIGHT_MBS(270)
+        ) u_dut (
+            .clk           (clk),
+            .rst_n         (rst_n),
+            .s_axil_awvalid(s_axil_awvalid),
+            .s_axil_awready(s_axil_awready),
+            .s_axil_awaddr (s_axil_awaddr),
+            .s_axil_awprot (s_axil_awprot),
+            .s_axil_wvalid (s_axil_wvalid),
+            .s_axil_wready (s_axil_wready),
+            .s_axil_wdata  (s_axil_wdata),
+            .s_axil_wstrb  (s_axil_wstrb),
+            .s_axil_bvalid (s_axil_bvalid),
+            .s_axil_bready (s_axil_bready),
+            .s_axil_bresp  (s_axil_bresp),
+            .s_axil_arvalid(s_axil_arvalid),
+            .s_axil_arready(s_axil_arready),
+            .s_axil_araddr (s_axil_araddr),
+            .s_axil_arprot (s_axil_arprot),
+            .s_axil_rvalid (s_axil_rvalid),
+            .s_axil_rready (s_axil_rready),
+            .s_axil_rdata  (s_axil_rdata),
+            .s_axil_rresp  (s_axil_rresp),
+            .irq           (irq),
+            .m_axi_awvalid (m_axi_awvalid),
+            .m_axi_awready (m_axi_awready),
+            .m_axi_awid    (m_axi_awid),
+            .m_axi_awaddr  (m_axi_awaddr),
+            .m_axi_awlen   (m_axi_awlen),
+            .m_axi_awsize  (m_axi_awsize),
+            .m_axi_awburst (m_axi_awburst),
+            .m_axi_awlock  (m_axi_awlock),
+            .m_axi_awcache (m_axi_awcache),
+            .m_axi_awprot  (m_axi_awprot),
+            .m_axi_wvalid  (m_axi_wvalid),
+            .m_axi_wready  (m_axi_wready),
+            .m_axi_wdata   (m_axi_wdata),
+            .m_axi_wstrb   (m_axi_wstrb),
+            .m_axi_wlast   (m_axi_wlast),
+            .m_axi_bvalid  (m_axi_bvalid),
+            .m_axi_bready  (m_axi_bready),
+            .m_axi_bid     (m_axi_bid),
+            .m_axi_bresp   (m_axi_bresp),
+            .m_axi_arvalid (m_axi_arvalid),
+            .m_axi_arready (m_axi_arready),
+            .m_axi_arid    (m_axi_arid),
+            .m_axi_araddr  (m_axi_araddr),
+            .m_axi_arlen   (m_axi_arlen),
+            .m_axi_arsize  (m_axi_arsize),
+            .m_axi_arburst (m_axi_arburst),
+            .m_axi_arlock  (m_axi_arlock),
+            .m_axi_arcache (m_axi_arcache),
+            .m_axi_arprot  (m_axi_arprot),
+            .m_axi_rvalid  (m_axi_rvalid),
+            .m_axi_rready  (m_axi_rready),
+            .m_axi_rid     (m_axi_rid),
+            .m_axi_rdata   (m_axi_rdata),
+            .m_axi_rresp   (m_axi_rresp),
+            .m_axi_rlast   (m_axi_rlast)
+        );
+    end
+`endif
 
     // ------------------------------------------------------------------------
     // Host and memory models
