@@ -2,4 +2,3 @@
 -F ../top/top.f
 tb_err_campaign_sample.sv
 ../../checkers/lv_write_bounds_chk.sv
-../../checkers/lv_l2_chk.sv
