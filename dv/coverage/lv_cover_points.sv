@@ -362,7 +362,10 @@ module lv_cover_iqit (
     input wire                  rst_n,
     input wire                  s_mbi_valid,
     input wire                  s_mbi_ready,
-    input wire [`LV_MBI_W-1:0]  s_mbi_data
+    input wire [`LV_MBI_W-1:0]  s_mbi_data,
+    input wire                  s_coef_valid,
+    input wire                  s_coef_ready,
+    input wire [`LV_CAT_W-1:0]  s_coef_cat
 );
 
     wire       mb = s_mbi_valid && s_mbi_ready;
@@ -385,10 +388,330 @@ module lv_cover_iqit (
     mb_kinds_kind_b_direct: cover property (@(posedge clk) disable iff (!rst_n)
         mb && (kind == `LV_KIND_B_DIRECT) && !s_mbi_data[`LV_MBI_CONCEAL]);
 
+    wire block = s_coef_valid && s_coef_ready;
+
+    mb_kinds_residual_luma_dc: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_LUMA_DC));
+    mb_kinds_residual_luma_ac: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_LUMA_AC));
+    mb_kinds_residual_luma_4x4: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_LUMA_4X4));
+    mb_kinds_residual_luma_8x8: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_LUMA_8X8));
+    mb_kinds_residual_cb_dc: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_CB_DC));
+    mb_kinds_residual_cr_dc: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_CR_DC));
+    mb_kinds_residual_cb_ac: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_CB_AC));
+    mb_kinds_residual_cr_ac: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_CR_AC));
+    mb_kinds_residual_pcm: cover property (@(posedge clk) disable iff (!rst_n)
+        block && (s_coef_cat == `LV_CAT_PCM));
+
     mb_kinds_intra_8x8: cover property (@(posedge clk) disable iff (!rst_n)
         mb && (kind == `LV_KIND_I_NXN) && s_mbi_data[`LV_MBI_T8X8]);
     mb_kinds_inter_8x8: cover property (@(posedge clk) disable iff (!rst_n)
         mb && ((kind == `LV_KIND_P) || (kind == `LV_KIND_B)) && s_mbi_data[`LV_MBI_T8X8]);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Admission: decode tags and status ring room
+// ----------------------------------------------------------------------------
+module lv_cover_sched_admit #(
+    parameter NUM_CTX = 32,
+    parameter TAGS    = 16
+) (
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire                                ctrl_enable,
+    input wire [                 NUM_CTX-1:0] ctx_enable,
+    input wire [                 NUM_CTX-1:0] ctx_flush,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_prod,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_desc_cons,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_size,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_wr,
+    input wire [NUM_CTX*`LV_RING_INDEX_W-1:0] ctx_stat_rd,
+    input wire                                stat_adv_valid,
+    input wire [               `LV_CTX_W-1:0] stat_adv_ctx,
+    input wire                                cons_adv_valid,
+    input wire [               `LV_CTX_W-1:0] cons_adv_ctx,
+    input wire [                    TAGS-1:0] tag_free
+);
+
+    localparam int IW = `LV_RING_INDEX_W;
+
+    // Status entries owed for descriptors consumed, per context
+    reg [IW-1:0] owed_reg[NUM_CTX];
+
+    always @(posedge clk) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+            if (!rst_n) begin
+                owed_reg[c] <= '0;
+            end else begin
+                owed_reg[c] <= owed_reg[c] + IW'(cons_adv_valid && cons_adv_ctx == c)
+                    - IW'(stat_adv_valid && stat_adv_ctx == c);
+            end
+        end
+    end
+
+    // A queued descriptor that the status ring has no room for
+    logic [NUM_CTX-1:0] no_room;
+
+    always_comb begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+            logic [IW-1:0] used;
+            used = ctx_stat_wr[c*IW+:IW] + owed_reg[c] - ctx_stat_rd[c*IW+:IW];
+            no_room[c] = ctrl_enable && ctx_enable[c] && !ctx_flush[c] &&
+                (ctx_desc_prod[c*IW+:IW] != ctx_desc_cons[c*IW+:IW]) &&
+                (ctx_stat_size[c*IW+:IW] != '0) && (used >= ctx_stat_size[c*IW+:IW]);
+        end
+    end
+
+    tags_full_all_in_use: cover property (@(posedge clk) disable iff (!rst_n)
+        tag_free == '0);
+    status_full_admission_waits: cover property (@(posedge clk) disable iff (!rst_n)
+        |no_room);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Record ring: a record wrapping at the ring end
+// ----------------------------------------------------------------------------
+// The written words are put back in ring order from the write port and
+// parsed from each PIC record's position, so a record whose header lies
+// before the ring end and whose last word lies past it is seen.
+module lv_cover_ed_ring (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     started_valid,
+    input wire [    `LV_POS_W-1:0] started_pos,
+    input wire [   `LV_ADDR_W-1:0] ring_base,
+    input wire [              4:0] ring_size_log2,
+    input wire                     m_rec_awvalid,
+    input wire                     m_rec_awready,
+    input wire [   `LV_ADDR_W-1:0] m_rec_awaddr,
+    input wire                     m_rec_wvalid,
+    input wire                     m_rec_wready,
+    input wire                     m_rec_wlast,
+    input wire [   `LV_MEM_DW-1:0] m_rec_wdata,
+    input wire [   `LV_MEM_SW-1:0] m_rec_wstrb
+);
+
+    localparam int WORDS = `LV_MEM_DW / `LV_REC_WORD_W;
+
+    typedef struct {
+        logic [`LV_MEM_DW-1:0] data;
+        logic [`LV_MEM_SW-1:0] strb;
+        bit                    last;
+    } beat_t;
+
+    longint unsigned aw_addr[$];
+    beat_t           beats[$];
+    int unsigned     beat = 0;
+    logic [`LV_REC_WORD_W-1:0] written[longint unsigned];
+    longint unsigned cursor = 0;
+    int unsigned     left = 0;
+    bit              parsing = 1'b0;
+    bit              wrapped = 1'b0;
+
+    always @(posedge clk) begin
+        wrapped <= 1'b0;
+        if (!rst_n) begin
+            aw_addr.delete();
+            beats.delete();
+            written.delete();
+            beat = 0;
+            parsing = 1'b0;
+        end else begin
+            longint unsigned size;
+            size = longint'(1) << ring_size_log2;
+            if (started_valid) begin
+                cursor = started_pos;
+                left = 0;
+                parsing = 1'b1;
+                written.delete();
+            end
+            if (m_rec_awvalid && m_rec_awready) aw_addr.push_back(m_rec_awaddr);
+            if (m_rec_wvalid && m_rec_wready)
+                beats.push_back('{m_rec_wdata, m_rec_wstrb, m_rec_wlast});
+
+            // Data may come ahead of its address
+            while (aw_addr.size() != 0 && beats.size() != 0) begin
+                beat_t           taken;
+                longint unsigned offset;
+                taken = beats.pop_front();
+                offset = aw_addr[0] + 32 * beat - ring_base;
+                for (int j = 0; j < WORDS; j++) begin
+                    if (&taken.strb[8*j+:8]) begin
+                        longint unsigned position;
+                        position = cursor + ((offset + 8 * j - cursor) & (size - 1));
+                        written[position] = taken.data[64*j+:64];
+                    end
+                end
+                beat++;
+                if (taken.last) begin
+                    beat = 0;
+                    void'(aw_addr.pop_front());
+                end
+            end
+
+            while (parsing && written.exists(cursor)) begin
+                if (left == 0) begin
+                    int unsigned length;
+                    length = int'(written[cursor][`LV_REC_LEN]);
+                    if (length == 0) length = 1;
+                    if ((cursor & (size - 1)) + 8 * length > size) wrapped <= 1'b1;
+                    left = length;
+                end
+                written.delete(cursor);
+                cursor += 8;
+                left--;
+            end
+        end
+    end
+
+    ring_full_record_wraps: cover property (@(posedge clk) disable iff (!rst_n) wrapped);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Compressed copy: raw tiles by rule, row parameters and escapes
+// ----------------------------------------------------------------------------
+// Row lengths are computed here from the tile beats by the row code of the
+// compressed format, independently of the row coders.
+module lv_cover_rc_comp (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       s_tile_valid,
+    input wire                       s_tile_ready,
+    input wire [`LV_TILE_BEAT_W-1:0] s_tile_data,
+    input wire                       s_tile_plane,
+    input wire [      `LV_MBX_W-1:0] s_tile_x,
+    input wire [     `LV_TROW_W-1:0] s_tile_row,
+    input wire                       s_tile_half
+);
+
+    function automatic int code_bits(int u, int k);
+        return ((u >> k) < `LV_CMP_ESC_ONES) ? (u >> k) + 1 + k
+                                             : `LV_CMP_ESC_ONES + `LV_CMP_ESC_BITS;
+    endfunction
+
+    // Shortest row: its length, k and whether it holds an escape
+    function automatic void best_row(input logic [127:0] row, output int bits, output int k,
+                                     output bit escape);
+        int u[15];
+        for (int i = 1; i < 16; i++) begin
+            int d;
+            d = int'(row[8*i+:8]) - int'(row[8*(i-1)+:8]);
+            u[i-1] = d >= 0 ? 2 * d : -2 * d - 1;
+        end
+        bits = 0;
+        k = 0;
+        escape = 1'b0;
+        for (int candidate = 0; candidate < 8; candidate++) begin
+            int total;
+            bit any;
+            total = 3 + 8;
+            any = 1'b0;
+            for (int i = 0; i < 15; i++) begin
+                total += code_bits(u[i], candidate);
+                if ((u[i] >> candidate) >= `LV_CMP_ESC_ONES) any = 1'b1;
+            end
+            if (candidate == 0 || total < bits) begin
+                bits = total;
+                k = candidate;
+                escape = any;
+            end
+        end
+    endfunction
+
+    // Rows 0 and 1 of each tile until its second beat
+    int first_bits[int];
+    bit first_long[int];
+
+    logic [7:0] k_seen;
+    bit         escape_seen;
+    bit         raw_by_row;
+    bit         raw_by_total;
+
+    always @(posedge clk) begin
+        k_seen <= '0;
+        escape_seen <= 1'b0;
+        raw_by_row <= 1'b0;
+        raw_by_total <= 1'b0;
+        if (!rst_n) begin
+            first_bits.delete();
+            first_long.delete();
+        end else if (s_tile_valid && s_tile_ready) begin
+            int key;
+            int bits[2];
+            int k[2];
+            bit escape[2];
+            bit long_row;
+            key = {s_tile_plane, 11'(s_tile_x), 16'(s_tile_row)};
+            for (int r = 0; r < 2; r++) begin
+                best_row(s_tile_data[128*r+:128], bits[r], k[r], escape[r]);
+                k_seen[k[r]] <= 1'b1;
+                if (escape[r]) escape_seen <= 1'b1;
+            end
+            long_row = bits[0] > `LV_CMP_ROW_MAX_BITS || bits[1] > `LV_CMP_ROW_MAX_BITS;
+            if (!s_tile_half) begin
+                first_bits[key] = bits[0] + bits[1];
+                first_long[key] = long_row;
+            end else if (first_bits.exists(key)) begin
+                if (first_long[key] || long_row) raw_by_row <= 1'b1;
+                else if (first_bits[key] + bits[0] + bits[1] >= `LV_CMP_TILE_RAW_BITS)
+                    raw_by_total <= 1'b1;
+                first_bits.delete(key);
+                first_long.delete(key);
+            end
+        end
+    end
+
+    rc_raw_total_rule: cover property (@(posedge clk) disable iff (!rst_n) raw_by_total);
+    rc_raw_row_rule: cover property (@(posedge clk) disable iff (!rst_n) raw_by_row);
+    rc_codes_escape: cover property (@(posedge clk) disable iff (!rst_n) escape_seen);
+
+    generate
+        for (genvar k = 0; k < 8; k++) begin : g_k
+            rc_codes_k: cover property (@(posedge clk) disable iff (!rst_n) k_seen[k]);
+        end
+    endgenerate
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// CAVLC MB records with 8x8 transforms
+// ----------------------------------------------------------------------------
+module lv_cover_cavlc (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      m_rw_valid,
+    input wire                      m_rw_ready,
+    input wire [`LV_REC_WORD_W-1:0] m_rw_data,
+    input wire                      m_rw_last
+);
+
+    reg header_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            header_reg <= 1'b1;
+        end else if (m_rw_valid && m_rw_ready) begin
+            header_reg <= m_rw_last;
+        end
+    end
+
+    wire mb = m_rw_valid && m_rw_ready && header_reg &&
+        (m_rw_data[`LV_REC_TYPE] == `LV_REC_MB);
+
+    mb_kinds_cavlc_8x8_intra: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && m_rw_data[`LV_MB_T8X8] && (m_rw_data[`LV_MB_KIND] == `LV_KIND_I_NXN));
+    mb_kinds_cavlc_8x8_inter: cover property (@(posedge clk) disable iff (!rst_n)
+        mb && m_rw_data[`LV_MB_T8X8] && ((m_rw_data[`LV_MB_KIND] == `LV_KIND_P) ||
+                                         (m_rw_data[`LV_MB_KIND] == `LV_KIND_B)));
 
 endmodule
 
@@ -529,6 +852,13 @@ bind lv_engine lv_cover_engine u_lv_cover_engine (.*);
 bind lv_ed lv_cover_ed u_lv_cover_ed (.*);
 bind lv_rc_decomp lv_cover_rc_decomp u_lv_cover_rc_decomp (.*);
 bind lv_iqit lv_cover_iqit u_lv_cover_iqit (.*);
+bind lv_sched_admit lv_cover_sched_admit #(
+    .NUM_CTX(NUM_CTX),
+    .TAGS   (TAGS)
+) u_lv_cover_sched_admit (.*);
+bind lv_ed lv_cover_ed_ring u_lv_cover_ed_ring (.*);
+bind lv_rc_comp lv_cover_rc_comp u_lv_cover_rc_comp (.*);
+bind lv_cavlc lv_cover_cavlc u_lv_cover_cavlc (.*);
 bind lv_mvd_weight lv_cover_mvd_weight u_lv_cover_mvd_weight (.*);
 bind lv_mvd_direct lv_cover_mvd_direct u_lv_cover_mvd_direct (.*);
 bind lv_regs lv_cover_regs u_lv_cover_regs (.*);
