@@ -1,3 +1,4 @@
 -F ../../../rtl/lv_vdec_full.f
 -F ../top/top.f
+../top/tb_fence_mon.sv
 tb_top_missing_fence.sv
