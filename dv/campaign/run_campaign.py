@@ -49,9 +49,22 @@ def read_seeds(path):
     return seeds
 
 
+def copy_list(bench):
+    """Lines of copies.txt for tb_copy_check: status entry address, buffer
+    base, width and height in MBs, context and picture of every picture."""
+    lines = []
+    for job in bench.jobs:
+        for pic in job.pictures:
+            status = job.stat_base + pic.desc_index * host.D["STATUS_BYTES"]
+            lines.append("%010x %010x %d %d %d %d" % (status, pic.base, pic.width_mbs,
+                                                      pic.height_mbs, job.ctx, pic.number))
+    return lines
+
+
 def prepare(run_dir, seeds):
     bench = host.Bench()
     campaign.scenario(bench, seeds)
+    bench.__dict__.setdefault("extra_files", {})["copies.txt"] = copy_list(bench)
     bench.save(run_dir)
 
 
@@ -126,6 +139,12 @@ def analyse(run_dir, code):
     bounds_reported = len(re.findall(r"write bounds: (?!\d+ beats checked)", text))
     bounds_outside = max(int(bounds.group(2)) if bounds else 0, bounds_reported)
     bounds_checked = int(bounds.group(1)) if bounds else 0
+    copies = re.search(r"copy check: (\d+) compressed copies checked, (\d+) bad", text)
+    copies_reported = len(re.findall(r"compressed copy of ctx \d+ picture \d+:", text))
+    copies_bad = max(int(copies.group(2)) if copies else 0, copies_reported)
+    copies_checked = int(copies.group(1)) if copies else 0
+    engines = re.search(r"(\d+) PIC records found, (\d+) engine beats in their own picture",
+                        text)
     other = len(re.findall(r"AXI protocol errors|write beats with unknown data|"
                            r"register accesses timed out|bad descriptor or status transfers|"
                            r"not expected", text))
@@ -157,6 +176,10 @@ def analyse(run_dir, code):
             "oob_total": int(counted.group(1)) if counted else out_of_bounds,
             "bounds_outside": bounds_outside, "bounds_checked": bounds_checked,
             "bounds_summary": bool(bounds), "passed": passed,
+            "copies_bad": copies_bad, "copies_checked": copies_checked,
+            "copies_summary": bool(copies),
+            "records_found": int(engines.group(1)) if engines else 0,
+            "engine_beats": int(engines.group(2)) if engines else 0,
             "assertions": assertions, "other": other}
 
 
@@ -226,7 +249,8 @@ def report(results, out):
     results = [normalize(json.loads(json.dumps(r, default=sorted))) for r in results]
     totals = {"pictures": 0, "statuses": 0, "strict": 0, "matched": 0, "hangs": 0, "oob": 0,
               "bounds": 0, "checked": 0, "assertions": 0, "unbuilt": 0, "corruptions": 0,
-              "other": 0}
+              "other": 0, "copies_bad": 0, "copies_checked": 0, "engine_beats": 0,
+              "records": 0}
     misses = []
     kinds = {}
     for result in results:
@@ -236,6 +260,10 @@ def report(results, out):
         totals["checked"] += result.get("bounds_checked", 0)
         totals["assertions"] += result["assertions"]
         totals["unbuilt"] += int(not result["built"])
+        totals["copies_bad"] += result.get("copies_bad", 0)
+        totals["copies_checked"] += result.get("copies_checked", 0)
+        totals["engine_beats"] += result.get("engine_beats", 0)
+        totals["records"] += result.get("records_found", 0)
         run_fault = []
         if result["hang"]:
             run_fault.append("hang in its run")
@@ -252,6 +280,11 @@ def report(results, out):
         other = result["other"]
         if result.get("passed") and not result.get("bounds_summary"):
             run_fault.append("no write bounds summary in its run")
+            other += 1
+        if result.get("copies_bad"):
+            run_fault.append("%d bad compressed copies in its run" % result["copies_bad"])
+        if result.get("passed") and not result.get("copies_summary"):
+            run_fault.append("no compressed copy summary in its run")
             other += 1
         if result["other"]:
             run_fault.append("%d other testbench errors in its run" % result["other"])
@@ -291,6 +324,10 @@ def report(results, out):
         "out-of-bounds writes   %d" % totals["oob"],
         "outside pictures       %d (of %d write beats checked)" % (totals["bounds"],
                                                                   totals["checked"]),
+        "engine's own picture   %d write beats, %d PIC records followed" % (
+            totals["engine_beats"], totals["records"]),
+        "bad compressed copies  %d (of %d checked)" % (totals["copies_bad"],
+                                                      totals["copies_checked"]),
         "assertion failures     %d" % totals["assertions"],
         "runs not built         %d" % totals["unbuilt"],
         "other testbench errors %d" % totals["other"],
@@ -303,6 +340,7 @@ def report(results, out):
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
     ok = (totals["hangs"] == 0 and totals["oob"] == 0 and totals["bounds"] == 0
+          and totals["copies_bad"] == 0
           and totals["assertions"] == 0
           and totals["unbuilt"] == 0 and totals["other"] == 0
           and totals["statuses"] == totals["pictures"]

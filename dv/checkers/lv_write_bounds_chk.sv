@@ -150,6 +150,9 @@ module lv_write_bounds_chk #(
         longint height;
         bit     have_geometry;
         bit     have_base;
+        int     ed;
+        longint record;
+        int     readers;
     } picture_t;
 
     picture_t pictures[$];
@@ -192,6 +195,14 @@ module lv_write_bounds_chk #(
         ahead = (entry - int'(desc_next[ctx] % desc_size[ctx]) + int'(desc_size[ctx])) %
             int'(desc_size[ctx]);
         return int'((desc_next[ctx] + ahead) & 16'hFFFF);
+    endfunction
+
+    // Free-running index of an entry whose descriptor the scheduler has read
+    function automatic int free_index_read(int ctx, int entry);
+        int behind;
+        behind = (int'(desc_next[ctx] % desc_size[ctx]) - entry + int'(desc_size[ctx]) - 1) %
+            int'(desc_size[ctx]);
+        return int'((desc_next[ctx] - 1 - behind) & 16'hFFFF);
     endfunction
 
     function automatic longint word_of(logic [DW-1:0] data, longint offset);
@@ -240,16 +251,19 @@ module lv_write_bounds_chk #(
         return 1'b0;
     endfunction
 
-    function automatic bit picture_byte_ok(int kind, longint address);
+    // The picture in flight whose buffer holds the byte, or -1. With the
+    // engine given, only a picture whose PIC record that engine has read.
+    function automatic int picture_of(int kind, longint address, int engine);
         foreach (pictures[i]) begin
             if (pictures[i].have_geometry && pictures[i].have_base &&
                 address >= pictures[i].base &&
+                (engine < 0 || pictures[i].readers[engine]) &&
                 allowed_in(
                     pictures[i], kind, address - pictures[i].base
                 ))
-                return 1'b1;
+                return i;
         end
-        return 1'b0;
+        return -1;
     endfunction
 
     function automatic bit ring_byte_ok(int ed, longint address);
@@ -264,6 +278,7 @@ module lv_write_bounds_chk #(
         logic [IW-1:0] id;
         longint        address;
         int            beats;
+        longint        cycle;
     } burst_t;
 
     typedef struct {
@@ -314,7 +329,57 @@ module lv_write_bounds_chk #(
         status_entries++;
         index = int'(beat.data[15:0]);
         slot  = find_picture(ctx, index);
+        if (slot >= 0 && pictures[slot].record < 0)
+            $display("write bounds: ctx %0d descriptor %0d ended with no PIC record followed",
+                     ctx, index);
         if (slot >= 0) pictures.delete(slot);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Pictures of each engine
+    // ------------------------------------------------------------------------
+    // An ED reads its picture's descriptor through its bitstream port and
+    // then writes the PIC record, which starts on a 32-byte boundary, so the
+    // first record beat after the descriptor read holds it. An engine runs
+    // a picture once its record reads cover that PIC record. An engine that
+    // reads ahead past its own picture's records may thereby be allowed the
+    // next picture of the same ring too.
+    int     ed_waiting[NUM_ED][$];   // ctx * 65536 + descriptor index
+    longint ed_read_cycle[NUM_ED][$];
+    longint cycles = 0;
+
+    always @(posedge clk) cycles <= cycles + 1;
+    longint engine_beats = 0;
+    longint records_found = 0;
+
+    function automatic void record_write(int ed, longint address, beat_t beat, burst_t burst,
+                                         int number);
+        int key;
+        int slot;
+        logic [`LV_REC_WORD_W-1:0] header;
+        // Bursts issued before the descriptor read belong to the last picture
+        if (ed_waiting[ed].size() == 0 || burst.cycle <= ed_read_cycle[ed][0]) return;
+        key  = ed_waiting[ed].pop_front();
+        void'(ed_read_cycle[ed].pop_front());
+        slot = find_picture(key / 65536, key % 65536);
+        header = beat.data[`LV_REC_WORD_W-1:0];
+        if (number != 0 || !(&beat.strobe[7:0]) || header[`LV_REC_TYPE] != `LV_REC_PIC) begin
+            report($sformatf(
+                   "ED %0d: first record write at %010x after its descriptor read is no PIC record",
+                   ed, address));
+            return;
+        end
+        if (slot >= 0) begin
+            pictures[slot].record = address;
+            records_found++;
+        end
+    endfunction
+
+    function automatic void record_read(int engine, longint address, int beats);
+        foreach (pictures[i]) begin
+            if (pictures[i].record >= address && pictures[i].record < address + beats * BYTES)
+                pictures[i].readers[engine] = 1'b1;
+        end
     endfunction
 
     function automatic void check_beat(burst_t burst, int number, beat_t beat);
@@ -322,6 +387,9 @@ module lv_write_bounds_chk #(
         int kind;
         int first;
         int last;
+        int engine;
+        int own;
+        int other;
         longint address;
         bit ok;
         if (beat.strobe == '0) return;
@@ -341,6 +409,7 @@ module lv_write_bounds_chk #(
         end
         checked_beats++;
         if (requester >= `LV_WID_REC_WR0 && requester < `LV_WID_REC_WR0 + NUM_ED) begin
+            record_write(requester - `LV_WID_REC_WR0, address, beat, burst, number);
             ok = ring_byte_ok(requester - `LV_WID_REC_WR0, address + first) &&
                 ring_byte_ok(requester - `LV_WID_REC_WR0, address + last) && pictures.size() != 0;
             if (!ok)
@@ -362,19 +431,36 @@ module lv_write_bounds_chk #(
         end
         // Sections are aligned to whole beats, and header rows keep their used
         // bytes at the start, so the first and last strobed bytes decide.
-        ok = picture_byte_ok(kind, address + first) && picture_byte_ok(kind, address + last);
-        if (!ok)
+        engine = requester - (kind == CLASS_PIXEL ? `LV_WID_WB0 : `LV_WID_RC0);
+        ok = picture_of(kind, address + first, -1) >= 0 && picture_of(kind, address + last, -1) >= 0;
+        if (!ok) begin
             report($sformatf(
-                   {
-                       "%s write of RE %0d at %010x, strobe %h, outside the buffers of the %0d ",
-                       "pictures in flight"
-                   },
+                   "%s write of RE %0d at %010x, strobe %h, outside the buffers of the %0d pictures in flight",
                    kind == CLASS_PIXEL ? "raw or motion" : "compressed or header",
-                   requester - (kind == CLASS_PIXEL ? `LV_WID_WB0 : `LV_WID_RC0),
+                   engine,
                    address,
                    beat.strobe,
                    pictures.size()
                    ));
+            return;
+        end
+        // The writing engine's own picture: one whose records it has read
+        own = picture_of(kind, address + first, engine);
+        if (own < 0 || picture_of(kind, address + last, engine) != own) begin
+            other = picture_of(kind, address + first, -1);
+            report($sformatf(
+                   "%s write of RE %0d at %010x, strobe %h, into the buffer of ctx %0d descriptor %0d, whose records RE %0d has not read",
+                   kind == CLASS_PIXEL ? "raw or motion" : "compressed or header",
+                   engine,
+                   address,
+                   beat.strobe,
+                   pictures[other].ctx,
+                   pictures[other].index,
+                   engine
+                   ));
+            return;
+        end
+        engine_beats++;
     endfunction
 
     function automatic void apply_writes();
@@ -397,10 +483,33 @@ module lv_write_bounds_chk #(
         if (!rst_n) begin
             pictures.delete();
             desc_reads.delete();
+            foreach (ed_waiting[e]) ed_waiting[e].delete();
+            foreach (ed_read_cycle[e]) ed_read_cycle[e].delete();
             bursts.delete();
             beats.delete();
             burst_beat = 0;
         end else begin
+            if (m_axi_arvalid && m_axi_arready && m_axi_arid[IW-1:2] >= `LV_RID_BSR0 &&
+                m_axi_arid[IW-1:2] < `LV_RID_BSR0 + NUM_ED) begin
+                int entry;
+                int ctx;
+                longint offset;
+                ctx = desc_ring_of(m_axi_araddr, entry, offset);
+                if (ctx >= 0 && offset == 0) begin
+                    int index;
+                    int slot;
+                    index = free_index_read(ctx, entry);
+                    slot  = find_picture(ctx, index);
+                    if (slot >= 0) pictures[slot].ed = int'(m_axi_arid[IW-1:2]) - `LV_RID_BSR0;
+                    ed_waiting[int'(m_axi_arid[IW-1:2]) - `LV_RID_BSR0].push_back(
+                        ctx * 65536 + index);
+                    ed_read_cycle[int'(m_axi_arid[IW-1:2]) - `LV_RID_BSR0].push_back(cycles);
+                end
+            end
+            if (m_axi_arvalid && m_axi_arready && m_axi_arid[IW-1:2] >= `LV_RID_REC_RD0 &&
+                m_axi_arid[IW-1:2] < `LV_RID_REC_RD0 + `LV_MAX_RE)
+                record_read(int'(m_axi_arid[IW-1:2]) - `LV_RID_REC_RD0, longint'(m_axi_araddr),
+                            int'(m_axi_arlen) + 1);
             if (m_axi_arvalid && m_axi_arready && m_axi_arid[IW-1:2] == `LV_RID_SCHED) begin
                 desc_read_t read;
                 int entry;
@@ -421,6 +530,9 @@ module lv_write_bounds_chk #(
                         picture.height = 0;
                         picture.have_geometry = 1'b0;
                         picture.have_base = 1'b0;
+                        picture.ed = -1;
+                        picture.record = -1;
+                        picture.readers = 0;
                         pictures.push_back(picture);
                         desc_next[read.ctx] = (read.index + 1) & 16'hFFFF;
                     end
@@ -466,6 +578,7 @@ module lv_write_bounds_chk #(
                 burst.id = m_axi_awid;
                 burst.address = longint'(m_axi_awaddr);
                 burst.beats = int'(m_axi_awlen) + 1;
+                burst.cycle = cycles;
                 bursts.push_back(burst);
             end
             if (m_axi_wvalid && m_axi_wready) begin
@@ -480,10 +593,12 @@ module lv_write_bounds_chk #(
 
     final
         $display(
-            "write bounds: %0d beats checked, %0d outside, %0d status entries",
+            "write bounds: %0d beats checked, %0d outside, %0d status entries, %0d PIC records found, %0d engine beats in their own picture",
             checked_beats,
             outside_beats,
-            status_entries
+            status_entries,
+            records_found,
+            engine_beats
         );
 
 endmodule

@@ -35,4 +35,12 @@ module tb_err_campaign_sample;
         .m_axi_wdata   (u_top.m_axi_wdata),
         .m_axi_wstrb   (u_top.m_axi_wstrb)
     );
+
+    tb_copy_check u_copies (
+        .clk    (u_top.clk),
+        .awvalid(u_top.m_axi_awvalid),
+        .awready(u_top.m_axi_awready),
+        .awaddr (u_top.m_axi_awaddr),
+        .awid   (u_top.m_axi_awid)
+    );
 endmodule
