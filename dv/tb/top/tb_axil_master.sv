@@ -49,6 +49,7 @@ module tb_axil_master #(
         logic [DW-1:0]   data;
         logic [DW/8-1:0] strb;
         int              tag;
+        bit              pair;
     } request_t;
 
     request_t        requests[$];
@@ -80,6 +81,20 @@ module tb_axil_master #(
         done.delete(tag);
     endtask
 
+    // A write and a read of one address, both presented in one cycle
+    task automatic write_read(input logic [AW-1:0] address, input logic [DW-1:0] data,
+                              output logic [1:0] write_resp, output logic [DW-1:0] read_data,
+                              output logic [1:0] read_resp);
+        int tag;
+        tag = post(1'b1, address, data, '1);
+        requests[requests.size()-1].pair = 1'b1;
+        while (!done.exists(tag)) @(posedge clk);
+        write_resp = done_resp[tag];
+        read_data = pair_data;
+        read_resp = pair_resp;
+        done.delete(tag);
+    endtask
+
     // queue a request without waiting; it starts at the next clock edge
     function automatic int post(bit is_write, logic [AW-1:0] address, logic [DW-1:0] data,
                                 logic [DW/8-1:0] strobe);
@@ -89,6 +104,7 @@ module tb_axil_master #(
         request.data = data;
         request.strb = strobe;
         request.tag = next_tag++;
+        request.pair = 1'b0;
         requests.push_back(request);
         return request.tag;
     endfunction
@@ -105,6 +121,12 @@ module tb_axil_master #(
     int unsigned w_wait;
     int unsigned resp_wait;
     int unsigned elapsed;
+    bit          pair_ar_open;
+    bit          pair_read_done;
+    bit          pair_write_done;
+    logic [1:0]  pair_write_resp;
+    logic [DW-1:0] pair_data;
+    logic [1:0]  pair_resp;
 
     initial begin
         m_axil_awvalid = 1'b0;
@@ -144,7 +166,20 @@ module tb_axil_master #(
                         else w_wait--;
                     end
                 end
-                if (!aw_open && !w_open) resp_phase = 1'b1;
+                if (!aw_open && !w_open && !pair_write_done) resp_phase = 1'b1;
+
+                // the read of a pair, with no stall on its response
+                if (current.pair && pair_ar_open && m_axil_arvalid && m_axil_arready) begin
+                    m_axil_arvalid <= 1'b0;
+                    m_axil_rready <= 1'b1;
+                    pair_ar_open = 1'b0;
+                end else if (current.pair && !pair_ar_open && !pair_read_done &&
+                             m_axil_rvalid && m_axil_rready) begin
+                    m_axil_rready <= 1'b0;
+                    pair_data = m_axil_rdata;
+                    pair_resp = m_axil_rresp;
+                    pair_read_done = 1'b1;
+                end
             end else if (aw_open) begin
                 if (m_axil_arvalid && m_axil_arready) begin
                     m_axil_arvalid <= 1'b0;
@@ -155,7 +190,12 @@ module tb_axil_master #(
 
             // response phase after a random stall
             if (resp_phase) begin
-                if (current.is_write && m_axil_bvalid && m_axil_bready) begin
+                if (current.is_write && current.pair && m_axil_bvalid && m_axil_bready) begin
+                    m_axil_bready <= 1'b0;
+                    pair_write_resp = m_axil_bresp;
+                    pair_write_done = 1'b1;
+                    resp_phase = 1'b0;
+                end else if (current.is_write && m_axil_bvalid && m_axil_bready) begin
                     m_axil_bready <= 1'b0;
                     finish(m_axil_bresp, '0);
                 end else if (!current.is_write && m_axil_rvalid && m_axil_rready) begin
@@ -168,6 +208,9 @@ module tb_axil_master #(
                     resp_wait--;
                 end
             end
+
+            if (busy && current.pair && pair_write_done && pair_read_done)
+                finish(pair_write_resp, '0);
 
             if (busy && elapsed > timeout) begin
                 timeouts++;
@@ -193,6 +236,15 @@ module tb_axil_master #(
             mode = order == 0 ? 1 + $urandom % 3 : order;
             aw_wait = mode == 2 ? 1 + upto(max_skew) : 0;
             w_wait = mode == 1 ? 1 + upto(max_skew) : 0;
+            pair_ar_open = current.pair;
+            pair_read_done = !current.pair;
+            pair_write_done = 1'b0;
+            if (current.pair) begin
+                aw_wait = 0;
+                w_wait = 0;
+                m_axil_araddr <= current.addr;
+                m_axil_arvalid <= 1'b1;
+            end
             if (current.is_write) begin
                 m_axil_awaddr <= current.addr;
                 m_axil_wdata <= current.data;

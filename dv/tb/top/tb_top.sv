@@ -636,6 +636,20 @@ module tb_top #(
         else if ($isunknown(value)) fail($sformatf("read %h: unknown data %h", address, value));
     endtask
 
+    // Register handshakes: the cycle a write took both channels, and of a read
+    longint lite_aw_cycle = -1;
+    longint lite_w_only = -1;
+    longint lite_w_cycle = -1;
+    longint lite_ar_cycle = -1;
+
+    always @(posedge clk) begin
+        if (s_axil_awvalid && s_axil_awready) lite_aw_cycle <= cycles;
+        if (s_axil_wvalid && s_axil_wready) lite_w_only <= cycles;
+        if (s_axil_arvalid && s_axil_arready) lite_ar_cycle <= cycles;
+    end
+
+    always_comb lite_w_cycle = lite_aw_cycle > lite_w_only ? lite_aw_cycle : lite_w_only;
+
     // ------------------------------------------------------------------------
     // Status collection
     // ------------------------------------------------------------------------
@@ -1010,6 +1024,40 @@ module tb_top #(
                                        a[15:0], value, d, b[31:0], c[31:0]));
                     else pass();
                 end
+            end else if (command == "RW") begin
+                // RW addr data: a write and a read of one register presented in one
+                // cycle; a read taken in the write's cycle or before returns the old value
+                count = $fscanf(fd, "%h %h", a, b);
+                begin
+                    logic [31:0] old_value;
+                    logic [31:0] seen;
+                    logic [1:0]  resp;
+                    logic [1:0]  write_resp;
+                    reg_read(a[15:0], old_value);
+                    u_host.write_read(a[15:0], b[31:0], write_resp, seen, resp);
+                    shadow_write(a[15:0], b[31:0]);
+                    if (a[15:0] == `LV_R_WD_LIMIT) begin
+                        if (pictures_in_flight()) wd_limit_changed = 1'b1;
+                        wd_limit_value = b[31:0];
+                    end
+                    if (write_resp !== `LV_RESP_OKAY)
+                        fail($sformatf("write %h beside a read: response %b", a[15:0],
+                                       write_resp));
+                    else if (resp !== `LV_RESP_OKAY)
+                        fail($sformatf("read %h beside a write: response %b", a[15:0], resp));
+                    else if (lite_ar_cycle <= lite_w_cycle ? seen !== old_value : seen !== b[31:0])
+                        fail($sformatf("read %h beside a write of %h: %h, value before %h",
+                                       a[15:0], b[31:0], seen, old_value));
+                    else begin
+                        if (lite_ar_cycle == lite_w_cycle)
+                            $display("[%0d] RW %h: read and write in one cycle", cycles, a[15:0]);
+                        pass();
+                    end
+                end
+            end else if (command == "WREPEAT") begin
+                // WREPEAT addr data count: the same write, back to back
+                count = $fscanf(fd, "%h %h %d", a, b, c);
+                repeat (int'(c)) reg_write(a[15:0], b[31:0]);
             end else if (command == "PERF") begin
                 report_counters();
             end else if (command == "IDLE") begin
