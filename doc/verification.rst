@@ -140,7 +140,7 @@ interface specification.
      - lv_l2
      - Phases of sector requests from two ports, each with the fabric bursts that the L2 model (``dv/model/l2model.py``) predicts: cold misses, every sector of eight blocks within one latency (merges), reads of their own sectors only (cold, and five overlapping reads of each of four blocks within one latency, which must fetch only what no earlier fill of the block fetches), back-to-back misses to one line from one port and from both, hits, the L2 disabled, 64 cold blocks at a 3,000-cycle latency (48 reads outstanding), an error burst and its waiting reads, an error on an older fill of a block that a younger fill's read needs (both reads must see it, and neither fill may leave its sectors valid), invalidation with fills into the range outstanding followed by a rewrite of the range, four ways of one set, random reads under backpressure and reordering (data only), and reset under traffic with the memory rewritten during the reset. Every answer is compared with memory. The RWS block is compared with the rule for thresholds 0, 2 and the maximum, and an engine blocked while its partner runs must be released at once when the partner stalls on a fence and then finish its read.
      - make test-l2
-     - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold. The port checker ``lv_l2_chk`` is bound here and in the campaign testbench (err_campaign_sample and ``make campaign``). It is not yet in the checker list of the other top-level tests. It holds requests and responses stable, returns one beat for every requested beat of each engine port in acceptance order with ``rlast`` on the last, answers every read within 200,000 cycles, keeps at most 38 reads per engine port (the 32-entry queue, and six beats in the read register, the bank's read stages and the six-beat output FIFO), at most 48 fills and 112 reads on the fabric port, accepts no read on a port held by RWS, and holds the invalidation request until its one-cycle ready. The l2 testbench reaches 36 reads on one port
+     - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold. The port checker ``lv_l2_chk`` is bound here and, through the top-level checker list, in every full-build top-level test. It holds requests and responses stable, returns one beat for every requested beat of each engine port in acceptance order with ``rlast`` on the last, answers every read within 200,000 cycles, keeps at most 38 reads per engine port (the 32-entry queue, and six beats in the read register, the bank's read stages and the six-beat output FIFO), at most 48 fills and 112 reads on the fabric port, accepts no read on a port held by RWS, and holds the invalidation request until its one-cycle ready. The l2 testbench reaches 36 reads on one port
 
 3 Top-level stream tests
 ========================
@@ -258,9 +258,9 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - make test-top_far_mv_bypass, make test-top_b_colfence_bypass
      - Both pass
    * - top_one_re_l2, top_one_re_bypass
-     - p_cabac on the full build with one RE (NUM_RE set to 1 by the test), with the L2 and recompression on, and with both bypassed so that every reference read takes the L2's pass-through path (p_cabac_bypass)
-     - make test-top_one_re_l2, make test-top_one_re_bypass
-     - Both pass
+     - p_cabac on the full build with one RE, with the L2 and recompression on, and with both bypassed so that every reference read takes the L2's pass-through path (p_cabac_bypass). The testbench's NUM_RE parameter, set to 1 by the test, instantiates ``lv_vdec_core`` with the full build's other parameters in place of ``lv_vdec_full``. top_one_re_l2_random and top_one_re_bypass_random run the same from a random start state of ``lv_vdec_core``, seeds 1 and 2
+     - make test-top_one_re_l2, make test-top_one_re_bypass, make test-top_one_re_l2_random, make test-top_one_re_bypass_random
+     - All four pass
    * - top_b_col_concealed
      - b_temporal_flat_cavlc with its first P picture lost, so temporal direct B pictures read the motion of a concealed picture. The expected frames are ffmpeg's decoding of the stream with that picture written as an I_PCM copy of the IDR picture (col_concealed).
      - make test-top_b_col_concealed
@@ -286,13 +286,21 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - make test-top_rws_dependent
      - Passes with RWS in the L2
    * - top_rws_thresh
-     - idr_cabac in sync pairs, whose pair of a P picture and the next IDR is eligible for RWS, at R_RWS_THRESH 0 (R_PERF_STALL_RWS must rise), then p_cabac with its pair (2,3) made eligible by dropping picture 2 from picture 3's DPB, so both engines read references (it must rise again, and pictures 3 and 4 need only be written), and idr_cabac in a third context at the largest threshold, 0x1FFFF (it must stay zero). The register keeps 17 bits. The engine of the P picture is released whenever the IDR's engine waits for records or ends, so the pictures must still match ffmpeg.
+     - idr_cabac in sync pairs, whose pair of a P picture and the next IDR is eligible for RWS, at R_RWS_THRESH 0 (R_PERF_STALL_RWS must rise), then b_spatial_ref4_cabac, whose pairs (2,3) of two B pictures and (6,7) of a B and a P picture are eligible as the encoder made them, so both engines of a pair read references (it must rise again), and idr_cabac in a third context at the largest threshold, 0x1FFFF (it must stay zero). The register keeps 17 bits. Every picture of the three contexts must match ffmpeg
      - make test-top_rws_thresh
-     - Passes: the counter rises for both eligible pairs at threshold 0 and stays zero at 0x1FFFF
+     - Passes: the counter rises for both contexts at threshold 0 and stays zero at 0x1FFFF, and all 20 pictures match ffmpeg
    * - top_rc_toggle
-     - p_cabac, p_cavlc, b_spatial_cabac and slices_cavlc on four contexts, queued at once, while CTRL_RC_EN is cleared and set 120 times at random intervals of 150 to 900 cycles, so pictures are admitted under one value and started under the other. Every picture must match ffmpeg and every status the model. The compressed copy is not compared, as which pictures have one depends on the timing
+     - p_cabac, p_cavlc, b_spatial_cabac and slices_cavlc on four contexts, queued at once, while CTRL_RC_EN is cleared and set 120 times at random intervals of 150 to 900 cycles, so pictures are admitted under one value and started under the other. Every picture must match ffmpeg and every status the model. A monitor (``tb_rc_copy_mon``) takes CTRL_RC_EN from the register writes and each picture's admission window from its descriptor read by the scheduler to its descriptor read by the ED. At the picture's status write its buffer must have received either every size header burst of a compressed copy (one per segment of every tile row) or none, and, when CTRL_RC_EN held one value for the whole window (8 cycles of margin on each side), a copy exactly when that value was 1. At least one picture of each kind must be seen
      - make test-top_rc_toggle
-     - Passes. With the compressor taking CTRL_RC_EN at the RE start instead of the admission decision, pictures 9, 15, 16 and 19 differ from ffmpeg
+     - Passes: of 20 pictures, 7 were admitted with the copy on and wrote it, 2 with it off and wrote none, and 11 saw CTRL_RC_EN change in their window and wrote all or nothing. With the compressor taking CTRL_RC_EN at the RE start instead of the admission decision, pictures 9, 15, 16 and 19 differ from ffmpeg
+   * - top_wd_short_slices
+     - A 6-picture 80x48 stream whose every slice holds one MB, P slices with 16 references and explicit weights (wd_short_slices, written by ``dv/tb/top_wd_short_slices/gen_case.py``), at the reset R_WD_LIMIT. Every picture must decode without a watchdog expiry and match ffmpeg. The slice NAL units carry 11 to 21 bytes per MB in the P pictures and 92 in the IDR, so the headers stay under the 65 bytes per MB up to which the interface specification (section 9.3) states the rule; libx264 writes no larger slice headers, and a stream beyond that bound is not tested
+     - make test-top_wd_short_slices
+     - Passes: at most 17,236 counted ED cycles for a 15-MB picture (1,149 per MB), against a budget of 8,192 per MB
+   * - top_reg_collisions
+     - R_WD_LIMIT written and read with both requests presented in one cycle (the read must return the value before the write), four times, then p_cabac and p_cavlc decoded while the host clears both contexts' R_CTX_PENDING bits 4,000 times back to back, so that clears meet status entries landing and descriptors being consumed. The pictures must match ffmpeg
+     - make test-top_reg_collisions
+     - Passes: all four reads were taken in the cycle of their write and returned the value before it
    * - top_multi_ctx
      - 32 contexts (16 in the edge build) decoding different streams at once
      - make test-top_multi_ctx
@@ -334,9 +342,9 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - make test-top_trunc_mid_mb
      - Passes
    * - top_missing_fence
-     - idr_slices pictures without their middle slice, their last slice, or their first and last slices, in asynchronous and synchronous contexts with the L2 and recompression on. The next picture reads the damaged one and is fenced on it when the two run at once, so concealment must publish every row. R_PERF_STALL_FENCE must be above zero at the end, so at least one fence wait took place. Which pair waited is not observed.
+     - idr_slices pictures without their middle slice, their last slice, or their first and last slices, in asynchronous and synchronous contexts with the L2 and recompression on. The next picture reads the damaged one and is fenced on it when the two run at once, so concealment must publish every row. In the synchronous contexts the damaged picture is the first of a pair whose second picture reads it (picture 4 in both). ``tb_fence_mon`` watches every damaged picture and fails any read of it before the response to the write of its word, and for the two synchronous pairs it requires reads of the damaged picture's pixels before its last write, which shows that each of those pairs waited on its fence. R_PERF_STALL_FENCE must be above zero at the end
      - make test-top_missing_fence
-     - Passes
+     - Passes: the two synchronous partners made 112 and 124 reads of the damaged pictures before their last writes, none ahead of its write. In the asynchronous contexts the next picture started after the damaged one ended
    * - top_ref_bandwidth
      - p_cabac decoded asynchronously on two REs with the L2 and recompression off, then in a second context with both on. R_PERF_REF_BYTES of the second run must be at most 3/4 of the first (the bandwidth target on I and P pictures, asynchronous IPPP on two REs)
      - make test-top_ref_bandwidth
@@ -405,14 +413,26 @@ match ffmpeg.
      - Flush with descriptors queued, during admission and during a sync pair, and with the status ring full
      - make test-err_flush
      - Passes
+   * - err_flush_admit
+     - p_cabac queued in one context and p_cavlc in another, whose CC_FLUSH is written right after its doorbell, while both contexts' descriptor reads are in flight at a 200-cycle memory. The flushed context's entries are counted but not compared, because which of its descriptors are admitted first depends on the timing. The other context must match ffmpeg, and the flush must end with RC_DESC_CONS at RC_DESC_PROD
+     - make test-err_flush_admit
+     - Passes: all five descriptors of the flushed context were flushed unread
+   * - err_axi_each
+     - Error responses on the requesters that err_axi does not reach, one phase each: the co-located reads of the last B picture of b_temporal_cabac (RESULT_DECODED with ERRF_AXI), the compressed and size header writes of the last picture of p_cabac (ERRF_AXI, raw planes matching ffmpeg), and every record write of every ring for one i_cabac picture (ERRF_AXI, any result)
+     - make test-err_axi_each
+     - Passes. The picture whose record writes all failed ended RESULT_TIMEOUT with ERRF_RECORD, ERRF_AXI and ERRF_WD_RE after its whole RE budget (122,881 counted cycles), because the engine waits for records that never pass its checks
+   * - err_flags_rare
+     - A descriptor naming PPS 1 for an i_cavlc picture whose slices name PPS 0 (RESULT_CONCEALED with ERRF_PPS_ID, a gray picture), and a temporal direct B picture of b_temporal_cabac whose descriptor gives the IDR POC -2 in place of 0, so that no list 0 entry has the POC of the co-located reference (RESULT_DECODED with ERRF_COLOCATED)
+     - make test-err_flags_rare
+     - Passes. The PPS picture also reports ERRF_SLICE_HDR
    * - err_corrupt
      - Five seeded corruptions, one per kind, each followed by intact pictures that must match ffmpeg
      - make test-err_corrupt
      - Passes
    * - err_campaign_sample
-     - 20 seeds of the corruption campaign that cover every kind, both coders and I, P and IBBP streams (about 1,200 MBs), one context each, all queued at once, with the write bounds monitor of section 8
+     - 20 seeds of the corruption campaign that cover every kind, both coders and I, P and IBBP streams (about 1,200 MBs), one context each, all queued at once, with the write bounds monitor and the compressed copy check of section 8
      - make test-err_campaign_sample
-     - Passes
+     - Passes: 48,046 write beats checked and none outside, 32,881 engine beats each inside a picture whose records its engine read, and 96 compressed copies decoded and matching their raw planes
    * - reset_mid
      - Reset at random cycles during decoding with traffic on every channel, then a full decode that must match ffmpeg
      - make test-reset_mid
@@ -490,9 +510,12 @@ The corner cases named in the requirements are covered by the tests below.
 
 The cover points below are collected in the top-level tests and must all be
 hit for the coverage target. They are written as cover properties in
-``dv/coverage/lv_cover_points.sv`` from the ports of the units, and the status
-column gives the result of ``make coverage`` (section 12). A point whose event
-is decided inside a unit and shows on no port is not written yet.
+``dv/coverage/lv_cover_points.sv``, bound into the unit that decides each
+event and written from its ports or from the signals that the specifications
+name for it. The status column gives the result of ``make coverage``
+(section 12). Where a point needs a signal that no specification names, the
+unit, the event and the signal are given in ``dv/coverage/known_misses`` and
+the point stays listed.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -503,7 +526,7 @@ is decided inside a unit and shows on no port is not written yet.
      - Status
    * - fence_wait
      - A luma, a chroma and a co-located read each wait on a fence
-     - Written in part: pixel and co-located fence stalls, both hit. Luma and chroma waits are not told apart
+     - Written in part: pixel and co-located fence stalls, both hit. Luma and chroma waits are not told apart, because ``stall_fence`` of the reference fetch does not name the plane and no specified signal of ``lv_ref_lane`` does
    * - fence_same_cycle
      - An RE resolves fences in the cycle the other RE's picture completes
      - Not hit for a fenced start in the cycle the other RE's picture completes. A start in that cycle is hit
@@ -512,28 +535,28 @@ is decided inside a unit and shows on no port is not written yet.
      - Hit
    * - rws_lift
      - RWS lifts for each reason: empty record ring, write backpressure, fence, end of picture
-     - Hit for write backpressure and end of picture, not hit for a fence or an empty record ring
+     - Not hit for a fence, which cannot arise inside an RWS pair at the top level (interface specification, section 8.6). The other parts: section 12.2
    * - sync_alone
      - A sync first picture goes alone for each reason: not queued, rejected, held, no status room
-     - Not written
+     - Not written: the decision and its reason are made in ``lv_sched_admit``, and no specified signal carries them
    * - buffer_hold
      - A start is held because the output is a reference of, or the output of, the other RE's picture
-     - Not written
+     - Not written: the hold is made in ``lv_sched``, and no specified signal shows it
    * - inval_fill
      - An L2 invalidation waits for an outstanding fill
      - Hit
    * - ring_full
      - An ED stalls on a full ring, and a record wraps at the ring end
-     - Written in part: a ring without room is hit, a record wrapping at the ring end is not written
+     - Written: a ring without room (``ring_room`` of the scheduler), and a record whose header lies before the ring end and whose last word lies past it, found by putting the ED's record writes back in ring order from the PIC record position (``started_pos``) and walking the record lengths
    * - ring_two_re
      - Two REs hold pictures of one ring
      - Hit
    * - tags_full
      - All 16 decode tags are in use
-     - Not written
+     - Written: ``tag_free`` of ``lv_sched_admit`` all clear
    * - status_full
      - Admission waits for status ring room
-     - Not written
+     - Written: a context with a descriptor queued whose status ring has no room by the rule of the interface specification (section 4.1), counting the entries owed from the consumer and status advances of ``lv_sched_admit``
    * - reject_each
      - Every reject reason
      - Hit, all 12 reasons
@@ -542,28 +565,28 @@ is decided inside a unit and shows on no port is not written yet.
      - Hit, all 5 codes
    * - errf_each
      - Every error flag
-     - Not hit for ERRF_COLOCATED, ERRF_PPS_ID, ERRF_RING_LEN and ERRF_WR_BOUNDS. The other 12 flags are hit
+     - Written for all 16 flags. ERRF_RING_LEN and ERRF_WR_BOUNDS cannot be reached from the ports (section 12.5). err_flags_rare makes ERRF_PPS_ID and ERRF_COLOCATED
    * - rc_raw
      - A tile stored raw by the total rule and one by the row rule
-     - Not written
+     - Written: the row lengths are computed in the cover module from the compressor's tile beats by the row code of the interface specification (section 6.1), independently of the row coders
    * - rc_codes
      - Every k and an escape code
-     - Not written
+     - Written, from the same row lengths: the chosen k of every row, and a chosen code with an escape
    * - rc_bad_header
      - The decompressor rejects a header
      - Hit
    * - l2_merge
      - A miss merges into a pending fill, and 48 reads are outstanding
-     - Written in part: 48 fills outstanding is not hit, a merge into a pending fill is not written
+     - Written in part: 48 fills outstanding on the L2's fabric port. A merge into a pending fill is decided in ``lv_l2_bank``, whose outcome port ``res_kind`` has no specified encoding
    * - l1_full
      - 64 L1 misses are outstanding
      - Hit
    * - axi_error_each
      - An error response on each requester
-     - Not hit for co-located reads, compressed writes and record writes. Descriptor, status, bitstream, record read, reference and write-back errors are hit
+     - Written for every requester. err_axi_each answers co-located reads, compressed writes and record writes with errors
    * - mb_kinds
      - Every MB kind, partition, sub-MB shape and prediction, residual category, I_PCM and CAVLC 8x8
-     - Written in part: every MB kind, partition shape and prediction and 8x8 transforms in intra and inter MBs are hit. Residual categories and CAVLC 8x8 are not written
+     - Written: MB kinds, partition shapes and predictions and 8x8 transforms as before, every residual category on the coefficient stream of ``lv_iqit``, and intra and inter MB records with 8x8 transforms written by ``lv_cavlc``
    * - weights
      - Default, explicit and implicit weighting, spatial and temporal direct
      - Hit
@@ -572,10 +595,10 @@ is decided inside a unit and shows on no port is not written yet.
      - Hit
    * - reg_collisions
      - A W1C set and clear in one cycle, a producer write as the consumer advances, a read and write of one register in one cycle, an access in the first cycle after reset
-     - Written in part: an access in the first cycle after reset is hit. A read and write of one register in one cycle, a W1C write as a status entry lands and a write as a descriptor is consumed are not hit
+     - Written in part: the W1C write and the producer write are not matched to the context that advances. top_reg_collisions makes the read and write in one cycle and writes while statuses land and descriptors are consumed
    * - flush_admission
      - A flush during admission
-     - Not hit
+     - Written. err_flush_admit flushes a context while descriptor reads are in flight
 
 7 Formal properties
 ===================
@@ -895,11 +918,18 @@ transaction-level model and ffmpeg.
 
 Besides the memory model's check against the union of the test's buffers,
 the write bounds monitor (``lv_write_bounds_chk``) checks every write beat
-against the pictures in flight at that moment. It follows only the ports: the
-register writes give the record and status rings, and the descriptor reads
-give each picture's geometry and output base. A picture is in flight from the
-read of its descriptor to the write of its status entry, which names the
-descriptor. The table below gives the writes it allows.
+against the pictures in flight at that moment, and every engine write against
+the pictures that engine runs. It follows only the ports: the register writes
+give the record and status rings, and the scheduler's descriptor reads give
+each picture's geometry and output base. A picture is in flight from the read
+of its descriptor to the write of its status entry, which names the
+descriptor. An ED reads its picture's descriptor through its bitstream port
+and then writes the picture record, which starts on a 32-byte boundary, so
+the first beat of the first record burst that the ED issues after that read
+must hold a PIC record header, and its address is the picture's record
+position. An engine runs a picture once one of its record reads (RID_REC_RD0
+plus the engine) covers that position. The table below gives the writes it
+allows.
 
 .. table:: Writes allowed by the write bounds monitor
 
@@ -911,16 +941,30 @@ descriptor. The table below gives the writes it allows.
    WID_REC_WR0 to 3     The writing ED's own record ring, while a picture
                         is in flight
    WID_WB0 and 1        The used bytes of the raw tile rows and the motion
-                        records of a picture in flight
+                        records of a picture in flight whose picture record
+                        the writing engine has read
    WID_RC0 and 1        The compressed slots and the used bytes of the size
-                        header rows of a picture in flight
+                        header rows of a picture in flight whose picture
+                        record the writing engine has read
    ==================== ===================================================
 
-The ports do not tell which picture a pixel write belongs to: the write IDs
-name the engine, not the picture, and an engine's current picture is not
-visible outside the block. A write into the buffer of another picture in
-flight is therefore not caught. Record writes are checked against the whole
-ring of their ED, not against the positions that ring flow control allows.
+An engine whose record reads run ahead past its own picture's records into
+the next picture of the same ring is thereby also allowed that picture's
+buffer, so a write into the buffer of the picture that follows on the same
+ring is not caught. Record writes are checked against the whole ring of their
+ED, not against the positions that ring flow control allows. A rejected
+descriptor reaches no ED, and the monitor prints a note for it at its status.
+
+The compressed copy check (``tb_copy_check``) decodes, at each picture's
+status write, every tile of the picture's compressed copy by the row code of
+the interface specification (section 6) and compares it with the raw tile in
+the same buffer. A raw tile (zero header) must equal its 64 raw bytes, and a
+coded tile must have header bytes of 26 to 128, decode to its raw samples
+and end exactly at each row's stated length, and no segment may pass its
+256-byte slot. A bad copy is thereby reported against the picture that wrote
+it, not against a later reader. The test lists every picture in
+``copies.txt``, and each run prints the number of copies checked and of bad
+ones, which ``run_campaign.py`` totals.
 
 The campaign testbench is compiled once and every run uses that model
 (``SIM_COMPILE``, Lobby-VDEC Tool Flow, section 2). ``make campaign`` writes
@@ -1100,8 +1144,9 @@ unit tests included. Testbenches that differ only in their name share one
 model, and the tests listed in ``dv/coverage/shared`` run on the model of
 top_p_cabac, because their testbenches add only a monitor to it. Three models
 of the whole design are built: the full build, the full build with one RE
-(top_one_re_l2 and top_one_re_bypass) and the edge build. Differences from
-the simulator runs are listed below.
+(top_one_re_l2, top_one_re_bypass and their random start variants, which set
+the testbench's NUM_RE parameter) and the edge build. Differences from the
+simulator runs are listed below.
 
 .. list-table:: Differences from the simulator runs
    :header-rows: 1
@@ -1114,7 +1159,7 @@ the simulator runs are listed below.
    * - Known issues
      - top_ref_bandwidth is not run
    * - Shared models
-     - top_far_mv, top_p_far_mv, top_far_mv_bypass, top_b_colfence, top_b_colfence_bypass, top_ring_order, top_same_output_pair and top_buffer_reuse run without their monitors (``tb_fence_mon`` and the checks that owe one error until their case is seen). Those checks are made in the simulator runs of ``make test``
+     - top_far_mv, top_p_far_mv, top_far_mv_bypass, top_b_colfence, top_b_colfence_bypass, top_missing_fence, top_rc_toggle, top_ring_order, top_same_output_pair and top_buffer_reuse run without their monitors (``tb_fence_mon``, ``tb_rc_copy_mon`` and the checks that owe one error until their case is seen). Those checks are made in the simulator runs of ``make test``
    * - Cover points
      - Compiled into the models of the whole design only
 

@@ -82,9 +82,7 @@ def excluded(rules, file, line, kind):
 # cannot be hit.
 UNWRITTEN = {
     "fence_wait": "luma and chroma reads told apart",
-    "ring_full": "a record wrapping at the ring end",
     "l2_merge": "a miss merging into a pending fill",
-    "mb_kinds": "residual categories and CAVLC 8x8",
     "reg_collisions": "the producer write and the W1C bit matched to the advancing context",
 }
 
