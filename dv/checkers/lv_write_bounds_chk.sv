@@ -329,9 +329,11 @@ module lv_write_bounds_chk #(
         status_entries++;
         index = int'(beat.data[15:0]);
         slot  = find_picture(ctx, index);
-        if (slot >= 0 && pictures[slot].record < 0)
-            $display("write bounds: ctx %0d descriptor %0d ended with no PIC record followed",
-                     ctx, index);
+        // Every admitted picture passes through an ED; a rejected one does not
+        if (slot >= 0 && pictures[slot].record < 0 &&
+            beat.data[`LV_ST_W0_RESULT] != `LV_RESULT_REJECTED)
+            report($sformatf("ctx %0d descriptor %0d ended with no PIC record followed", ctx,
+                             index));
         if (slot >= 0) pictures.delete(slot);
     endfunction
 
