@@ -966,6 +966,17 @@ it, not against a later reader. The test lists every picture in
 ``copies.txt``, and each run prints the number of copies checked and of bad
 ones, which ``run_campaign.py`` totals.
 
+Both checks were run on seeds 0 to 31 with ``python3 dv/campaign/run_campaign.py
+--first 0 --count 32 --jobs 2``, two runs of 16, on the RTL of this branch
+before its last merge of main: 215 of 215 pictures returned a status, 0
+hangs, 0 writes outside the pictures in flight (136,570 write beats
+checked), 92,958 engine write beats each inside a picture whose record its
+engine read (211 picture records followed, the other four pictures being
+rejected), 215 compressed copies decoded with 15,901 coded and 4,997 raw
+tiles and none bad, and 35 of 35 pictures from the next intact IDR matched
+ffmpeg. Neither check has been shown to fail on a planted fault, and the
+2,000 seeds have not been run with them.
+
 The campaign testbench is compiled once and every run uses that model
 (``SIM_COMPILE``, Lobby-VDEC Tool Flow, section 2). ``make campaign`` writes
 ``build/campaign/report.txt``, lists every miss with its seed and exits
