@@ -674,11 +674,15 @@ module lv_cover_rc_comp (
     rc_raw_row_rule: cover property (@(posedge clk) disable iff (!rst_n) raw_by_row);
     rc_codes_escape: cover property (@(posedge clk) disable iff (!rst_n) escape_seen);
 
-    generate
-        for (genvar k = 0; k < 8; k++) begin : g_k
-            rc_codes_k: cover property (@(posedge clk) disable iff (!rst_n) k_seen[k]);
-        end
-    endgenerate
+    // One property per k, because the coverage report keys on the name
+    rc_codes_k0: cover property (@(posedge clk) disable iff (!rst_n) k_seen[0]);
+    rc_codes_k1: cover property (@(posedge clk) disable iff (!rst_n) k_seen[1]);
+    rc_codes_k2: cover property (@(posedge clk) disable iff (!rst_n) k_seen[2]);
+    rc_codes_k3: cover property (@(posedge clk) disable iff (!rst_n) k_seen[3]);
+    rc_codes_k4: cover property (@(posedge clk) disable iff (!rst_n) k_seen[4]);
+    rc_codes_k5: cover property (@(posedge clk) disable iff (!rst_n) k_seen[5]);
+    rc_codes_k6: cover property (@(posedge clk) disable iff (!rst_n) k_seen[6]);
+    rc_codes_k7: cover property (@(posedge clk) disable iff (!rst_n) k_seen[7]);
 
 endmodule
 
