@@ -53,6 +53,8 @@ module tb_axil_master #(
     } request_t;
 
     request_t        requests[$];
+    logic [DW-1:0]   pair_data;
+    logic [1:0]      pair_resp;
     int              next_tag = 0;
     bit              done[int];
     logic [DW-1:0]   done_data[int];
@@ -125,8 +127,6 @@ module tb_axil_master #(
     bit          pair_read_done;
     bit          pair_write_done;
     logic [1:0]  pair_write_resp;
-    logic [DW-1:0] pair_data;
-    logic [1:0]  pair_resp;
 
     initial begin
         m_axil_awvalid = 1'b0;

@@ -639,7 +639,7 @@ module tb_top #(
     // Register handshakes: the cycle a write took both channels, and of a read
     longint lite_aw_cycle = -1;
     longint lite_w_only = -1;
-    longint lite_w_cycle = -1;
+    longint lite_w_cycle;
     longint lite_ar_cycle = -1;
 
     always @(posedge clk) begin
