@@ -535,7 +535,7 @@ the point stays listed.
      - Hit
    * - rws_lift
      - RWS lifts for each reason: empty record ring, write backpressure, fence, end of picture
-     - Not hit for a fence, which cannot arise inside an RWS pair at the top level (interface specification, section 8.6). The other parts: section 12.2
+     - Hit for write backpressure and end of picture. Not hit for a fence, which cannot arise inside an RWS pair at the top level (interface specification, section 8.6), nor for an empty record ring, which top_rws_thresh did not make
    * - sync_alone
      - A sync first picture goes alone for each reason: not queued, rejected, held, no status room
      - Not written: the decision and its reason are made in ``lv_sched_admit``, and no specified signal carries them
@@ -547,16 +547,16 @@ the point stays listed.
      - Hit
    * - ring_full
      - An ED stalls on a full ring, and a record wraps at the ring end
-     - Written: a ring without room (``ring_room`` of the scheduler), and a record whose header lies before the ring end and whose last word lies past it, found by putting the ED's record writes back in ring order from the PIC record position (``started_pos``) and walking the record lengths
+     - Hit: a ring without room (``ring_room`` of the scheduler), and a record whose header lies before the ring end and whose last word lies past it, found by putting the ED's record writes back in ring order from the PIC record position (``started_pos``) and walking the record lengths
    * - ring_two_re
      - Two REs hold pictures of one ring
      - Hit
    * - tags_full
      - All 16 decode tags are in use
-     - Written: ``tag_free`` of ``lv_sched_admit`` all clear
+     - Written (``tag_free`` of ``lv_sched_admit`` all clear), not hit: top_multi_ctx does not put 16 pictures in flight
    * - status_full
      - Admission waits for status ring room
-     - Written: a context with a descriptor queued whose status ring has no room by the rule of the interface specification (section 4.1), counting the entries owed from the consumer and status advances of ``lv_sched_admit``
+     - Hit: a context with a descriptor queued whose status ring has no room by the rule of the interface specification (section 4.1), counting the entries owed from the consumer and status advances of ``lv_sched_admit``
    * - reject_each
      - Every reject reason
      - Hit, all 12 reasons
@@ -565,13 +565,13 @@ the point stays listed.
      - Hit, all 5 codes
    * - errf_each
      - Every error flag
-     - Written for all 16 flags. ERRF_RING_LEN and ERRF_WR_BOUNDS cannot be reached from the ports (section 12.5). err_flags_rare makes ERRF_PPS_ID and ERRF_COLOCATED
+     - Not hit for ERRF_RING_LEN and ERRF_WR_BOUNDS, which no input reaches (section 12.5). err_flags_rare makes ERRF_PPS_ID and ERRF_COLOCATED, both hit
    * - rc_raw
      - A tile stored raw by the total rule and one by the row rule
-     - Written: the row lengths are computed in the cover module from the compressor's tile beats by the row code of the interface specification (section 6.1), independently of the row coders
+     - Hit, both rules: the row lengths are computed in the cover module from the compressor's tile beats by the row code of the interface specification (section 6.1), independently of the row coders
    * - rc_codes
      - Every k and an escape code
-     - Written, from the same row lengths: the chosen k of every row, and a chosen code with an escape
+     - Written, from the same row lengths: the chosen k of every row, one property per k, and a chosen code with an escape. The escape is hit. The parts per k are not measured yet (section 12.5)
    * - rc_bad_header
      - The decompressor rejects a header
      - Hit
@@ -583,10 +583,10 @@ the point stays listed.
      - Hit
    * - axi_error_each
      - An error response on each requester
-     - Written for every requester. err_axi_each answers co-located reads, compressed writes and record writes with errors
+     - Written for every requester. err_axi_each answers co-located reads, compressed writes and record writes with errors, and all three are hit
    * - mb_kinds
      - Every MB kind, partition, sub-MB shape and prediction, residual category, I_PCM and CAVLC 8x8
-     - Written: MB kinds, partition shapes and predictions and 8x8 transforms as before, every residual category on the coefficient stream of ``lv_iqit``, and intra and inter MB records with 8x8 transforms written by ``lv_cavlc``
+     - Written in full: MB kinds, partition shapes and predictions and 8x8 transforms as before, every residual category on the coefficient stream of ``lv_iqit``, and intra and inter MB records with 8x8 transforms written by ``lv_cavlc``. The residual categories and CAVLC 8x8 are hit
    * - weights
      - Default, explicit and implicit weighting, spatial and temporal direct
      - Hit
@@ -595,10 +595,10 @@ the point stays listed.
      - Hit
    * - reg_collisions
      - A W1C set and clear in one cycle, a producer write as the consumer advances, a read and write of one register in one cycle, an access in the first cycle after reset
-     - Written in part: the W1C write and the producer write are not matched to the context that advances. top_reg_collisions makes the read and write in one cycle and writes while statuses land and descriptors are consumed
+     - Written in part: the W1C write and the producer write are not matched to the context that advances. top_reg_collisions hits the read and write in one cycle and a write as a descriptor is consumed. A W1C clear as a status entry lands is not hit
    * - flush_admission
      - A flush during admission
-     - Written. err_flush_admit flushes a context while descriptor reads are in flight
+     - Hit by err_flush_admit, which flushes a context while descriptor reads are in flight
 
 7 Formal properties
 ===================
@@ -1234,6 +1234,20 @@ Both totals and every unit meet 90%. Of the 25 cover points of section 6,
 not hit (section 12.5). The cover target is therefore not met, and every miss
 is listed. Of the 36 cover properties of the bound checkers, 30 are hit.
 
+A run on a subset, ``make coverage`` with COV_JOBS=2 and COV_TESTS set to
+the one-RE tests and top_rc, top_b_cqm8x8, top_pcm, err_flush,
+err_axi_each, err_flags_rare, err_flush_admit, top_reg_collisions,
+top_rws_thresh, top_mem_slow and top_multi_ctx, measured the cover points
+added or changed since, on the RTL of commit 45a6c8e, before this branch's
+merge of main. All 15 tests built and passed under Verilator, the
+one-RE tests on their own model with the random start state of their
+``random_state`` files. Alone, the subset hits 7 of the 25 cover points:
+ring_full, status_full, rc_raw and flush_admission in full, and the parts
+of mb_kinds, errf_each and axi_error_each that were missing before. Its line
+and branch figures cover the subset only and are not given. Together with
+the parts hit in the run above, 15 points would be hit, but no single run
+has measured that.
+
 12.3 Exclusions
 ---------------
 
@@ -1288,15 +1302,13 @@ prints them on every run. They are summarised below.
 
    * - Item
      - Reason
-   * - Not written: sync_alone, buffer_hold, tags_full, status_full, rc_raw, rc_codes
-     - The event is decided inside the scheduler or the compressor and shows on no port
-   * - Written in part: fence_wait, ring_full, l2_merge, mb_kinds, reg_collisions
-     - The parts given in section 6 are not written. l2_merge and three parts of reg_collisions are also not hit
-   * - Not hit: fence_same_cycle, rws_lift, errf_each, axi_error_each, flush_admission
-     - No test makes the missing parts of section 6. An RWS lift on a fence cannot arise at the top level (interface specification, section 8.6)
-   * - top_one_re_l2, top_one_re_bypass
-     - Do not build under Verilator, which refuses their defparam of NUM_RE because ``lv_vdec_full`` already connects it
+   * - Not written: sync_alone, buffer_hold
+     - The decision is made inside the scheduler, and no signal that the specifications name carries it
+   * - Written in part: fence_wait, l2_merge, reg_collisions
+     - The luma and chroma waits and a merge into a pending fill need signals that no specification names (the plane of a lane's held request, the encoding of ``res_kind`` of ``lv_l2_bank``). The W1C and producer writes are not matched to the advancing context. 48 fills outstanding and a W1C clear as a status entry lands are not hit
+   * - Not hit: tags_full, fence_same_cycle, rws_lift, errf_each
+     - No test puts 16 pictures in flight or makes an RWS lift on a record wait. A fenced start in the cycle the other RE's picture completes and an RWS lift on a fence cannot arise by the interface specification (sections 8.3 and 8.6), and no input reaches ERRF_RING_LEN or ERRF_WR_BOUNDS
+   * - Not measured: rc_codes per k
+     - The properties per k were written after the last run, whose model summed them under one name
    * - rc, rc_row_limit, rc_decomp
      - End in their cycle watchdog under Verilator and pass under the simulator. The cause is not yet found, and a register relying on its start value would explain it
-   * - ref_fetch
-     - Fails ``a_f1_progress_grows`` of the formal motion checker under Verilator and passes under the simulator. The cause is not yet found
