@@ -432,7 +432,7 @@ match ffmpeg.
    * - err_campaign_sample
      - 20 seeds of the corruption campaign that cover every kind, both coders and I, P and IBBP streams (about 1,200 MBs), one context each, all queued at once, with the write bounds monitor and the compressed copy check of section 8
      - make test-err_campaign_sample
-     - Passes: 48,046 write beats checked and none outside, 32,881 engine beats each inside a picture whose records its engine read, and 96 compressed copies decoded and matching their raw planes
+     - Passes: 48,046 write beats checked and none outside, 32,881 engine beats each inside a picture whose records its engine read, and 96 compressed copies (5,689 coded and 1,703 raw tiles) decoded and matching their raw planes
    * - reset_mid
      - Reset at random cycles during decoding with traffic on every channel, then a full decode that must match ffmpeg
      - make test-reset_mid
