@@ -12,6 +12,7 @@ module lv_cabac_resid (
     input  wire                     cancel,
     input  wire                     start_if0,
     input  wire                     start_if1,
+    input  wire                     start_armed,
     input  wire                     bin0,
     input  wire                     bin1,
     input  wire [              3:0] cbp_luma,
@@ -54,9 +55,8 @@ module lv_cabac_resid (
 );
 
     // ------------------------------------------------------------------------
-    // Block sequence and phases
+    // Block sequence and first phase
     // ------------------------------------------------------------------------
-    localparam SEQ_LUMA_DC = 5'd0;
     localparam SEQ_LUMA0 = 5'd1;
     localparam SEQ_CB_DC = 5'd17;
     localparam SEQ_CR_DC = 5'd18;
@@ -65,181 +65,10 @@ module lv_cabac_resid (
     localparam SEQ_COUNT = 27;
 
     localparam PH_CBF = 3'd0;
-    localparam PH_SIG = 3'd1;
-    localparam PH_LAST = 3'd2;
-    localparam PH_ABS = 3'd3;
-    localparam PH_SUFFIX = 3'd4;
-    localparam PH_SIGN = 3'd5;
-
-    // Largest coeff_abs_level_minus1, so that a level fits 16 bits
-    localparam LEVEL_MAX = 17'd32767;
-    localparam SUFFIX_K_MAX = 5'd14;
 
     // ------------------------------------------------------------------------
-    // Tables
+    // Helpers
     // ------------------------------------------------------------------------
-    function [3:0] sig_8x8_inc;
-        input [5:0] index;
-        begin
-            case (index)
-                6'd0: sig_8x8_inc = 4'd0;
-                6'd1: sig_8x8_inc = 4'd1;
-                6'd2: sig_8x8_inc = 4'd2;
-                6'd3: sig_8x8_inc = 4'd3;
-                6'd4: sig_8x8_inc = 4'd4;
-                6'd5: sig_8x8_inc = 4'd5;
-                6'd6: sig_8x8_inc = 4'd5;
-                6'd7: sig_8x8_inc = 4'd4;
-                6'd8: sig_8x8_inc = 4'd4;
-                6'd9: sig_8x8_inc = 4'd3;
-                6'd10: sig_8x8_inc = 4'd3;
-                6'd11: sig_8x8_inc = 4'd4;
-                6'd12: sig_8x8_inc = 4'd4;
-                6'd13: sig_8x8_inc = 4'd4;
-                6'd14: sig_8x8_inc = 4'd5;
-                6'd15: sig_8x8_inc = 4'd5;
-                6'd16: sig_8x8_inc = 4'd4;
-                6'd17: sig_8x8_inc = 4'd4;
-                6'd18: sig_8x8_inc = 4'd4;
-                6'd19: sig_8x8_inc = 4'd4;
-                6'd20: sig_8x8_inc = 4'd3;
-                6'd21: sig_8x8_inc = 4'd3;
-                6'd22: sig_8x8_inc = 4'd6;
-                6'd23: sig_8x8_inc = 4'd7;
-                6'd24: sig_8x8_inc = 4'd7;
-                6'd25: sig_8x8_inc = 4'd7;
-                6'd26: sig_8x8_inc = 4'd8;
-                6'd27: sig_8x8_inc = 4'd9;
-                6'd28: sig_8x8_inc = 4'd10;
-                6'd29: sig_8x8_inc = 4'd9;
-                6'd30: sig_8x8_inc = 4'd8;
-                6'd31: sig_8x8_inc = 4'd7;
-                6'd32: sig_8x8_inc = 4'd7;
-                6'd33: sig_8x8_inc = 4'd6;
-                6'd34: sig_8x8_inc = 4'd11;
-                6'd35: sig_8x8_inc = 4'd12;
-                6'd36: sig_8x8_inc = 4'd13;
-                6'd37: sig_8x8_inc = 4'd11;
-                6'd38: sig_8x8_inc = 4'd6;
-                6'd39: sig_8x8_inc = 4'd7;
-                6'd40: sig_8x8_inc = 4'd8;
-                6'd41: sig_8x8_inc = 4'd9;
-                6'd42: sig_8x8_inc = 4'd14;
-                6'd43: sig_8x8_inc = 4'd10;
-                6'd44: sig_8x8_inc = 4'd9;
-                6'd45: sig_8x8_inc = 4'd8;
-                6'd46: sig_8x8_inc = 4'd6;
-                6'd47: sig_8x8_inc = 4'd11;
-                6'd48: sig_8x8_inc = 4'd12;
-                6'd49: sig_8x8_inc = 4'd13;
-                6'd50: sig_8x8_inc = 4'd11;
-                6'd51: sig_8x8_inc = 4'd6;
-                6'd52: sig_8x8_inc = 4'd9;
-                6'd53: sig_8x8_inc = 4'd14;
-                6'd54: sig_8x8_inc = 4'd10;
-                6'd55: sig_8x8_inc = 4'd9;
-                6'd56: sig_8x8_inc = 4'd11;
-                6'd57: sig_8x8_inc = 4'd12;
-                6'd58: sig_8x8_inc = 4'd13;
-                6'd59: sig_8x8_inc = 4'd11;
-                6'd60: sig_8x8_inc = 4'd14;
-                6'd61: sig_8x8_inc = 4'd10;
-                6'd62: sig_8x8_inc = 4'd12;
-                default: sig_8x8_inc = 4'd0;
-            endcase
-        end
-    endfunction
-
-    function [3:0] last_8x8_inc;
-        input [5:0] index;
-        begin
-            case (index)
-                6'd0: last_8x8_inc = 4'd0;
-                6'd1: last_8x8_inc = 4'd1;
-                6'd2: last_8x8_inc = 4'd1;
-                6'd3: last_8x8_inc = 4'd1;
-                6'd4: last_8x8_inc = 4'd1;
-                6'd5: last_8x8_inc = 4'd1;
-                6'd6: last_8x8_inc = 4'd1;
-                6'd7: last_8x8_inc = 4'd1;
-                6'd8: last_8x8_inc = 4'd1;
-                6'd9: last_8x8_inc = 4'd1;
-                6'd10: last_8x8_inc = 4'd1;
-                6'd11: last_8x8_inc = 4'd1;
-                6'd12: last_8x8_inc = 4'd1;
-                6'd13: last_8x8_inc = 4'd1;
-                6'd14: last_8x8_inc = 4'd1;
-                6'd15: last_8x8_inc = 4'd1;
-                6'd16: last_8x8_inc = 4'd2;
-                6'd17: last_8x8_inc = 4'd2;
-                6'd18: last_8x8_inc = 4'd2;
-                6'd19: last_8x8_inc = 4'd2;
-                6'd20: last_8x8_inc = 4'd2;
-                6'd21: last_8x8_inc = 4'd2;
-                6'd22: last_8x8_inc = 4'd2;
-                6'd23: last_8x8_inc = 4'd2;
-                6'd24: last_8x8_inc = 4'd2;
-                6'd25: last_8x8_inc = 4'd2;
-                6'd26: last_8x8_inc = 4'd2;
-                6'd27: last_8x8_inc = 4'd2;
-                6'd28: last_8x8_inc = 4'd2;
-                6'd29: last_8x8_inc = 4'd2;
-                6'd30: last_8x8_inc = 4'd2;
-                6'd31: last_8x8_inc = 4'd2;
-                6'd32: last_8x8_inc = 4'd3;
-                6'd33: last_8x8_inc = 4'd3;
-                6'd34: last_8x8_inc = 4'd3;
-                6'd35: last_8x8_inc = 4'd3;
-                6'd36: last_8x8_inc = 4'd3;
-                6'd37: last_8x8_inc = 4'd3;
-                6'd38: last_8x8_inc = 4'd3;
-                6'd39: last_8x8_inc = 4'd3;
-                6'd40: last_8x8_inc = 4'd4;
-                6'd41: last_8x8_inc = 4'd4;
-                6'd42: last_8x8_inc = 4'd4;
-                6'd43: last_8x8_inc = 4'd4;
-                6'd44: last_8x8_inc = 4'd4;
-                6'd45: last_8x8_inc = 4'd4;
-                6'd46: last_8x8_inc = 4'd4;
-                6'd47: last_8x8_inc = 4'd4;
-                6'd48: last_8x8_inc = 4'd5;
-                6'd49: last_8x8_inc = 4'd5;
-                6'd50: last_8x8_inc = 4'd5;
-                6'd51: last_8x8_inc = 4'd5;
-                6'd52: last_8x8_inc = 4'd6;
-                6'd53: last_8x8_inc = 4'd6;
-                6'd54: last_8x8_inc = 4'd6;
-                6'd55: last_8x8_inc = 4'd6;
-                6'd56: last_8x8_inc = 4'd7;
-                6'd57: last_8x8_inc = 4'd7;
-                6'd58: last_8x8_inc = 4'd7;
-                6'd59: last_8x8_inc = 4'd7;
-                6'd60: last_8x8_inc = 4'd8;
-                6'd61: last_8x8_inc = 4'd8;
-                6'd62: last_8x8_inc = 4'd8;
-                default: last_8x8_inc = 4'd0;
-            endcase
-        end
-    endfunction
-
-    // Standard ctxBlockCat of a sequence slot
-    function [2:0] block_cat;
-        input [4:0] seq;
-        input t8x8;
-        input i16;
-        begin
-            if (seq == SEQ_LUMA_DC) begin
-                block_cat = 3'd0;
-            end else if (seq < SEQ_CB_DC) begin
-                block_cat = t8x8 ? 3'd5 : (i16 ? 3'd1 : 3'd2);
-            end else if (seq < SEQ_CB_AC0) begin
-                block_cat = 3'd3;
-            end else begin
-                block_cat = 3'd4;
-            end
-        end
-    endfunction
-
     // Last scan index, maxNumCoeff minus one
     function [5:0] last_index;
         input [2:0] cat;
@@ -250,31 +79,6 @@ module lv_cabac_resid (
                 3'd5:       last_index = 6'd63;
                 default:    last_index = 6'd15;
             endcase
-        end
-    endfunction
-
-    function [4:0] first_at_or_above;
-        input [SEQ_COUNT-1:0] mask;
-        input [4:0] from;
-        integer j;
-        reg found;
-        begin
-            first_at_or_above = SEQ_COUNT[4:0];
-            found = 1'b0;
-            for (j = 0; j < SEQ_COUNT; j = j + 1) begin
-                if (!found && mask[j] && (j >= from)) begin
-                    first_at_or_above = j[4:0];
-                    found = 1'b1;
-                end
-            end
-        end
-    endfunction
-
-    // Raster position of a luma 4x4 block index
-    function [3:0] luma_raster;
-        input [3:0] blk;
-        begin
-            luma_raster = {blk[3], blk[1], blk[2], blk[0]};
         end
     endfunction
 
@@ -300,6 +104,8 @@ module lv_cabac_resid (
     reg [          1:0] cbf_chroma_dc_reg;
     reg [          7:0] cbf_chroma_ac_reg;
     reg [          5:0] stack_mem         [0:63];
+    reg [          2:0] cat_reg;
+    reg [          9:0] cbf_ctx_reg;
 
 
     assign active        = active_reg;
@@ -311,11 +117,10 @@ module lv_cabac_resid (
     // ------------------------------------------------------------------------
     // Current block
     // ------------------------------------------------------------------------
-    wire [2:0] cur_cat = block_cat(seq_reg, mb_t8x8, mb_i16);
+    wire [2:0] cur_cat = cat_reg;
     wire [5:0] cur_last_index = last_index(cur_cat);
     wire [5:0] cur_pos_offset = ((cur_cat == 3'd1) || (cur_cat == 3'd4)) ? 6'd1 : 6'd0;
     wire [5:0] stack_top = stack_mem[count_reg[5:0]-6'd1];
-    wire [4:0] seq_after = first_at_or_above(coded_reg, seq_reg + 5'd1);
 
     reg  [3:0] cur_cat_code;
     reg  [3:0] cur_blk_idx;
@@ -338,459 +143,224 @@ module lv_cabac_resid (
     end
 
     // ------------------------------------------------------------------------
-    // Coded blocks of the MB
+    // First blocks of the MB
     // ------------------------------------------------------------------------
-    reg [SEQ_COUNT-1:0] start_mask;
-    integer b;
-    always @* begin
-        start_mask    = {SEQ_COUNT{1'b0}};
-        start_mask[0] = mb_i16;
-        for (b = 0; b < 16; b = b + 1) begin
-            start_mask[1+b] = cbp_luma[b/4] && (!mb_t8x8 || (b % 4 == 0));
-        end
-        start_mask[SEQ_CB_DC] = (cbp_chroma != 2'd0);
-        start_mask[SEQ_CR_DC] = (cbp_chroma != 2'd0);
-        for (b = 0; b < 8; b = b + 1) begin
-            start_mask[19+b] = (cbp_chroma == 2'd2);
-        end
-    end
-    wire [              4:0] start_seq = first_at_or_above(start_mask, 5'd0);
+    wire [`LV_CBN_W-1:0] mb;
+    assign mb[`LV_CBN_I16]       = mb_i16;
+    assign mb[`LV_CBN_T8X8]      = mb_t8x8;
+    assign mb[`LV_CBN_INTRA]     = mb_intra;
+    assign mb[`LV_CBN_AVAIL_L]   = avail_left;
+    assign mb[`LV_CBN_AVAIL_A]   = avail_above;
+    assign mb[`LV_CBN_L_LUMA_DC] = left_luma_dc;
+    assign mb[`LV_CBN_A_LUMA_DC] = above_luma_dc;
+    assign mb[`LV_CBN_L_LUMA]    = left_luma_col;
+    assign mb[`LV_CBN_A_LUMA]    = above_luma_row;
+    assign mb[`LV_CBN_L_CDC]     = left_chroma_dc;
+    assign mb[`LV_CBN_A_CDC]     = above_chroma_dc;
+    assign mb[`LV_CBN_L_CAC]     = left_chroma_col;
+    assign mb[`LV_CBN_A_CAC]     = above_chroma_row;
+
+    wire [SEQ_COUNT-1:0] start_mask_reg;
+    wire [          4:0] start_seq_reg;
+    wire [          2:0] start_cat_reg;
+    wire                 start_sig_reg;
+    wire [          9:0] start_ctx_reg;
+    wire [          4:0] start_after_seq_reg;
+    wire                 start_after_none_reg;
+    wire [          2:0] start_after_cat_reg;
+    wire                 start_after_sig_reg;
+    wire [          9:0] start_after_ctx_reg;
+
+    lv_cabac_resid_start u_start (
+        .clk                 (clk),
+        .cbp_luma            (cbp_luma),
+        .cbp_chroma          (cbp_chroma),
+        .mb                  (mb),
+        .start_mask_reg      (start_mask_reg),
+        .start_seq_reg       (start_seq_reg),
+        .start_cat_reg       (start_cat_reg),
+        .start_sig_reg       (start_sig_reg),
+        .start_ctx_reg       (start_ctx_reg),
+        .start_after_seq_reg (start_after_seq_reg),
+        .start_after_none_reg(start_after_none_reg),
+        .start_after_cat_reg (start_after_cat_reg),
+        .start_after_sig_reg (start_after_sig_reg),
+        .start_after_ctx_reg (start_after_ctx_reg)
+    );
+
+    // ------------------------------------------------------------------------
+    // Next coded block, a cycle ahead
+    // ------------------------------------------------------------------------
+    // The block after the current one and the context of its first bin are
+    // registered with the state, so that a block end only selects them.
+    reg  [4:0] after_seq_reg;
+    reg        after_none_reg;
+    reg  [2:0] after_cat_reg;
+    reg        after_sig_reg;
+    reg  [9:0] after_ctx_reg;
+
+    // At a block end no flag is set, so the block after the next one is
+    // found from registers.
+    wire [4:0] end_seq;
+    wire       end_none;
+    wire [2:0] end_cat;
+    wire       end_sig;
+    wire [9:0] end_ctx;
+
+    lv_cabac_blk_next u_end (
+        .coded        (coded_reg),
+        .from         (after_seq_reg + 5'd1),
+        .cbf_luma     (cbf_luma_reg),
+        .cbf_chroma_ac(cbf_chroma_ac_reg),
+        .mb           (mb),
+        .seq          (end_seq),
+        .none         (end_none),
+        .cat          (end_cat),
+        .sig_first    (end_sig),
+        .ctx          (end_ctx)
+    );
 
     // ------------------------------------------------------------------------
     // Next state for either value of the first bin
     // ------------------------------------------------------------------------
-    wire                     active_spec                                     [0:1];
-    wire [              4:0] seq_spec                                        [0:1];
-    wire [              2:0] phase_spec                                      [0:1];
-    wire [              5:0] coef_spec                                       [0:1];
-    wire [              6:0] count_spec                                      [0:1];
-    wire [              3:0] abs_bin_spec                                    [0:1];
-    wire [             16:0] abs_value_spec                                  [0:1];
-    wire                     unary_spec                                      [0:1];
-    wire [              4:0] k_spec                                          [0:1];
-    wire [              4:0] fixed_left_spec                                 [0:1];
-    wire [              2:0] gt1_spec                                        [0:1];
-    wire [              2:0] eq1_spec                                        [0:1];
-    wire [              6:0] ncoef_spec                                      [0:1];
-    wire [             15:0] cbf_luma_spec                                   [0:1];
-    wire                     cbf_dc_spec                                     [0:1];
-    wire [              1:0] cbf_chroma_dc_spec                              [0:1];
-    wire [              7:0] cbf_chroma_ac_spec                              [0:1];
-    wire                     stack_push_spec                                 [0:1];
-    wire [              5:0] stack_push_pos_spec                             [0:1];
-    wire                     header_valid_spec                               [0:1];
-    wire [             63:0] header_data_spec                                [0:1];
-    wire [              5:0] header_reserve_spec                             [0:1];
-    wire                     entry_valid_spec                                [0:1];
-    wire [              5:0] entry_slot_spec                                 [0:1];
-    wire [             31:0] entry_data_spec                                 [0:1];
-    wire                     entry_zero_high_spec                            [0:1];
-    wire                     done_spec                                       [0:1];
-    wire                     error_spec                                      [0:1];
-    wire [     `LV_OP_W-1:0] op_mode_spec                                    [0:1];
-    wire [`LV_CTX_IDX_W-1:0] ctx_spec                                        [0:1];
-    wire                     suffix_error_spec                               [0:1];
+    wire                     active_spec         [0:1];
+    wire [              4:0] seq_spec            [0:1];
+    wire [              2:0] phase_spec          [0:1];
+    wire [              5:0] coef_spec           [0:1];
+    wire [              6:0] count_spec          [0:1];
+    wire [              3:0] abs_bin_spec        [0:1];
+    wire [             16:0] abs_value_spec      [0:1];
+    wire                     unary_spec          [0:1];
+    wire [              4:0] k_spec              [0:1];
+    wire [              4:0] fixed_left_spec     [0:1];
+    wire [              2:0] gt1_spec            [0:1];
+    wire [              2:0] eq1_spec            [0:1];
+    wire [              6:0] ncoef_spec          [0:1];
+    wire [             15:0] cbf_luma_spec       [0:1];
+    wire                     cbf_dc_spec         [0:1];
+    wire [              1:0] cbf_chroma_dc_spec  [0:1];
+    wire [              7:0] cbf_chroma_ac_spec  [0:1];
+    wire                     stack_push_spec     [0:1];
+    wire [              5:0] stack_push_pos_spec [0:1];
+    wire                     header_valid_spec   [0:1];
+    wire [             63:0] header_data_spec    [0:1];
+    wire [              5:0] header_reserve_spec [0:1];
+    wire                     entry_valid_spec    [0:1];
+    wire [              5:0] entry_slot_spec     [0:1];
+    wire [             31:0] entry_data_spec     [0:1];
+    wire                     entry_zero_high_spec[0:1];
+    wire                     done_spec           [0:1];
+    wire                     error_spec          [0:1];
+    wire [     `LV_OP_W-1:0] op_mode_spec        [0:1];
+    wire [`LV_CTX_IDX_W-1:0] ctx_spec            [0:1];
+    wire                     suffix_error_spec   [0:1];
+    wire [              2:0] cat_spec            [0:1];
+    wire [              9:0] cbf_ctx_spec        [0:1];
+    wire [              4:0] after_seq_spec      [0:1];
+    wire                     after_none_spec     [0:1];
+    wire [              2:0] after_cat_spec      [0:1];
+    wire                     after_sig_spec      [0:1];
+    wire [              9:0] after_ctx_spec      [0:1];
     reg                      suffix_error_reg;
 
     genvar spec;
     generate
         for (spec = 0; spec < 2; spec = spec + 1) begin : g_spec
-            wire                        spec_bin0 = (spec != 0);
-            wire                        spec_start = (spec != 0) ? start_if1 : start_if0;
-            reg                         active_next;
-            reg     [              4:0] seq_next;
-            reg     [              2:0] phase_next;
-            reg     [              5:0] coef_next;
-            reg     [              6:0] count_next;
-            reg     [              3:0] abs_bin_next;
-            reg     [             16:0] abs_value_next;
-            reg                         unary_next;
-            reg     [              4:0] k_next;
-            reg     [              4:0] fixed_left_next;
-            reg     [              2:0] gt1_next;
-            reg     [              2:0] eq1_next;
-            reg     [              6:0] ncoef_next;
-            reg     [             15:0] cbf_luma_next;
-            reg                         cbf_dc_next;
-            reg     [              1:0] cbf_chroma_dc_next;
-            reg     [              7:0] cbf_chroma_ac_next;
-            reg                         stack_push;
-            reg     [              5:0] stack_push_pos;
-            reg                         out_header_valid;
-            reg     [             63:0] out_header_data;
-            reg     [              5:0] out_header_reserve;
-            reg                         out_entry_valid;
-            reg     [              5:0] out_entry_slot;
-            reg     [             31:0] out_entry_data;
-            reg                         out_entry_zero_high;
-            reg                         done;
-            reg                         error;
-            reg     [     `LV_OP_W-1:0] op_mode_next;
-            reg     [`LV_CTX_IDX_W-1:0] ctx_next;
-
-            reg     [             31:0] entry;
-            reg     [             15:0] level_abs;
-            reg                         suffix_bin;
-            reg                         suffix_done;
-            reg                         suffix_exit;
-            reg                         suffix_error;
-            reg                         block_end;
-            integer                     n;
-
-            always @* begin
-                active_next         = active_reg;
-                seq_next            = seq_reg;
-                phase_next          = phase_reg;
-                coef_next           = coef_reg;
-                count_next          = count_reg;
-                abs_bin_next        = abs_bin_reg;
-                abs_value_next      = abs_value_reg;
-                unary_next          = unary_reg;
-                k_next              = k_reg;
-                fixed_left_next     = fixed_left_reg;
-                gt1_next            = gt1_reg;
-                eq1_next            = eq1_reg;
-                ncoef_next          = ncoef_reg;
-                cbf_luma_next       = cbf_luma_reg;
-                cbf_dc_next         = cbf_dc_reg;
-                cbf_chroma_dc_next  = cbf_chroma_dc_reg;
-                cbf_chroma_ac_next  = cbf_chroma_ac_reg;
-                stack_push          = 1'b0;
-                stack_push_pos      = coef_reg;
-                out_header_valid    = 1'b0;
-                out_header_data     = 64'h0;
-                out_header_reserve  = 6'd0;
-                out_entry_valid     = 1'b0;
-                out_entry_slot      = 6'd0;
-                out_entry_data      = 32'h0;
-                out_entry_zero_high = 1'b0;
-                done                = 1'b0;
-                error               = 1'b0;
-                entry               = 32'h0;
-                level_abs           = abs_value_reg[15:0] + 16'd1;
-                suffix_bin          = 1'b0;
-                suffix_done         = 1'b0;
-                suffix_exit         = 1'b0;
-                suffix_error        = 1'b0;
-                block_end           = 1'b0;
-
-                if (active_reg && advance && enable) begin
-                    case (phase_reg)
-                        PH_CBF: begin
-                            if (spec_bin0) begin
-                                phase_next = PH_SIG;
-                                coef_next  = 6'd0;
-                                count_next = 7'd0;
-                                if (seq_reg == SEQ_LUMA_DC) begin
-                                    cbf_dc_next = 1'b1;
-                                end else if (seq_reg < SEQ_CB_DC) begin
-                                    cbf_luma_next[luma_raster(seq_reg[3:0]-4'd1)] = 1'b1;
-                                end else if (seq_reg < SEQ_CB_AC0) begin
-                                    cbf_chroma_dc_next[seq_reg[0]?1'b0 : 1'b1] = 1'b1;
-                                end else begin
-                                    cbf_chroma_ac_next[seq_reg[2:0]-3'd3] = 1'b1;
-                                end
-                            end else begin
-                                block_end = 1'b1;
-                            end
-                        end
-                        PH_SIG: begin
-                            if (spec_bin0) begin
-                                stack_push     = 1'b1;
-                                stack_push_pos = coef_reg;
-                                count_next     = count_reg + 7'd1;
-                                phase_next     = PH_LAST;
-                            end else if (coef_reg == cur_last_index - 6'd1) begin
-                                stack_push     = 1'b1;
-                                stack_push_pos = cur_last_index;
-                                count_next     = count_reg + 7'd1;
-                                phase_next     = PH_ABS;
-                            end else begin
-                                coef_next = coef_reg + 6'd1;
-                            end
-                        end
-                        PH_LAST: begin
-                            if (spec_bin0) begin
-                                phase_next = PH_ABS;
-                            end else if (coef_reg == cur_last_index - 6'd1) begin
-                                stack_push     = 1'b1;
-                                stack_push_pos = cur_last_index;
-                                count_next     = count_reg + 7'd1;
-                                phase_next     = PH_ABS;
-                            end else begin
-                                coef_next  = coef_reg + 6'd1;
-                                phase_next = PH_SIG;
-                            end
-                        end
-                        PH_ABS: begin
-                            if (!spec_bin0) begin
-                                abs_value_next = {13'd0, abs_bin_reg};
-                                phase_next     = PH_SIGN;
-                            end else if (abs_bin_reg == 4'd13) begin
-                                abs_value_next  = 17'd14;
-                                unary_next      = 1'b1;
-                                k_next          = 5'd0;
-                                fixed_left_next = 5'd0;
-                                phase_next      = PH_SUFFIX;
-                            end else begin
-                                abs_bin_next = abs_bin_reg + 4'd1;
-                            end
-                        end
-                        PH_SUFFIX: begin
-                            // Exp-Golomb suffix, one or two bypass bins
-                            for (n = 0; n < 2; n = n + 1) begin
-                                suffix_bin = (n == 0) ? spec_bin0 : bin1;
-                                if (!suffix_done && ((n == 0) || (unary_reg && (k_reg != 5'd0)) ||
-                                                     (!unary_reg && (fixed_left_reg >= 5'd2)))) begin
-                                    if (unary_next) begin
-                                        if (suffix_bin) begin
-                                            abs_value_next = abs_value_next + (17'd1 << k_next);
-                                            if (k_next == SUFFIX_K_MAX) begin
-                                                suffix_error = 1'b1;
-                                            end
-                                            k_next = k_next + 5'd1;
-                                        end else begin
-                                            unary_next      = 1'b0;
-                                            fixed_left_next = k_next;
-                                            suffix_done     = (k_next == 5'd0);
-                                        end
-                                    end else begin
-                                        fixed_left_next = fixed_left_next - 5'd1;
-                                        if (suffix_bin) begin
-                                            abs_value_next = abs_value_next + (17'd1 << fixed_left_next);
-                                        end
-                                        suffix_done = (fixed_left_next == 5'd0);
-                                    end
-                                end
-                            end
-                            if (suffix_done) begin
-                                suffix_exit = 1'b1;
-                                if (abs_value_next > LEVEL_MAX) begin
-                                    suffix_error = 1'b1;
-                                end
-                            end
-                        end
-                        default: begin
-                            // Sign, then the entry goes out
-                            if ((abs_value_reg == LEVEL_MAX) && !spec_bin0) begin
-                                error = 1'b1;
-                            end
-                            entry[`LV_COEF_POS]   = stack_top + cur_pos_offset;
-                            entry[`LV_COEF_LEVEL] = spec_bin0 ? (16'd0 - level_abs) : level_abs;
-                            // Levels come highest position first, so each entry takes
-                            // its slot from the end of the block.
-                            out_entry_valid       = 1'b1;
-                            out_entry_slot        = count_reg[5:0] - 6'd1;
-                            out_entry_data        = entry;
-                            out_entry_zero_high   = (count_reg == ncoef_reg) && ncoef_reg[0];
-                            if (abs_value_reg == 17'd0) begin
-                                eq1_next = (eq1_reg == 3'd4) ? eq1_reg : eq1_reg + 3'd1;
-                            end else begin
-                                gt1_next = (gt1_reg == 3'd4) ? gt1_reg : gt1_reg + 3'd1;
-                            end
-                            count_next   = count_reg - 7'd1;
-                            abs_bin_next = 4'd0;
-                            if (count_reg == 7'd1) begin
-                                block_end = 1'b1;
-                            end else begin
-                                phase_next = PH_ABS;
-                            end
-                        end
-                    endcase
-
-                    // Block header once the significance map is complete
-                    if (((phase_reg == PH_SIG) || (phase_reg == PH_LAST)) && (phase_next == PH_ABS)) begin
-                        out_header_valid               = 1'b1;
-                        out_header_data                = 64'h0;
-                        out_header_data[`LV_BLK_CAT]   = cur_cat_code;
-                        out_header_data[`LV_BLK_IDX]   = cur_blk_idx;
-                        out_header_data[`LV_BLK_NCOEF] = count_next;
-                        out_header_reserve             = count_next[6:1] + {5'd0, count_next[0]};
-                        ncoef_next                     = count_next;
-                        abs_bin_next                   = 4'd0;
-                        gt1_next                       = 3'd0;
-                        eq1_next                       = 3'd0;
-                    end
-
-                    if (block_end) begin
-                        coef_next  = 6'd0;
-                        count_next = 7'd0;
-                        seq_next   = seq_after;
-                        if (seq_after == SEQ_COUNT[4:0]) begin
-                            active_next = 1'b0;
-                            done        = 1'b1;
-                        end else if (mb_t8x8 && (seq_after < SEQ_CB_DC)) begin
-                            phase_next = PH_SIG;
-                        end else begin
-                            phase_next = PH_CBF;
-                        end
-                    end
-                end
-
-                // A new MB takes over the state
-                if (spec_start && advance) begin
-                    active_next = 1'b1;
-                    seq_next = start_seq;
-                    phase_next         = (mb_t8x8 && (start_seq != SEQ_LUMA_DC) && (start_seq < SEQ_CB_DC)) ?
-                        PH_SIG : PH_CBF;
-                    coef_next = 6'd0;
-                    count_next = 7'd0;
-                    gt1_next = 3'd0;
-                    eq1_next = 3'd0;
-                    cbf_luma_next = 16'h0;
-                    cbf_dc_next = 1'b0;
-                    cbf_chroma_dc_next = 2'b00;
-                    cbf_chroma_ac_next = 8'h0;
-                    if (mb_t8x8) begin
-                        for (n = 0; n < 16; n = n + 1) begin
-                            cbf_luma_next[n] = cbp_luma[{n[3], n[1]}];
-                        end
-                    end
-                end
-            end
-
-            // ------------------------------------------------------------------------
-            // Context of the next bin
-            // ------------------------------------------------------------------------
-            wire [2:0] next_cat = block_cat(seq_next, mb_t8x8, mb_i16);
-            wire [3:0] next_luma = luma_raster(seq_next[3:0] - 4'd1);
-            wire [1:0] next_chroma = seq_next[1:0] - 2'd3;
-            wire       next_is_cr = (seq_next >= SEQ_CR_AC0);
-
-            reg        cond_left;
-            reg        cond_above;
-            reg  [9:0] cat_base;
-            reg  [9:0] abs_base;
-            reg  [2:0] gt1_limit;
-            always @* begin
-                cond_left  = 1'b0;
-                cond_above = 1'b0;
-                if (seq_next == SEQ_LUMA_DC) begin
-                    cond_left  = avail_left ? left_luma_dc : mb_intra;
-                    cond_above = avail_above ? above_luma_dc : mb_intra;
-                end else if (seq_next < SEQ_CB_DC) begin
-                    if (next_luma[1:0] != 2'd0) begin
-                        cond_left = cbf_luma_next[next_luma-4'd1];
-                    end else begin
-                        cond_left = avail_left ? left_luma_col[next_luma[3:2]] : mb_intra;
-                    end
-                    if (next_luma[3:2] != 2'd0) begin
-                        cond_above = cbf_luma_next[next_luma-4'd4];
-                    end else begin
-                        cond_above = avail_above ? above_luma_row[next_luma[1:0]] : mb_intra;
-                    end
-                end else if (seq_next < SEQ_CB_AC0) begin
-                    cond_left  = avail_left ? left_chroma_dc[seq_next[0]?1'b0 : 1'b1] : mb_intra;
-                    cond_above = avail_above ? above_chroma_dc[seq_next[0]?1'b0 : 1'b1] : mb_intra;
-                end else begin
-                    if (next_chroma[0]) begin
-                        cond_left = cbf_chroma_ac_next[{next_is_cr, next_chroma[1], 1'b0}];
-                    end else begin
-                        cond_left = avail_left ? left_chroma_col[{next_is_cr, next_chroma[1]}] : mb_intra;
-                    end
-                    if (next_chroma[1]) begin
-                        cond_above = cbf_chroma_ac_next[{next_is_cr, 1'b0, next_chroma[0]}];
-                    end else begin
-                        cond_above = avail_above ? above_chroma_row[{next_is_cr, next_chroma[0]}] :
-                            mb_intra;
-                    end
-                end
-
-                case (next_cat)
-                    3'd0:    cat_base = 10'd0;
-                    3'd1:    cat_base = 10'd15;
-                    3'd2:    cat_base = 10'd29;
-                    3'd3:    cat_base = 10'd44;
-                    default: cat_base = 10'd47;
-                endcase
-                case (next_cat)
-                    3'd0:    abs_base = 10'd227;
-                    3'd1:    abs_base = 10'd237;
-                    3'd2:    abs_base = 10'd247;
-                    3'd3:    abs_base = 10'd257;
-                    3'd4:    abs_base = 10'd266;
-                    default: abs_base = 10'd426;
-                endcase
-                gt1_limit    = (next_cat == 3'd3) ? 3'd3 : 3'd4;
-
-                op_mode_next = `LV_OP_NONE;
-                ctx_next     = 10'd0;
-                if (active_next) begin
-                    case (phase_next)
-                        PH_CBF: begin
-                            op_mode_next = `LV_OP_REG;
-                            ctx_next     = 10'd85 + {5'd0, next_cat, 2'b00} + {9'd0, cond_left} +
-                                {8'd0, cond_above, 1'b0};
-                        end
-                        PH_SIG: begin
-                            op_mode_next = `LV_OP_REG;
-                            ctx_next = (next_cat == 3'd5) ?
-                                (10'd402 + {6'd0, sig_8x8_inc(coef_next)}) :
-                                (10'd105 + cat_base + {4'd0, coef_next});
-                        end
-                        PH_LAST: begin
-                            op_mode_next = `LV_OP_REG;
-                            ctx_next = (next_cat == 3'd5) ?
-                                (10'd417 + {6'd0, last_8x8_inc(coef_next)}) :
-                                (10'd166 + cat_base + {4'd0, coef_next});
-                        end
-                        PH_ABS: begin
-                            op_mode_next = `LV_OP_REG;
-                            if (abs_bin_next == 4'd0) begin
-                                ctx_next = abs_base + ((gt1_next != 3'd0) ? 10'd0 :
-                                    ((eq1_next >= 3'd3) ? 10'd4 : {7'd0, eq1_next} + 10'd1));
-                            end else begin
-                                ctx_next = abs_base + 10'd5 +
-                                    {7'd0, (gt1_next > gt1_limit) ? gt1_limit : gt1_next};
-                            end
-                        end
-                        PH_SUFFIX: begin
-                            op_mode_next = ((unary_next && (k_next != 5'd0)) ||
-                                            (!unary_next && (fixed_left_next >= 5'd2))) ?
-                                `LV_OP_BYP2 : `LV_OP_BYP1;
-                        end
-                        default: begin
-                            op_mode_next = `LV_OP_BYP1;
-                        end
-                    endcase
-                end
-            end
-
-            assign active_spec[spec] = active_next;
-            assign seq_spec[spec] = seq_next;
-            // The suffix's way out and its range checks depend on the second
-            // bypass bin, so they are kept out of the next context and the
-            // errors. The bin after a suffix is always bypass.
-            assign phase_spec[spec] = (suffix_exit && (phase_next == PH_SUFFIX)) ? PH_SIGN :
-                phase_next;
-            assign suffix_error_spec[spec] = suffix_error;
-            assign coef_spec[spec] = coef_next;
-            assign count_spec[spec] = count_next;
-            assign abs_bin_spec[spec] = abs_bin_next;
-            assign abs_value_spec[spec] = abs_value_next;
-            assign unary_spec[spec] = unary_next;
-            assign k_spec[spec] = k_next;
-            assign fixed_left_spec[spec] = fixed_left_next;
-            assign gt1_spec[spec] = gt1_next;
-            assign eq1_spec[spec] = eq1_next;
-            assign ncoef_spec[spec] = ncoef_next;
-            assign cbf_luma_spec[spec] = cbf_luma_next;
-            assign cbf_dc_spec[spec] = cbf_dc_next;
-            assign cbf_chroma_dc_spec[spec] = cbf_chroma_dc_next;
-            assign cbf_chroma_ac_spec[spec] = cbf_chroma_ac_next;
-            assign stack_push_spec[spec] = stack_push;
-            assign stack_push_pos_spec[spec] = stack_push_pos;
-            assign header_valid_spec[spec] = out_header_valid;
-            assign header_data_spec[spec] = out_header_data;
-            assign header_reserve_spec[spec] = out_header_reserve;
-            assign entry_valid_spec[spec] = out_entry_valid;
-            assign entry_slot_spec[spec] = out_entry_slot;
-            assign entry_data_spec[spec] = out_entry_data;
-            assign entry_zero_high_spec[spec] = out_entry_zero_high;
-            assign done_spec[spec] = done;
-            assign error_spec[spec] = error || suffix_error_reg;
-            assign op_mode_spec[spec] = op_mode_next;
-            assign ctx_spec[spec] = ctx_next;
+            lv_cabac_resid_next #(
+                .BIN(spec)
+            ) u_next (
+                .enable               (enable),
+                .start                ((spec != 0) ? start_if1 : start_if0),
+                .start_armed          (start_armed),
+                .bin1                 (bin1),
+                .cbp_luma             (cbp_luma),
+                .mb_t8x8              (mb_t8x8),
+                .mb                   (mb),
+                .coded_reg            (coded_reg),
+                .active_reg           (active_reg),
+                .seq_reg              (seq_reg),
+                .phase_reg            (phase_reg),
+                .coef_reg             (coef_reg),
+                .count_reg            (count_reg),
+                .abs_bin_reg          (abs_bin_reg),
+                .abs_value_reg        (abs_value_reg),
+                .unary_reg            (unary_reg),
+                .k_reg                (k_reg),
+                .fixed_left_reg       (fixed_left_reg),
+                .gt1_reg              (gt1_reg),
+                .eq1_reg              (eq1_reg),
+                .ncoef_reg            (ncoef_reg),
+                .cbf_luma_reg         (cbf_luma_reg),
+                .cbf_dc_reg           (cbf_dc_reg),
+                .cbf_chroma_dc_reg    (cbf_chroma_dc_reg),
+                .cbf_chroma_ac_reg    (cbf_chroma_ac_reg),
+                .cat_reg              (cat_reg),
+                .cbf_ctx_reg          (cbf_ctx_reg),
+                .suffix_error_reg     (suffix_error_reg),
+                .after_seq_reg        (after_seq_reg),
+                .after_none_reg       (after_none_reg),
+                .after_cat_reg        (after_cat_reg),
+                .after_sig_reg        (after_sig_reg),
+                .after_ctx_reg        (after_ctx_reg),
+                .end_seq              (end_seq),
+                .end_none             (end_none),
+                .end_cat              (end_cat),
+                .end_sig              (end_sig),
+                .end_ctx              (end_ctx),
+                .start_seq_reg        (start_seq_reg),
+                .start_cat_reg        (start_cat_reg),
+                .start_sig_reg        (start_sig_reg),
+                .start_ctx_reg        (start_ctx_reg),
+                .start_after_seq_reg  (start_after_seq_reg),
+                .start_after_none_reg (start_after_none_reg),
+                .start_after_cat_reg  (start_after_cat_reg),
+                .start_after_sig_reg  (start_after_sig_reg),
+                .start_after_ctx_reg  (start_after_ctx_reg),
+                .cur_cat              (cur_cat),
+                .cur_last_index       (cur_last_index),
+                .cur_pos_offset       (cur_pos_offset),
+                .cur_cat_code         (cur_cat_code),
+                .cur_blk_idx          (cur_blk_idx),
+                .stack_top            (stack_top),
+                .cat_after            (cat_spec[spec]),
+                .cbf_ctx_after        (cbf_ctx_spec[spec]),
+                .after_seq_after      (after_seq_spec[spec]),
+                .after_none_after     (after_none_spec[spec]),
+                .after_cat_after      (after_cat_spec[spec]),
+                .after_sig_after      (after_sig_spec[spec]),
+                .after_ctx_after      (after_ctx_spec[spec]),
+                .active_after         (active_spec[spec]),
+                .seq_after            (seq_spec[spec]),
+                .phase_after          (phase_spec[spec]),
+                .suffix_error_after   (suffix_error_spec[spec]),
+                .coef_after           (coef_spec[spec]),
+                .count_after          (count_spec[spec]),
+                .abs_bin_after        (abs_bin_spec[spec]),
+                .abs_value_after      (abs_value_spec[spec]),
+                .unary_after          (unary_spec[spec]),
+                .k_after              (k_spec[spec]),
+                .fixed_left_after     (fixed_left_spec[spec]),
+                .gt1_after            (gt1_spec[spec]),
+                .eq1_after            (eq1_spec[spec]),
+                .ncoef_after          (ncoef_spec[spec]),
+                .cbf_luma_after       (cbf_luma_spec[spec]),
+                .cbf_dc_after         (cbf_dc_spec[spec]),
+                .cbf_chroma_dc_after  (cbf_chroma_dc_spec[spec]),
+                .cbf_chroma_ac_after  (cbf_chroma_ac_spec[spec]),
+                .stack_push_after     (stack_push_spec[spec]),
+                .stack_push_pos_after (stack_push_pos_spec[spec]),
+                .header_valid_after   (header_valid_spec[spec]),
+                .header_data_after    (header_data_spec[spec]),
+                .header_reserve_after (header_reserve_spec[spec]),
+                .entry_valid_after    (entry_valid_spec[spec]),
+                .entry_slot_after     (entry_slot_spec[spec]),
+                .entry_data_after     (entry_data_spec[spec]),
+                .entry_zero_high_after(entry_zero_high_spec[spec]),
+                .done_after           (done_spec[spec]),
+                .error_after          (error_spec[spec]),
+                .op_mode_after        (op_mode_spec[spec]),
+                .ctx_after            (ctx_spec[spec])
+            );
         end
     endgenerate
 
@@ -852,10 +422,24 @@ module lv_cabac_resid (
             cbf_dc_reg        <= 1'b0;
             cbf_chroma_dc_reg <= 2'b00;
             cbf_chroma_ac_reg <= 8'h0;
+            cat_reg           <= 3'd0;
+            cbf_ctx_reg       <= 10'd0;
+            after_seq_reg     <= 5'd0;
+            after_none_reg    <= 1'b1;
+            after_cat_reg     <= 3'd0;
+            after_sig_reg     <= 1'b0;
+            after_ctx_reg     <= 10'd0;
         end else if (advance && !cancel && (enable || start_taken)) begin
             if (start_taken) begin
-                coded_reg <= start_mask;
+                coded_reg <= start_mask_reg;
             end
+            cat_reg           <= cat_spec[bin0];
+            cbf_ctx_reg       <= cbf_ctx_spec[bin0];
+            after_seq_reg     <= after_seq_spec[bin0];
+            after_none_reg    <= after_none_spec[bin0];
+            after_cat_reg     <= after_cat_spec[bin0];
+            after_sig_reg     <= after_sig_spec[bin0];
+            after_ctx_reg     <= after_ctx_spec[bin0];
             active_reg        <= active_spec[bin0] && !error_taken;
             seq_reg           <= seq_spec[bin0];
             phase_reg         <= phase_spec[bin0];
