@@ -114,6 +114,7 @@ module lv_rec_rd (
     wire [`LV_MEM_DW-1:0] beat_data;
     wire                  ring_error;
     wire                  ring_stop;
+    wire                  ring_final_reg;
     wire                  start_go = s_start_valid && s_start_ready;
 
     lv_rec_ring u_ring (
@@ -125,6 +126,8 @@ module lv_rec_rd (
         .ring_base     (ring_base),
         .ring_size_log2(ring_size_log2),
         .ring_ack_pos  (ring_ack_pos),
+        .ring_final    (ring_final),
+        .ring_final_reg(ring_final_reg),
         .m_rec_arvalid (m_rec_arvalid),
         .m_rec_arready (m_rec_arready),
         .m_rec_araddr  (m_rec_araddr),
@@ -443,7 +446,7 @@ module lv_rec_rd (
     // this picture without being consumed.
     // With the ED finished and every acknowledged word taken, no record of
     // the picture can follow, so the walk ends there as well.
-    wire exhausted = ring_final && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
+    wire exhausted = ring_final_reg && starved && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END)
         && (discard || (ring_error && (mode_reg != MODE_PIC) && (phase_reg == PHASE_HEADER)));
     wire lost_end_seen = (header_phase && ring_error && (head_type == `LV_REC_PIC)
         && (head_len == 9'd46) && (word_ptr_reg == 2'd0) && (head_word[3:0] == 4'd0)

@@ -13,9 +13,11 @@ module lv_rec_ring (
     input wire                 stop,
 
     // Ring
-    input wire [`LV_ADDR_W-1:0] ring_base,
-    input wire [           4:0] ring_size_log2,
-    input wire [ `LV_POS_W-1:0] ring_ack_pos,
+    input  wire [`LV_ADDR_W-1:0] ring_base,
+    input  wire [           4:0] ring_size_log2,
+    input  wire [ `LV_POS_W-1:0] ring_ack_pos,
+    input  wire                  ring_final,
+    output reg                   ring_final_reg,
 
     // Record read port
     output wire                     m_rec_arvalid,
@@ -49,6 +51,32 @@ module lv_rec_ring (
     localparam PTR_W = 7;
 
     // ------------------------------------------------------------------------
+    // Ring inputs
+    // ------------------------------------------------------------------------
+    // The acknowledged position and the final flag are registered together,
+    // so a final flag never meets an older position. A late position only
+    // holds the prefetch back. The selected ring has moved to the new
+    // picture's in its start cycle, so the registers hold it a cycle later,
+    // before the first burst is formed.
+    reg [`LV_ADDR_W-1:0] ring_base_reg;
+    reg [ `LV_POS_W-1:0] ring_mask_reg;
+    reg [ `LV_POS_W-1:0] ack_pos_reg;
+
+    always @(posedge clk) begin
+        ring_base_reg <= ring_base;
+        ring_mask_reg <= ~({`LV_POS_W{1'b1}} << ring_size_log2);
+        ack_pos_reg   <= ring_ack_pos;
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            ring_final_reg <= 1'b0;
+        end else begin
+            ring_final_reg <= ring_final;
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Issue position and credits
     // ------------------------------------------------------------------------
     reg active_reg;
@@ -60,7 +88,7 @@ module lv_rec_ring (
     // Only whole beats of the gap count.
     /* verilator lint_off UNUSEDSIGNAL */
 
-    wire [`LV_POS_W-1:0] ack_gap = ring_ack_pos - fetch_pos_reg;
+    wire [`LV_POS_W-1:0] ack_gap = ack_pos_reg - fetch_pos_reg;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [PTR_W-1:0] used = reserve_ptr_reg - read_ptr_reg;
     wire [PTR_W-1:0] credits = BUFFER_BEATS[PTR_W-1:0] - used;
@@ -71,21 +99,41 @@ module lv_rec_ring (
     wire [3:0] ack_beats = ack_gap[31] ? 4'd0 : ((ack_gap[30:5] > 26'd8) ? 4'd8 : ack_gap[8:5]);
     wire [3:0] credit_beats = (credits > 7'd8) ? 4'd8 : credits[3:0];
 
-    reg [3:0] burst_beats;
+    reg [3:0] burst_beats_next;
     always @(*) begin
-        burst_beats = block_beats;
-        if (ack_beats < burst_beats) burst_beats = ack_beats;
-        if (credit_beats < burst_beats) burst_beats = credit_beats;
+        burst_beats_next = block_beats;
+        if (ack_beats < burst_beats_next) burst_beats_next = ack_beats;
+        if (credit_beats < burst_beats_next) burst_beats_next = credit_beats;
+    end
+
+    // The burst length is registered a cycle ahead of its use. A burst waits
+    // at least a cycle for its address handshake, so the next length is
+    // formed from the moved fetch position. The cycle after a start or a
+    // burst forms nothing, because its length was formed from the old one.
+    reg  [3:0] burst_beats_reg;
+    reg        burst_fresh_reg;
+    wire [3:0] burst_beats = burst_beats_reg;
+
+    always @(posedge clk) begin
+        burst_beats_reg <= burst_beats_next;
     end
 
     // A burst is formed into registers and held until accepted, so the credit
     // and ack inputs may move while it waits.
-    wire [ `LV_POS_W-1:0] ring_mask = ~({`LV_POS_W{1'b1}} << ring_size_log2);
     reg                   ar_valid_reg;
     reg  [`LV_ADDR_W-1:0] ar_addr_reg;
     reg  [           2:0] ar_len_reg;
-    wire                  form = active_reg && !ar_valid_reg && (burst_beats != 4'd0);
+    wire                  form = active_reg && burst_fresh_reg && !ar_valid_reg
+        && (burst_beats != 4'd0);
     wire                  issue = ar_valid_reg && m_rec_arready;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            burst_fresh_reg <= 1'b0;
+        end else begin
+            burst_fresh_reg <= !start && !form;
+        end
+    end
 
     assign m_rec_arvalid = ar_valid_reg;
     assign m_rec_araddr  = ar_addr_reg;
@@ -94,7 +142,7 @@ module lv_rec_ring (
 
     always @(posedge clk) begin
         if (form) begin
-            ar_addr_reg <= ring_base + {8'd0, fetch_pos_reg & ring_mask};
+            ar_addr_reg <= ring_base_reg + {8'd0, fetch_pos_reg & ring_mask_reg};
             ar_len_reg  <= burst_beats[2:0] - 1'b1;
         end
     end
