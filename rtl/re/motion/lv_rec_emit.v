@@ -82,6 +82,29 @@ module lv_rec_emit (
     localparam DC_MODE = 2'd2;
 
     // ------------------------------------------------------------------------
+    // Job queue
+    // ------------------------------------------------------------------------
+    wire         job_valid;
+    wire [264:0] job_data;
+    wire [  2:0] job_count_unused;
+    wire         take_job;
+
+    lv_fifo #(
+        .WIDTH(265),
+        .DEPTH(4)
+    ) u_jobs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(s_job_valid),
+        .s_ready(s_job_ready),
+        .s_data (s_job_data),
+        .m_valid(job_valid),
+        .m_ready(take_job),
+        .m_data (job_data),
+        .count  (job_count_unused)
+    );
+
+    // ------------------------------------------------------------------------
     // Job registers
     // ------------------------------------------------------------------------
     reg  [          3:0] state_reg;
@@ -104,11 +127,10 @@ module lv_rec_emit (
     /* verilator lint_on UNUSEDSIGNAL */
     reg  [   WORD_W-1:0] job_word2_reg;
 
-    wire                 take_job = (state_reg == STATE_IDLE) && s_job_valid;
-    assign s_job_ready = take_job;
+    assign take_job = (state_reg == STATE_IDLE) && job_valid;
 
-    wire [       2:0] in_type = s_job_data[264:262];
-    wire [WORD_W-1:0] in_word0 = s_job_data[191:128];
+    wire [       2:0] in_type = job_data[264:262];
+    wire [WORD_W-1:0] in_word0 = job_data[191:128];
 
     // Picture and slice fields
     reg               cip_reg;
@@ -144,7 +166,7 @@ module lv_rec_emit (
         for (bank = 0; bank < 4; bank = bank + 1) begin
             bank_offset = bank[1:0] - read_index[1:0];
             bank_word = read_index + {7'd0, bank_offset};
-            rows[7*bank+:7] = {take_job ? s_job_data[261] : job_half_reg, bank_word[7:2]};
+            rows[7*bank+:7] = {take_job ? job_data[261] : job_half_reg, bank_word[7:2]};
         end
     end
     assign bank_rd_en  = {4{read_go}};
@@ -449,17 +471,17 @@ module lv_rec_emit (
     always @(posedge clk) begin
         if (take_job) begin
             job_type_reg  <= in_type;
-            job_half_reg  <= s_job_data[261];
-            job_addr_reg  <= s_job_data[260:244];
-            job_x_reg     <= s_job_data[243:235];
-            job_y_reg     <= s_job_data[234:226];
-            job_slice_reg <= s_job_data[225:210];
-            job_first_reg <= s_job_data[209];
-            job_last_reg  <= s_job_data[208];
-            job_nz_reg    <= s_job_data[207:192];
+            job_half_reg  <= job_data[261];
+            job_addr_reg  <= job_data[260:244];
+            job_x_reg     <= job_data[243:235];
+            job_y_reg     <= job_data[234:226];
+            job_slice_reg <= job_data[225:210];
+            job_first_reg <= job_data[209];
+            job_last_reg  <= job_data[208];
+            job_nz_reg    <= job_data[207:192];
             job_word0_reg <= in_word0;
-            job_word1_reg <= s_job_data[127:64];
-            job_word2_reg <= s_job_data[63:0];
+            job_word1_reg <= job_data[127:64];
+            job_word2_reg <= job_data[63:0];
         end
         if (walk_head) begin
             dense_cat_reg[fill_sel_reg] <= head_cat;

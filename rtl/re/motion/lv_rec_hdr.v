@@ -1,5 +1,5 @@
 // ============================================================================
-// lv_rec_hdr.v : picture and slice record checks of the record reader
+// lv_rec_hdr.v : picture and slice record checks and their state
 // ============================================================================
 `include "lv_defs.vh"
 
@@ -9,6 +9,15 @@
 // Whole record words come in and only the checked fields are read.
 /* verilator lint_off UNUSEDSIGNAL */
 module lv_rec_hdr (
+    input wire clk,
+    input wire rst_n,
+    input wire start,
+
+    // Stored picture header, picture body chunk and final slice record
+    input wire pic_take,
+    input wire dpb_take,
+    input wire slice_take,
+
     // Header word under test
     input wire [`LV_REC_WORD_W-1:0] head_word,
     input wire [               8:0] head_len,
@@ -23,8 +32,6 @@ module lv_rec_hdr (
     input wire [`LV_REC_WORD_W-1:0] slice_header,
     input wire [             127:0] list0,
     input wire [             127:0] list1,
-    input wire [               4:0] num_dpb,
-    input wire [              15:0] dpb_valid,
 
     // Body chunk of a picture record
     input wire [   `LV_MEM_DW-1:0] beat_data,
@@ -32,15 +39,24 @@ module lv_rec_hdr (
     input wire [              8:0] rec_index,
     input wire [              2:0] body_count,
 
-    output wire        slice_head_ok,
-    output wire        pic_head_ok,
-    output reg         list_ok,
-    output reg  [15:0] list_mask,
-    output reg  [15:0] dpb_set_mask,
-    output reg  [15:0] dpb_set_value
+    output wire                   slice_head_ok,
+    output wire                   pic_head_ok,
+    output reg                    list_ok,
+
+    // Slice in force and references used by the picture
+    output reg  [            1:0] slice_type,
+    output reg  [            4:0] nref0,
+    output reg  [            4:0] nref1,
+    output reg  [`LV_MAX_DPB-1:0] ref_used
 );
     /* verilator lint_on UNUSEDSIGNAL */
     localparam WORD_W = `LV_REC_WORD_W;
+
+    reg [ 4:0] num_dpb;
+    reg [15:0] dpb_valid;
+    reg [15:0] list_mask;
+    reg [15:0] dpb_set_mask;
+    reg [15:0] dpb_set_value;
 
     // Word k of the body chunk
     // Offsets past the beat never occur, so the high bits are ignored.
@@ -125,6 +141,33 @@ module lv_rec_hdr (
             if ((dpb_k[2:0] < body_count) && (dpb_index >= 9'd2) && (dpb_index <= 9'd17)) begin
                 dpb_set_mask[dpb_entry]  = 1'b1;
                 dpb_set_value[dpb_entry] = dpb_word[`LV_PIC_DPB_VALID];
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Picture and slice state
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if (!rst_n || start) begin
+            num_dpb    <= 5'd0;
+            dpb_valid  <= 16'd0;
+            slice_type <= `LV_SLICE_I;
+            nref0      <= 5'd0;
+            nref1      <= 5'd0;
+            ref_used   <= {`LV_MAX_DPB{1'b0}};
+        end else begin
+            if (pic_take) begin
+                num_dpb <= head_word[`LV_PIC_NUM_DPB];
+            end
+            if (dpb_take) begin
+                dpb_valid <= (dpb_valid & ~dpb_set_mask) | dpb_set_value;
+            end
+            if (slice_take) begin
+                slice_type <= slice_header[`LV_SLC_TYPE];
+                nref0      <= slice_header[`LV_SLC_NREF0];
+                nref1      <= slice_header[`LV_SLC_NREF1];
+                ref_used   <= ref_used | list_mask;
             end
         end
     end

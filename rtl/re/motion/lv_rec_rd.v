@@ -69,11 +69,11 @@ module lv_rec_rd (
 
     // Picture results
     output wire                    pic_done,
-    output reg  [`LV_MBADDR_W-1:0] decoded_count,
-    output reg  [`LV_MBADDR_W-1:0] concealed_count,
-    output reg  [`LV_ERRMAP_W-1:0] error_map,
+    output wire [`LV_MBADDR_W-1:0] decoded_count,
+    output wire [`LV_MBADDR_W-1:0] concealed_count,
+    output wire [`LV_ERRMAP_W-1:0] error_map,
     output wire [ `LV_FLAGS_W-1:0] error_flags,
-    output reg  [ `LV_MAX_DPB-1:0] ref_used,
+    output wire [ `LV_MAX_DPB-1:0] ref_used,
     output wire                    axi_idle,
     output wire                    starved
 );
@@ -158,9 +158,9 @@ module lv_rec_rd (
     reg [         16:0] total_reg;
     reg                 conceal_copy_reg;
     reg [`LV_POS_W-1:0] consumed_pos_reg;
-    reg [         16:0] expected_reg;
-    reg [`LV_MBX_W-1:0] expected_x_reg;
-    reg [`LV_MBY_W-1:0] expected_y_reg;
+    wire [        16:0] expected_reg;
+    wire [`LV_MBX_W-1:0] expected_x_reg;
+    wire [`LV_MBY_W-1:0] expected_y_reg;
     reg [         16:0] target_reg;
     reg                 follow_reg;
     reg                 err_covered_reg;
@@ -168,11 +168,9 @@ module lv_rec_rd (
     reg [         16:0] mb_records_reg;
     reg                 record_error_reg;
     reg                 missing_reg;
-    reg [         15:0] dpb_valid_reg;
-    reg [          4:0] num_dpb_reg;
-    reg [          1:0] slice_type_reg;
-    reg [          4:0] nref0_reg;
-    reg [          4:0] nref1_reg;
+    wire [         1:0] slice_type;
+    wire [         4:0] nref0;
+    wire [         4:0] nref1;
 
     assign s_start_ready     = (mode_reg == MODE_IDLE);
     assign ring_consumed_pos = consumed_pos_reg;
@@ -191,7 +189,6 @@ module lv_rec_rd (
     wire [`LV_POS_W-1:0] eop_sum = consumed_pos_reg + 32'd39;
     /* verilator lint_on UNUSEDSIGNAL */
     wire [`LV_POS_W-1:0] eop_end_pos = {eop_sum[31:5], 5'd0};
-    wire [2:0] words_left_in_beat = 3'd4 - {1'b0, word_ptr_reg};
 
     // ------------------------------------------------------------------------
     // Record in progress
@@ -203,131 +200,67 @@ module lv_rec_rd (
     reg rec_ok_reg;
     reg rec_half_reg;
     reg [WORD_W-1:0] rec_header_reg;
-    reg [WORD_W-1:0] rec_word1_reg;
-    reg [WORD_W-1:0] rec_word2_reg;
     reg [8:0] next_block_reg;
     reg [15:0] nz_reg;
 
-    wire [8:0] body_left = rec_len_reg - rec_index_reg;
-    wire [         2:0] body_take = (body_left < {6'd0, words_left_in_beat}) ?
-        body_left[2:0] : words_left_in_beat;
-    wire body_end = (body_left == {6'd0, body_take});
-
-    // Word k of the body chunk
-    // Offsets past the beat never occur, so the high bits are ignored.
-    /* verilator lint_off UNUSEDSIGNAL */
-    function [WORD_W-1:0] chunk_word;
-        input [`LV_MEM_DW-1:0] data;
-        input [1:0] pointer;
-        input [8:0] offset;
-        reg [2:0] position;
-        begin
-            position   = {1'b0, pointer} + offset[2:0];
-            chunk_word = data[WORD_W*position[1:0]+:WORD_W];
-        end
-    endfunction
-    /* verilator lint_on UNUSEDSIGNAL */
-
     // ------------------------------------------------------------------------
-    // Checks
+    // Body walk and checks
     // ------------------------------------------------------------------------
+    wire body_end;
+    wire [2:0] body_count;
     wire header_ok;
-    wire word1_ok;
     wire [8:0] first_block;
     wire is_pcm;
-    wire block_a_ok;
-    wire [8:0] block_a_words;
-    wire [15:0] block_a_nz;
-    wire block_b_ok;
-    wire [8:0] block_b_words;
-    wire [15:0] block_b_nz;
-    wire unused_header_b;
-    wire unused_word1_b;
-    wire [8:0] unused_first_b;
-    wire unused_pcm_b;
-
-    wire [8:0] block_a_offset = next_block_reg - rec_index_reg;
-    wire block_a_here = (next_block_reg >= rec_index_reg) && (block_a_offset < {6'd0, body_take});
-    wire [8:0] block_b_index = next_block_reg + block_a_words;
-    wire [8:0] block_b_offset = block_b_index - rec_index_reg;
-    wire block_b_here = block_a_here && (block_b_offset < {6'd0, body_take});
-    wire [8:0] word1_offset = 9'd1 - rec_index_reg;
-    wire word1_here = (rec_index_reg <= 9'd1) && (word1_offset < {6'd0, body_take});
-    wire [8:0] word2_offset = 9'd2 - rec_index_reg;
-    wire word2_here = (rec_index_reg <= 9'd2) && (word2_offset < {6'd0, body_take});
-    wire [WORD_W-1:0] word1_now = word1_here ? chunk_word(
-        beat_data, word_ptr_reg, word1_offset
-    ) : rec_word1_reg;
+    wire walk_ok;
+    wire [8:0] walk_next;
+    wire walk_split;
+    wire [15:0] walk_nz;
+    wire [WORD_W-1:0] word1_now;
+    wire [WORD_W-1:0] word2_now;
+    wire word1_ok_final;
+    wire [127:0] list0;
+    wire [127:0] list1;
+    wire header_go;
+    wire body_go;
 
     // The MB header under test is the new header word in the header phase.
     wire [WORD_W-1:0] check_header = (phase_reg == PHASE_HEADER) ? head_word : rec_header_reg;
 
-    lv_rec_check u_check_a (
-        .header     (check_header),
-        .slice_type (slice_type_reg),
-        .nref0      (nref0_reg),
-        .nref1      (nref1_reg),
-        .word1      (word1_now),
-        .header_ok  (header_ok),
-        .word1_ok   (word1_ok),
-        .first_block(first_block),
-        .is_pcm     (is_pcm),
-        .block      (chunk_word(beat_data, word_ptr_reg, block_a_offset)),
-        .block_ok   (block_a_ok),
-        .block_words(block_a_words),
-        .block_nz   (block_a_nz)
+    lv_rec_walk u_walk (
+        .clk           (clk),
+        .beat_data     (beat_data),
+        .word_ptr      (word_ptr_reg),
+        .rec_index     (rec_index_reg),
+        .rec_len       (rec_len_reg),
+        .next_block    (next_block_reg),
+        .mb_record     ((rec_type_reg == `LV_REC_MB) && rec_store_reg),
+        .header_go     (header_go),
+        .body_go       (body_go),
+        .check_header  (check_header),
+        .slice_type    (slice_type),
+        .nref0         (nref0),
+        .nref1         (nref1),
+        .body_end      (body_end),
+        .body_count    (body_count),
+        .header_ok     (header_ok),
+        .first_block   (first_block),
+        .is_pcm        (is_pcm),
+        .walk_ok       (walk_ok),
+        .walk_next     (walk_next),
+        .walk_split    (walk_split),
+        .walk_nz       (walk_nz),
+        .word1_now     (word1_now),
+        .word2_now     (word2_now),
+        .word1_ok_final(word1_ok_final),
+        .list0         (list0),
+        .list1         (list1)
     );
-
-    lv_rec_check u_check_b (
-        .header     (check_header),
-        .slice_type (slice_type_reg),
-        .nref0      (nref0_reg),
-        .nref1      (nref1_reg),
-        .word1      (word1_now),
-        .header_ok  (unused_header_b),
-        .word1_ok   (unused_word1_b),
-        .first_block(unused_first_b),
-        .is_pcm     (unused_pcm_b),
-        .block      (chunk_word(beat_data, word_ptr_reg, block_b_offset)),
-        .block_ok   (block_b_ok),
-        .block_words(block_b_words),
-        .block_nz   (block_b_nz)
-    );
-
-    // A block header in the chunk beyond the two checked ones holds the chunk
-    // back by ending it early, so every header is checked.
-    wire [8:0] block_c_index = block_b_index + block_b_words;
-    wire block_c_here = block_b_here && (block_c_index - rec_index_reg < {6'd0, body_take});
-
-    wire mb_body = (rec_type_reg == `LV_REC_MB) && rec_store_reg && !is_pcm;
-    wire walk_ok = !mb_body || ((!block_a_here || block_a_ok) && (!block_b_here || block_b_ok));
-    wire [  8:0] walk_next = !mb_body ? next_block_reg :
-        (block_b_here ? block_c_index : (block_a_here ? block_b_index : next_block_reg));
-    wire walk_split = mb_body && block_c_here;
-    wire [15:0] walk_nz = !mb_body ? 16'd0 :
-        ((block_a_here ? block_a_nz : 16'd0) | (block_b_here ? block_b_nz : 16'd0));
 
     // ------------------------------------------------------------------------
     // Slice and picture record checks
     // ------------------------------------------------------------------------
     wire mb_head_ok = header_ok && (head_word[`LV_MB_ADDR] == expected_reg) && (head_len <= 9'd256);
 
-    // List entries 0 to NREF name used entries below D_NUM_DPB, list 0 in
-    // P and B slices and list 1 in B slices. The list words may arrive in
-    // the last chunk of the record.
-    wire [8:0] word3_offset = 9'd3 - rec_index_reg;
-    wire word3_here = (rec_index_reg <= 9'd3) && (word3_offset < {6'd0, body_take});
-    wire [8:0] word4_offset = 9'd4 - rec_index_reg;
-    wire word4_here = (rec_index_reg <= 9'd4) && (word4_offset < {6'd0, body_take});
-    reg [WORD_W-1:0] rec_word3_reg;
-    reg [WORD_W-1:0] rec_word4_reg;
-    wire [127:0] list0 = {
-        word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg, word1_now
-    };
-    wire [127:0] list1 = {
-        word4_here ? chunk_word(beat_data, word_ptr_reg, word4_offset) : rec_word4_reg,
-        word3_here ? chunk_word(beat_data, word_ptr_reg, word3_offset) : rec_word3_reg
-    };
     // ------------------------------------------------------------------------
     // Record buffer: two halves of 256 words in four word banks
     // ------------------------------------------------------------------------
@@ -337,8 +270,6 @@ module lv_rec_rd (
     wire release_valid;
     wire release_half;
 
-    wire body_go;
-    wire [2:0] body_count = walk_split ? (block_c_index[2:0] - rec_index_reg[2:0]) : body_take;
     wire [3:0] bank_rd_en;
     wire [4*ROW_W-1:0] bank_rd_row;
     wire [4*WORD_W-1:0] bank_rd_data;
@@ -362,35 +293,6 @@ module lv_rec_rd (
     wire slice_head_ok;
     wire pic_head_ok;
     wire list_ok;
-    wire [15:0] list_mask;
-    wire [15:0] dpb_set_mask;
-    wire [15:0] dpb_set_value;
-
-    lv_rec_hdr u_hdr (
-        .head_word    (head_word),
-        .head_len     (head_len),
-        .expected     (expected_reg),
-        .total        (total_reg),
-        .ring_error   (ring_error),
-        .tag          (tag_reg),
-        .width        (width_reg),
-        .height       (height_reg),
-        .slice_header (rec_header_reg),
-        .list0        (list0),
-        .list1        (list1),
-        .num_dpb      (num_dpb_reg),
-        .dpb_valid    (dpb_valid_reg),
-        .beat_data    (beat_data),
-        .word_ptr     (word_ptr_reg),
-        .rec_index    (rec_index_reg),
-        .body_count   (body_count),
-        .slice_head_ok(slice_head_ok),
-        .pic_head_ok  (pic_head_ok),
-        .list_ok      (list_ok),
-        .list_mask    (list_mask),
-        .dpb_set_mask (dpb_set_mask),
-        .dpb_set_value(dpb_set_value)
-    );
 
     // ------------------------------------------------------------------------
     // Jobs to the emitter
@@ -399,25 +301,6 @@ module lv_rec_rd (
     reg  [      2:0] job_type;
     reg  [JOB_W-1:0] job_data;
     wire             job_ready;
-    wire [JOB_W-1:0] job_out;
-    wire             job_out_valid;
-    wire             job_out_ready;
-    wire [      2:0] job_count_unused;
-
-    lv_fifo #(
-        .WIDTH(JOB_W),
-        .DEPTH(4)
-    ) u_jobs (
-        .clk    (clk),
-        .rst_n  (rst_n && !flush),
-        .s_valid(job_push),
-        .s_ready(job_ready),
-        .s_data (job_data),
-        .m_valid(job_out_valid),
-        .m_ready(job_out_ready),
-        .m_data (job_out),
-        .count  (job_count_unused)
-    );
 
     wire conceal_go = (phase_reg == PHASE_CONCEAL) && (expected_reg != target_reg) && job_ready;
 
@@ -454,7 +337,7 @@ module lv_rec_rd (
     wire lost_end = lost_end_seen && (discard || job_ready);
 
     // The end of picture needs a job slot for the concealment that follows.
-    wire header_go = header_phase && !lost_end_seen && (!head_stores || half_free)
+    assign header_go = header_phase && !lost_end_seen && (!head_stores || half_free)
         && (!head_eop || job_ready);
 
     wire body_phase = (phase_reg == PHASE_BODY) && beat_valid;
@@ -470,10 +353,41 @@ module lv_rec_rd (
     // record in progress on.
     wire rec_good = rec_ok_reg && !ring_error;
     wire slice_final_ok = rec_good && list_ok;
-    reg word1_ok_reg;
-    wire word1_ok_final = word1_here ? word1_ok : word1_ok_reg;
     wire       mb_final_ok = rec_good && walk_ok && word1_ok_final
         && (is_pcm || (walk_next == rec_len_reg));
+
+    // Picture, slice and list checks
+    lv_rec_hdr u_hdr (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .start        (start_go),
+        .pic_take     (header_go && (head_type == `LV_REC_PIC) && head_stores),
+        .dpb_take     (body_go && (rec_type_reg == `LV_REC_PIC) && store_live),
+        .slice_take   (body_go && body_final && store_live && (rec_type_reg == `LV_REC_SLICE)
+            && slice_final_ok),
+        .head_word    (head_word),
+        .head_len     (head_len),
+        .expected     (expected_reg),
+        .total        (total_reg),
+        .ring_error   (ring_error),
+        .tag          (tag_reg),
+        .width        (width_reg),
+        .height       (height_reg),
+        .slice_header (rec_header_reg),
+        .list0        (list0),
+        .list1        (list1),
+        .beat_data    (beat_data),
+        .word_ptr     (word_ptr_reg),
+        .rec_index    (rec_index_reg),
+        .body_count   (body_count),
+        .slice_head_ok(slice_head_ok),
+        .pic_head_ok  (pic_head_ok),
+        .list_ok      (list_ok),
+        .slice_type   (slice_type),
+        .nref0        (nref0),
+        .nref1        (nref1),
+        .ref_used     (ref_used)
+    );
 
     // ------------------------------------------------------------------------
     // Job contents
@@ -514,16 +428,29 @@ module lv_rec_rd (
             concealed_last,
             (nz_reg | walk_nz),
             rec_header_reg,
-            word1_here ? word1_now : rec_word1_reg,
-            word2_here ? chunk_word(beat_data, word_ptr_reg, word2_offset) : rec_word2_reg
+            word1_now,
+            word2_now
         };
     end
 
     // ------------------------------------------------------------------------
     // Sequencer
     // ------------------------------------------------------------------------
-    wire [`LV_MBX_W-1:0] last_x = width_reg - 1'b1;
-    wire advance_mb = conceal_go || (job_push && (job_type == JOB_MB));
+    lv_rec_mbpos u_mbpos (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .start          (start_go),
+        .width          (width_reg),
+        .advance        (conceal_go || (job_push && (job_type == JOB_MB))),
+        .conceal        (conceal_go),
+        .decoded        (job_push && (job_type == JOB_MB)),
+        .expected       (expected_reg),
+        .expected_x     (expected_x_reg),
+        .expected_y     (expected_y_reg),
+        .decoded_count  (decoded_count),
+        .concealed_count(concealed_count),
+        .error_map      (error_map)
+    );
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -679,44 +606,20 @@ module lv_rec_rd (
             total_reg        <= 17'd0;
             conceal_copy_reg <= 1'b0;
             consumed_pos_reg <= {`LV_POS_W{1'b0}};
-            expected_reg     <= 17'd0;
-            expected_x_reg   <= {`LV_MBX_W{1'b0}};
-            expected_y_reg   <= {`LV_MBY_W{1'b0}};
             target_reg       <= 17'd0;
             follow_reg       <= FOLLOW_SLICE;
             err_covered_reg  <= 1'b0;
             slice_no_reg     <= 16'd0;
             mb_records_reg   <= 17'd0;
-            dpb_valid_reg    <= 16'd0;
-            num_dpb_reg      <= 5'd0;
-            slice_type_reg   <= `LV_SLICE_I;
-            nref0_reg        <= 5'd0;
-            nref1_reg        <= 5'd0;
-            decoded_count    <= {`LV_MBADDR_W{1'b0}};
-            concealed_count  <= {`LV_MBADDR_W{1'b0}};
-            error_map        <= {`LV_ERRMAP_W{1'b0}};
-            ref_used         <= {`LV_MAX_DPB{1'b0}};
         end else if (start_go) begin
             tag_reg          <= s_start_tag;
             width_reg        <= s_start_width_mbs;
             height_reg       <= s_start_height_mbs;
             conceal_copy_reg <= s_start_conceal_copy;
             consumed_pos_reg <= s_start_pos;
-            expected_reg     <= 17'd0;
-            expected_x_reg   <= {`LV_MBX_W{1'b0}};
-            expected_y_reg   <= {`LV_MBY_W{1'b0}};
             err_covered_reg  <= 1'b0;
             slice_no_reg     <= 16'd0;
             mb_records_reg   <= 17'd0;
-            dpb_valid_reg    <= 16'd0;
-            num_dpb_reg      <= 5'd0;
-            slice_type_reg   <= `LV_SLICE_I;
-            nref0_reg        <= 5'd0;
-            nref1_reg        <= 5'd0;
-            decoded_count    <= {`LV_MBADDR_W{1'b0}};
-            concealed_count  <= {`LV_MBADDR_W{1'b0}};
-            error_map        <= {`LV_ERRMAP_W{1'b0}};
-            ref_used         <= {`LV_MAX_DPB{1'b0}};
         end else begin
             total_reg <= width_reg * height_reg;
             // The pad words after the end of picture are consumed with it, so
@@ -744,7 +647,6 @@ module lv_rec_rd (
                 rec_header_reg <= head_word;
                 next_block_reg <= first_block;
                 nz_reg         <= 16'd0;
-                word1_ok_reg   <= 1'b1;
                 if (head_type == `LV_REC_MB) begin
                     mb_records_reg <= mb_records_reg + 1'b1;
                 end
@@ -758,44 +660,20 @@ module lv_rec_rd (
                         slice_no_reg <= slice_no_reg + 1'b1;
                     end
                 end
-                if ((head_type == `LV_REC_PIC) && head_stores) begin
-                    num_dpb_reg <= head_word[`LV_PIC_NUM_DPB];
-                end
             end
 
             if (body_go) begin
                 rec_index_reg  <= rec_index_reg + {6'd0, body_count};
                 next_block_reg <= walk_next;
                 nz_reg         <= nz_reg | walk_nz;
-                if (word1_here) begin
-                    rec_word1_reg <= word1_now;
-                    word1_ok_reg  <= word1_ok;
-                end
-                if (word2_here) begin
-                    rec_word2_reg <= chunk_word(beat_data, word_ptr_reg, word2_offset);
-                end
-                if (word3_here) begin
-                    rec_word3_reg <= chunk_word(beat_data, word_ptr_reg, word3_offset);
-                end
-                if (word4_here) begin
-                    rec_word4_reg <= chunk_word(beat_data, word_ptr_reg, word4_offset);
-                end
                 if (!walk_ok) begin
                     rec_ok_reg <= 1'b0;
                 end
 
-                // Picture record: DPB entry words 2 to 17
-                if ((rec_type_reg == `LV_REC_PIC) && store_live) begin
-                    dpb_valid_reg <= (dpb_valid_reg & ~dpb_set_mask) | dpb_set_value;
-                end
                 if (body_final && store_live && (rec_type_reg == `LV_REC_SLICE)
                         && slice_final_ok) begin
                     target_reg      <= rec_header_reg[`LV_SLC_FIRST_MB];
                     follow_reg      <= FOLLOW_SLICE;
-                    slice_type_reg  <= rec_header_reg[`LV_SLC_TYPE];
-                    nref0_reg       <= rec_header_reg[`LV_SLC_NREF0];
-                    nref1_reg       <= rec_header_reg[`LV_SLC_NREF1];
-                    ref_used        <= ref_used | list_mask;
                     err_covered_reg <= err_covered_reg;
                     if (expected_reg != rec_header_reg[`LV_SLC_FIRST_MB]) begin
                         slice_no_reg <= slice_no_reg + 1'b1;
@@ -808,21 +686,6 @@ module lv_rec_rd (
                 err_covered_reg <= 1'b0;
             end
 
-            if (advance_mb) begin
-                expected_reg <= expected_reg + 1'b1;
-                if (expected_x_reg == last_x) begin
-                    expected_x_reg <= {`LV_MBX_W{1'b0}};
-                    expected_y_reg <= expected_y_reg + 1'b1;
-                end else begin
-                    expected_x_reg <= expected_x_reg + 1'b1;
-                end
-            end
-            if (conceal_go) begin
-                concealed_count <= concealed_count + 1'b1;
-                error_map[expected_y_reg] <= 1'b1;
-            end else if (job_push && (job_type == JOB_MB)) begin
-                decoded_count <= decoded_count + 1'b1;
-            end
         end
     end
 
@@ -833,9 +696,9 @@ module lv_rec_rd (
         .clk            (clk),
         .rst_n          (rst_n && !flush),
         .conceal_copy   (conceal_copy_reg),
-        .s_job_valid    (job_out_valid),
-        .s_job_ready    (job_out_ready),
-        .s_job_data     (job_out),
+        .s_job_valid    (job_push),
+        .s_job_ready    (job_ready),
+        .s_job_data     (job_data),
         .bank_rd_en     (bank_rd_en),
         .bank_rd_row    (bank_rd_row),
         .bank_rd_data   (bank_rd_data),

@@ -23,6 +23,8 @@ lv_rec_hdr.v
 lv_rec_buf.v
 lv_rec_ring.v
 lv_rec_emit.v
+lv_rec_walk.v
+lv_rec_mbpos.v
 lv_rec_rd.v
 lv_deep_fifo.v
 lv_engine.v
