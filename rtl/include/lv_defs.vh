@@ -612,6 +612,8 @@
 `define LV_REF_ID_W             8
 // Tile stream: half a tile a beat
 `define LV_TILE_BEAT_W          256
+// Lead of the motion path over the pixel path in MBs: ceil(550 / 96) + 2
+`define LV_LEAD_MBS             8
 
 // ----------------------------------------------------------------------------
 // Shared L2

@@ -151,10 +151,13 @@ module lv_engine #(
     // ------------------------------------------------------------------------
     // Constants
     // ------------------------------------------------------------------------
+    // The pixel queues hold LV_LEAD_MBS MBs behind the motion path, the
+    // coefficient queue at 52 beats per fully coded MB.
     localparam MBI_FIFO_DEPTH = 8;
-    localparam COEF_FIFO_DEPTH = 64;
+    localparam PIXEL_MBI_DEPTH = 2 * `LV_LEAD_MBS;
+    localparam COEF_FIFO_DEPTH = 64 * `LV_LEAD_MBS;
     localparam COEF_FIFO_W = `LV_COEF_BEAT_W + `LV_CAT_W + 4 + 3 + 2;
-    localparam MVI_FIFO_DEPTH = 32;
+    localparam MVI_FIFO_DEPTH = 8 * `LV_LEAD_MBS;
     localparam MVI_FIFO_W = `LV_MVI_W + 3;
 
     localparam STATE_IDLE = 3'd0;
@@ -362,13 +365,30 @@ module lv_engine #(
 
     assign rec_mbi_ready = &mbi_in_ready;
 
+    wire [$clog2(MBI_FIFO_DEPTH):0] mbi_count_unused;
+
+    lv_fifo #(
+        .WIDTH(`LV_MBI_W),
+        .DEPTH(MBI_FIFO_DEPTH)
+    ) u_mbi_motion (
+        .clk    (clk),
+        .rst_n  (unit_rst_n),
+        .s_valid(rec_mbi_valid && rec_mbi_ready),
+        .s_ready(mbi_in_ready[0]),
+        .s_data (rec_mbi_data),
+        .m_valid(mbi_out_valid[0]),
+        .m_ready(mbi_out_ready[0]),
+        .m_data (mbi_out_data[0]),
+        .count  (mbi_count_unused)
+    );
+
+    // The transform and intra copies wait behind the motion path.
     genvar unit;
     generate
-        for (unit = 0; unit < 3; unit = unit + 1) begin : g_mbi
-            wire [$clog2(MBI_FIFO_DEPTH):0] count_unused;
-            lv_fifo #(
+        for (unit = 1; unit < 3; unit = unit + 1) begin : g_mbi
+            lv_deep_fifo #(
                 .WIDTH(`LV_MBI_W),
-                .DEPTH(MBI_FIFO_DEPTH)
+                .DEPTH(PIXEL_MBI_DEPTH)
             ) u_fifo (
                 .clk    (clk),
                 .rst_n  (unit_rst_n),
@@ -377,8 +397,7 @@ module lv_engine #(
                 .s_data (rec_mbi_data),
                 .m_valid(mbi_out_valid[unit]),
                 .m_ready(mbi_out_ready[unit]),
-                .m_data (mbi_out_data[unit]),
-                .count  (count_unused)
+                .m_data (mbi_out_data[unit])
             );
         end
     endgenerate
@@ -707,6 +726,26 @@ module lv_engine #(
         .m_rec_mb_last (rec_mb_last),
         .m_rec_mbi     (rec_mbi)
     );
+
+    // ------------------------------------------------------------------------
+    // Lead probe
+    // ------------------------------------------------------------------------
+    // lead_mbs is the MB of the tag check less the MBs that left the intra
+    // unit, zero while the pixel path is ahead (intra MBs make no request).
+    reg  [`LV_MBADDR_W-1:0] pixel_mbs_reg;
+    wire [`LV_MBADDR_W-1:0] lead_gap = cur_mb_addr - pixel_mbs_reg;
+    // Read by the performance testbench only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [`LV_MBADDR_W-1:0] lead_mbs = lead_gap[`LV_MBADDR_W-1] ? {`LV_MBADDR_W{1'b0}} : lead_gap;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always @(posedge clk) begin
+        if (!rst_n || start_go) begin
+            pixel_mbs_reg <= {`LV_MBADDR_W{1'b0}};
+        end else if (rec_valid && rec_ready && rec_mb_last) begin
+            pixel_mbs_reg <= pixel_mbs_reg + 1'b1;
+        end
+    end
 
     // ------------------------------------------------------------------------
     // Deblocking and write-back
