@@ -126,6 +126,29 @@ module lv_mvd #(
     reg [3:0] state_reg;
 
     // ------------------------------------------------------------------------
+    // Picture start
+    // ------------------------------------------------------------------------
+    // The start comes from the scheduler's handshake and fans out to every
+    // picture reset, so it is registered at the boundary. The first MB of
+    // the picture needs its records read first and comes far later.
+    reg                 start_reg;
+    reg [`LV_MBX_W-1:0] start_width_reg;
+    reg [`LV_MBY_W-1:0] start_height_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            start_reg <= 1'b0;
+        end else begin
+            start_reg <= pic_start;
+        end
+    end
+
+    always @(posedge clk) begin
+        start_width_reg  <= start_width_mbs;
+        start_height_reg <= start_height_mbs;
+    end
+
+    // ------------------------------------------------------------------------
     // Picture and slice tables
     // ------------------------------------------------------------------------
     wire idle_table_word = (state_reg == STATE_IDLE) && s_mvs_valid
@@ -448,9 +471,9 @@ module lv_mvd #(
     lv_mvd_col u_col (
         .clk             (clk),
         .rst_n           (rst_n),
-        .pic_start       (pic_start),
-        .pic_width_mbs   (start_width_mbs),
-        .pic_height_mbs  (start_height_mbs),
+        .pic_start       (start_reg),
+        .pic_width_mbs   (start_width_reg),
+        .pic_height_mbs  (start_height_reg),
         .ref_base        (ref_base),
         .ref_present     (ref_present),
         .ref_fenced      (ref_fenced),
@@ -521,7 +544,7 @@ module lv_mvd #(
     );
 
     always @(posedge clk) begin
-        if (!rst_n || pic_start) begin
+        if (!rst_n || start_reg) begin
             col_error <= 1'b0;
         end else if ((direct_start && col_none_reg) || ((state_reg == STATE_DIRECT)
                 && !direct_busy && direct_map_error)) begin
