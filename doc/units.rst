@@ -328,6 +328,38 @@ words of the PIC record through ``sl_wr_valid``, ``sl_wr_index`` (5 bits) and
 ``sl_wr_data`` (64 bits), and the picture's flat-scaling bit through
 ``sl_flat``.
 
+3.1.1 Lead of the motion path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The motion path (record reader, MV unit, tag check and miss issue) must lead
+the pixel path (interpolation onward) by L = ceil(mean miss-to-fill latency /
+96) + 2 MBs. At 550 cycles L is 8 (LEAD_MBS). Each MB's records are read once,
+and every queue from the record reader and the MV unit to the pixel stages is
+sized for L MBs, so that none of them holds the motion path back. The queues
+are RAM FIFOs and are listed in the table below.
+
+.. table:: Engine queues behind the motion path
+
+   ==================== ============= ======================== ===============
+   Queue                From          To                       Depth
+   ==================== ============= ======================== ===============
+   Coefficients         Record reader lv_iqit                  64 x L beats
+   MB information       Record reader lv_iqit and lv_intra,    2 x L MBs
+                                      one queue each
+   Motion information   MV unit       lv_deblock               8 x L beats
+                                                               (2 x L MBs)
+   ==================== ============= ======================== ===============
+
+The copy of the MB information for the MV unit keeps eight entries, because
+the MV unit is part of the motion path. The MB information broadcast stops at
+its fullest queue, so no queue of it may be shallower than L MBs.
+
+The engine's ``lead_mbs`` gives the lead in MBs in every cycle: the address
+of the MB whose tile request last passed the tag check (``cur_mb_addr``)
+less the number of MBs of the picture that have left the intra unit, and zero
+when that difference is negative. Intra MBs make no tile request, so the
+figure is meaningful on P and B pictures.
+
 3.2 Coefficient stream
 ----------------------
 
@@ -513,9 +545,13 @@ and ``lv_mvd_dsf`` (direct motion and DistScaleFactor) and ``lv_mvd_emit``
 (motion information and records). ``lv_mvd_out`` holds ``lv_mvd_pred`` (one
 predictor per list) and ``lv_mvd_weight`` (partition weights). The record
 reader (``lv_rec_rd``) keeps the sequencer and is built from ``lv_rec_ring``
-(ring prefetch), ``lv_rec_check`` (MB and block checks), ``lv_rec_hdr``
-(picture, slice and list checks), ``lv_rec_buf`` (record buffer) and
-``lv_rec_emit`` (output streams).
+(ring prefetch, with the ring inputs registered), ``lv_rec_walk`` (body
+chunks, block walk and the held words 1 to 4, with two ``lv_rec_check`` for
+the MB and block checks), ``lv_rec_hdr`` (picture, slice and list checks, the
+DPB valid bits, the slice in force and the used references),
+``lv_rec_mbpos`` (expected MB position and the picture's MB counts),
+``lv_rec_buf`` (record buffer) and ``lv_rec_emit`` (job queue and output
+streams).
 
 The MV unit sends the reference fetch one transfer per partition or
 sub-partition, and one 16x16 transfer with a zero vector for an MB concealed
