@@ -1447,8 +1447,12 @@ in the table below.
 ``lv_iqit_dc`` takes the scaled beats of the DC kinds and holds the DC of
 every block of the MB, luma in raster order, then Cb and Cr, 16 bits each.
 A block that uses a DC reads it when its last beat leaves the scaling
-pipeline. The walker leaves one cycle after the chroma DC beats, so that the
-chroma DC has landed before the first chroma block reads it.
+pipeline, which is two cycles after the DC beat at the earliest. The walker
+issues the first chroma block in the cycle after the last chroma DC beat.
+It waits one cycle only when the MB has a Cb DC without a Cr DC and its
+first Cb block is uncoded, because that block would read the DC a cycle
+early. The walker takes the next MB's information in the cycle in which it
+issues the last item of the MB.
 
 ``lv_iqit_order`` takes one entry per MB, whether its luma comes from the 8x8
 engine, and the results of both transforms. Its ports are given in the table

@@ -210,6 +210,7 @@ module lv_iqit (
     reg [4:0] iss_word;
     reg iss_dc_weight;
     reg consume;
+    reg chroma_now;
     reg [3:0] state_next;
 
     wire head_luma = (coef_cat == `LV_CAT_LUMA_4X4) || (coef_cat == `LV_CAT_LUMA_AC);
@@ -223,6 +224,12 @@ module lv_iqit (
     wire                       head_cdc = coef_valid && !mb_done_reg &&
         (coef_cat == `LV_CAT_CB_DC || coef_cat == `LV_CAT_CR_DC);
     wire is_i16 = (kind_reg == `LV_KIND_I_16X16);
+
+    // A chroma block reads its DC as its last beat leaves the scaling
+    // pipeline, two cycles after the DC beat at the earliest. An uncoded Cb
+    // block right after a lone Cb DC beat would read it a cycle early, so
+    // the walker waits a cycle in that case only.
+    wire cdc_wait = (cdc_seen_reg == 2'b01) && !head_chroma_match;
 
     // PCM block gather: block k of the part, sample j
     reg [127:0] pcm_samples;
@@ -252,6 +259,7 @@ module lv_iqit (
         iss_word      = 5'd0;
         iss_dc_weight = 1'b0;
         consume       = 1'b0;
+        chroma_now    = 1'b0;
         state_next    = state_reg;
         case (state_reg)
             W_IDLE:  ;
@@ -301,45 +309,27 @@ module lv_iqit (
                 end
             end
             W_CDC: begin
-                iss_kind = KIND_DCC;
-                iss_mode = MODE_DC;
-                iss_dc_weight = 1'b1;
-                iss_last = 1'b1;
-                iss_blk = (coef_cat == `LV_CAT_CR_DC) ? 5'd20 : 5'd16;
-                iss_qp = (coef_cat == `LV_CAT_CR_DC) ? qp_cr_reg : qp_cb_reg;
-                iss_word = ((coef_cat == `LV_CAT_CR_DC) ? 5'd4 : 5'd2) + (intra_reg ? 5'd0 : 5'd6);
                 if (head_cdc) begin
-                    iss_valid = 1'b1;
-                    consume   = 1'b1;
+                    iss_kind      = KIND_DCC;
+                    iss_mode      = MODE_DC;
+                    iss_dc_weight = 1'b1;
+                    iss_last      = 1'b1;
+                    iss_blk       = (coef_cat == `LV_CAT_CR_DC) ? 5'd20 : 5'd16;
+                    iss_qp        = (coef_cat == `LV_CAT_CR_DC) ? qp_cr_reg : qp_cb_reg;
+                    iss_word      = ((coef_cat == `LV_CAT_CR_DC) ? 5'd4 : 5'd2) +
+                        (intra_reg ? 5'd0 : 5'd6);
+                    iss_valid     = 1'b1;
+                    consume       = 1'b1;
                 end else if (head_known) begin
-                    state_next = W_CHROMA;
-                end
-            end
-            W_CHROMA: begin
-                iss_dc = cdc_seen_reg[blk_reg[2]] ? DC_CHROMA : DC_NONE;
-                iss_beat = consuming_reg ? beat_reg : 3'd0;
-                iss_last = coef_blk_last;
-                iss_qp = blk_reg[2] ? qp_cr_reg : qp_cb_reg;
-                iss_word = (blk_reg[2] ? 5'd4 : 5'd2) + (intra_reg ? 5'd0 : 5'd6) +
-                    {4'd0, iss_beat[0]};
-                if (consuming_reg || head_chroma_match) begin
-                    iss_kind = KIND_C4;
-                    if (coef_valid) begin
-                        iss_valid = 1'b1;
-                        consume   = 1'b1;
-                        if (coef_blk_last && blk_reg == 5'd23) begin
-                            state_next = W_END;
-                        end
-                    end
-                end else if (head_known) begin
-                    iss_kind  = KIND_U4;
-                    iss_valid = 1'b1;
-                    iss_last  = 1'b1;
-                    if (blk_reg == 5'd23) begin
-                        state_next = W_END;
+                    if (cdc_wait) begin
+                        state_next = W_CHROMA;
+                    end else begin
+                        chroma_now = 1'b1;
+                        state_next = W_CHROMA;
                     end
                 end
             end
+            W_CHROMA: chroma_now = 1'b1;
             W_END: begin
                 // Beats left after the last block (a CAT_NONE beat) are dropped here.
                 if (mb_done_reg) begin
@@ -375,12 +365,42 @@ module lv_iqit (
             end
             default: state_next = W_IDLE;
         endcase
+
+        // Chroma blocks, from the cycle after the last chroma DC beat on
+        if (chroma_now) begin
+            iss_dc = cdc_seen_reg[blk_reg[2]] ? DC_CHROMA : DC_NONE;
+            iss_beat = consuming_reg ? beat_reg : 3'd0;
+            iss_last = coef_blk_last;
+            iss_qp = blk_reg[2] ? qp_cr_reg : qp_cb_reg;
+            iss_word = (blk_reg[2] ? 5'd4 : 5'd2) + (intra_reg ? 5'd0 : 5'd6) +
+                {4'd0, iss_beat[0]};
+            if (consuming_reg || head_chroma_match) begin
+                iss_kind = KIND_C4;
+                if (coef_valid) begin
+                    iss_valid = 1'b1;
+                    consume   = 1'b1;
+                    if (coef_blk_last && blk_reg == 5'd23) begin
+                        state_next = W_END;
+                    end
+                end
+            end else if (head_known) begin
+                iss_kind  = KIND_U4;
+                iss_valid = 1'b1;
+                iss_last  = 1'b1;
+                if (blk_reg == 5'd23) begin
+                    state_next = W_END;
+                end
+            end
+        end
     end
 
     assign coef_ready = advance && consume;
-    // The next MB is taken while the last beats of this one leave
-    assign s_mbi_ready  = ((state_reg == W_IDLE) || (state_reg == W_END && mb_done_reg)) &&
-        order_ready;
+    // The next MB is taken while the last beats of this one leave, as early as
+    // the cycle that issues its last item.
+    wire last_item = advance && (state_next == W_END) && (state_reg != W_END)
+        && (mb_done_reg || (consume && coef_mb_last));
+    assign s_mbi_ready  = ((state_reg == W_IDLE) || (state_reg == W_END && mb_done_reg)
+        || last_item) && order_ready;
     wire mbi_take = s_mbi_valid && s_mbi_ready;
     wire [5:0] mbi_qpi_cb = clip_qp(sum_cb);
     wire [5:0] mbi_qpi_cr = clip_qp(sum_cr);
@@ -447,8 +467,10 @@ module lv_iqit (
                         return_reg   <= W_LUMA;
                     end
                 end
-                W_LUMA, W_CHROMA: begin
-                    if (iss_valid && iss_kind != KIND_C4 && iss_kind != KIND_C8) begin
+                W_LUMA, W_CDC, W_CHROMA: begin
+                    if (iss_valid && iss_kind == KIND_DCC) begin
+                        cdc_seen_reg[iss_blk[2]] <= 1'b1;
+                    end else if (iss_valid && iss_kind != KIND_C4 && iss_kind != KIND_C8) begin
                         blk_reg <= blk_reg + (t8x8_reg && state_reg == W_LUMA ? 5'd4 : 5'd1);
                     end else if (iss_valid) begin
                         consuming_reg <= !coef_blk_last;
@@ -456,11 +478,6 @@ module lv_iqit (
                         if (coef_blk_last) begin
                             blk_reg <= blk_reg + (t8x8_reg && state_reg == W_LUMA ? 5'd4 : 5'd1);
                         end
-                    end
-                end
-                W_CDC: begin
-                    if (iss_valid) begin
-                        cdc_seen_reg[iss_blk[2]] <= 1'b1;
                     end
                 end
                 W_PCM_FILL: begin
