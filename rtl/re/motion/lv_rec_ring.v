@@ -188,10 +188,28 @@ module lv_rec_ring (
 
     reg                   out_valid_reg;
     wire                  buffered = (write_ptr_reg != read_ptr_reg);
-    wire                  read_en = buffered && (!out_valid_reg || m_beat_ready);
+    wire                  slice_ready;
+    wire                  read_en = buffered && (!out_valid_reg || slice_ready);
+    wire [`LV_MEM_DW-1:0] out_data;
 
     assign m_rec_rready = 1'b1;
-    assign starved = active_reg && ack_beats == 4'd0 && !buffered && !out_valid_reg && axi_idle;
+    assign starved = active_reg && ack_beats == 4'd0 && !buffered && !out_valid_reg && axi_idle
+        && !m_beat_valid;
+
+    // The record walk settles its beat take late in the cycle, so the beats
+    // leave through a register slice.
+    lv_reg_slice #(
+        .WIDTH(`LV_MEM_DW)
+    ) u_beat_slice (
+        .clk    (clk),
+        .rst_n  (rst_n && !start),
+        .s_valid(out_valid_reg),
+        .s_ready(slice_ready),
+        .s_data (out_data),
+        .m_valid(m_beat_valid),
+        .m_ready(m_beat_ready),
+        .m_data (m_beat_data)
+    );
 
     lv_ram_tp #(
         .WIDTH(`LV_MEM_DW),
@@ -203,7 +221,7 @@ module lv_rec_ring (
         .wr_data(beat_data),
         .rd_en  (read_en),
         .rd_addr(read_ptr_reg[PTR_W-2:0]),
-        .rd_data(m_beat_data)
+        .rd_data(out_data)
     );
 
     always @(posedge clk) begin
@@ -228,13 +246,12 @@ module lv_rec_ring (
                 if (read_en) begin
                     read_ptr_reg  <= read_ptr_reg + 1'b1;
                     out_valid_reg <= 1'b1;
-                end else if (m_beat_ready) begin
+                end else if (slice_ready) begin
                     out_valid_reg <= 1'b0;
                 end
             end
         end
     end
 
-    assign m_beat_valid = out_valid_reg;
 
 endmodule
