@@ -122,16 +122,29 @@ module lv_l2_chk #(
             end
 
             // Requests held until accepted
+            logic                     ar_held = 1'b0;
+            logic [   `LV_ADDR_W-1:0] held_addr;
+            logic [`LV_MEM_LEN_W-1:0] held_len;
+            logic [`LV_MEM_LID_W-1:0] held_arid;
+            bit                       ar_moved = 1'b0;
+
+            always @(posedge clk) begin
+                ar_moved <= 1'b0;
+                if (!rst_n) begin
+                    ar_held <= 1'b0;
+                end else begin
+                    if (ar_held && !(s_arvalid[p] && araddr == held_addr && arlen == held_len &&
+                                     arid == held_arid))
+                        ar_moved <= 1'b1;
+                    ar_held <= s_arvalid[p] && !s_arready[p];
+                end
+                held_addr <= araddr;
+                held_len  <= arlen;
+                held_arid <= arid;
+            end
+
             a_ar_hold :
-            assert property (@(posedge clk) disable iff (!rst_n)
-                s_arvalid[p] && !s_arready[p] |=>
-                    s_arvalid[p] && $stable(
-                araddr
-            ) && $stable(
-                arlen
-            ) && $stable(
-                arid
-            ));
+            assert property (@(posedge clk) disable iff (!rst_n) !ar_moved);
 
             // Sectors of one 256-byte block
             a_ar_block :
@@ -139,19 +152,34 @@ module lv_l2_chk #(
                 s_arvalid[p] |->
                     araddr[4:0] == 5'd0 && {1'b0, araddr[7:5]} + {1'b0, arlen} <= 4'd7);
 
-            // Responses held under backpressure
+            // Responses held under backpressure. Both hold checks compare with
+            // a copy taken in a clocked block: with $stable the coverage
+            // simulator failed them on beats that were held.
+            logic                     held = 1'b0;
+            logic                     held_last;
+            logic [   `LV_MEM_DW-1:0] held_data;
+            logic [   `LV_RESP_W-1:0] held_resp;
+            logic [`LV_MEM_LID_W-1:0] held_id;
+            bit                       moved = 1'b0;
+
+            always @(posedge clk) begin
+                moved <= 1'b0;
+                if (!rst_n) begin
+                    held <= 1'b0;
+                end else begin
+                    if (held && !(s_rvalid[p] && rdata == held_data && rresp == held_resp &&
+                                  rid == held_id && s_rlast[p] == held_last))
+                        moved <= 1'b1;
+                    held <= s_rvalid[p] && !s_rready[p];
+                end
+                held_data <= rdata;
+                held_resp <= rresp;
+                held_id   <= rid;
+                held_last <= s_rlast[p];
+            end
+
             a_r_hold :
-            assert property (@(posedge clk) disable iff (!rst_n)
-                s_rvalid[p] && !s_rready[p] |=>
-                    s_rvalid[p] && $stable(
-                rdata
-            ) && $stable(
-                rresp
-            ) && $stable(
-                rid
-            ) && $stable(
-                s_rlast[p]
-            ));
+            assert property (@(posedge clk) disable iff (!rst_n) !moved);
 
             // Nothing returned that was not asked for, in acceptance order
             a_r_requested :

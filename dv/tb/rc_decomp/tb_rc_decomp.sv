@@ -322,6 +322,10 @@ module tb_rc_decomp;
         ref_wr_compressed <= compressed;
         @(posedge clk);
         ref_wr_valid <= 1'b0;
+        // An idle cycle follows each write, so a second call never clears and
+        // sets the valid in one time step. Verilator applied those two
+        // nonblocking assignments out of order and lost the write.
+        @(posedge clk);
     endtask
 
     // Every tile of the picture once, in a shuffled order
@@ -360,8 +364,10 @@ module tb_rc_decomp;
             wants.push_back(want);
             @(posedge clk);
             while (!arready) @(posedge clk);
-            arvalid <= 1'b0;
         end
+        // The valid is cleared once after the last read, for the reason given
+        // at set_entry
+        arvalid <= 1'b0;
         start = cycles;
         while (answered < order.size() && cycles - start < WATCHDOG) @(posedge clk);
         if (answered < order.size()) fail("decompressor did not answer: cycle watchdog");
