@@ -962,8 +962,10 @@ engine counts no watchdog cycle while ``rws_block`` is high.
 
 The L2 holds 256 KB in eight banks of 32 KB. A line is 128 bytes of four
 32-byte sectors, each with its own valid bit. Both lines of a 256-byte block
-sit in one bank, in one row of its tag RAM, so the bank is address bits 10:8,
-the row bits 15:11, the half (line) bit 7 and the tag bits 39:16. Each half of
+sit in one bank, in one row of its tag RAM. The bank is address bits 10:8
+XOR bits 13:11, so the tiles of one column in successive tile rows of a
+7,680-wide picture spread over all eight banks. The row is bits 15:11, the
+half (line) bit 7 and the tag bits 39:16. Each half of
 a row is a four-way set, so a bank has 32 rows of two sets, 64 sets in all.
 The table below gives the arrays of one bank, each a one-port RAM behind
 ``lv_ram_sp``.

@@ -633,6 +633,8 @@
 `define LV_L2_A_SEC             7:5
 `define LV_L2_A_HALF            7
 `define LV_L2_A_BANK            10:8
+// Bits folded into the bank, so a column of tiles spreads over the banks
+`define LV_L2_A_BANK_XOR        13:11
 `define LV_L2_A_ROW             15:11
 `define LV_L2_A_TAG             39:16
 // Local IDs on the fabric port: fills, and one pass-through ID per engine

@@ -685,10 +685,13 @@ module lv_l2_bank #(
 
     wire [2:0] ar_last = ({1'b0, ar_index} < NM_END) ? m_last_reg[ar_index] : 3'd0;
     wire [2:0] ar_first = ({1'b0, ar_index} < NM_END) ? m_first_reg[ar_index] : 3'd0;
+    // The bank is address bits 10:8 with bits 13:11 of the row folded in
+    wire [ROW_W-1:0] ar_row = ({1'b0, ar_index} < NM_END) ? m_row_reg[ar_index] : {ROW_W{1'b0}};
+
     assign ar_addr = {
         (({1'b0, ar_index} < NM_END) ? m_tag_reg[ar_index] : {TAG_W{1'b0}}),
-        (({1'b0, ar_index} < NM_END) ? m_row_reg[ar_index] : {ROW_W{1'b0}}),
-        BANK_ID,
+        ar_row,
+        BANK_ID ^ ar_row[2:0],
         ar_first,
         5'd0
     };

@@ -138,6 +138,15 @@ module lv_l2_port #(
         end
     endfunction
 
+    // verilator lint_off UNUSEDSIGNAL
+    function [BANK_W-1:0] bank_of;
+        input [ADDR_W-1:0] addr;
+        begin
+            bank_of = addr[`LV_L2_A_BANK] ^ addr[`LV_L2_A_BANK_XOR];
+        end
+    endfunction
+    // verilator lint_on UNUSEDSIGNAL
+
     function [7:0] sector_mask;
         input [2:0] first;
         input [LEN_W-1:0] len;
@@ -182,7 +191,7 @@ module lv_l2_port #(
             end
         end
         if (lk_load) begin
-            lk_bank_reg <= issue_addr[`LV_L2_A_BANK];
+            lk_bank_reg <= bank_of(issue_addr);
             lk_tag_reg  <= issue_addr[`LV_L2_A_TAG];
             lk_row_reg  <= issue_addr[`LV_L2_A_ROW];
             lk_mask_reg <= sector_mask(issue_addr[`LV_L2_A_SEC], len_reg[issue_reg]);
@@ -245,7 +254,7 @@ module lv_l2_port #(
             end
         end
         if (rq_load) begin
-            rq_bank_reg <= head_addr[`LV_L2_A_BANK];
+            rq_bank_reg <= bank_of(head_addr);
             rq_addr_reg <= {
                 head_addr[`LV_L2_A_ROW],
                 head_sector[2],
@@ -399,9 +408,9 @@ module lv_l2_port #(
 
             // Fill completions
             for (i = 0; i < OQ_DEPTH; i = i + 1) begin
-                if ((st_reg[i] == S_WAIT) && done_valid[addr_reg[i][`LV_L2_A_BANK]] &&
-                    (done_mshr[addr_reg[i][`LV_L2_A_BANK]*MW+:MW] == mshr_reg[i])) begin
-                    st_reg[i] <= done_err[addr_reg[i][`LV_L2_A_BANK]] ? S_ERROR : S_READY;
+                if ((st_reg[i] == S_WAIT) && done_valid[bank_of(addr_reg[i])] &&
+                    (done_mshr[bank_of(addr_reg[i])*MW+:MW] == mshr_reg[i])) begin
+                    st_reg[i] <= done_err[bank_of(addr_reg[i])] ? S_ERROR : S_READY;
                 end
             end
 
@@ -445,7 +454,7 @@ module lv_l2_port #(
             wire [7:0] mask = sector_mask(addr_reg[g][`LV_L2_A_SEC], len_reg[g]);
 
             assign pin_valid[g] = ((st_reg[g] == S_READY) || (st_reg[g] == S_WAIT));
-            assign pin_bank[g*BANK_W+:BANK_W] = addr_reg[g][`LV_L2_A_BANK];
+            assign pin_bank[g*BANK_W+:BANK_W] = bank_of(addr_reg[g]);
             assign pin_row[g*ROW_W+:ROW_W] = addr_reg[g][`LV_L2_A_ROW];
             assign pin_half[g*2+:2] = {|mask[7:4], |mask[3:0]};
             assign pin_way0[g*WAY_W+:WAY_W] = way0_reg[g];
