@@ -1103,11 +1103,10 @@ A tile read goes through the stages below, each in request order.
 1. The entry's base and flags are looked up and the raw tile, header sector
    and slot addresses are formed from the picture layout. A read is accepted
    only once the layout of the started picture is known (seven cycles).
-2. A compressed read fetches the 32-byte sector holding the size headers of
-   its segment (one beat, local ID 0). A read of the same segment as the
-   header read before it reuses those headers and reads none. The reuse is
-   dropped at a picture start and at every reference table write. A raw read
-   skips this stage.
+2. A compressed read looks up the 32-byte sector holding the size headers
+   of its segment in the header cache. On a hit it reads no header. On a
+   miss it takes a free entry and reads the sector (one beat, local ID 0).
+   A raw read skips this stage.
 3. The headers of the tile and of every tile before it in the segment are
    checked (interface specification, section 6.5). A rejected header makes
    the tile gray with no data read. Otherwise the tile's byte offset in the
@@ -1134,10 +1133,21 @@ its last beat leaves. The engine records ERRF_DECOMP for the picture. An L2
 read with an error response makes the tile's answer SLVERR with zero data,
 which the engine records as ERRF_AXI.
 
+The header cache holds eight header sectors (two segments each) in flops.
+An entry is held by its header read and by every tile that found it, from
+stage 2 until the tile passes stage 3, and only an entry that nothing holds
+is replaced, starting from a pointer that advances on each replacement. A
+tile therefore always reads the headers it was matched with. Every tag is
+dropped at each picture start of the engine and at every reference table
+write, because the buffer behind an address may then hold another picture,
+and a header sector that returns with an error response is not kept. Reads
+reach the decompressor only after their fence has passed, so the cache
+holds only headers of rows that are final.
+
 Space for the returning beats is reserved when a read is issued, so the L2
-port's read data is always accepted. Header beats keep the 16 bytes of the
-segment (16 in flight), and data beats go to a RAM of 64 beats, so up to 21
-tiles of three sectors can be in flight.
+port's read data is always accepted. Header beats are written into their
+cache entry, and data beats go to a RAM of 64 beats, so up to 21 tiles of
+three sectors can be in flight.
 Every read lies inside the 256-byte block of its slot, header sector or raw
 tile, whatever the headers hold.
 

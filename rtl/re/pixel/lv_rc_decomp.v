@@ -52,7 +52,9 @@ module lv_rc_decomp (
     localparam ROW_BITS = `LV_CMP_ROW_MAX_BITS;
     localparam ENTRIES = 1 << `LV_DPB_W;
     localparam DECODERS = 4;
-    localparam HDR_DEPTH = 16;
+    localparam HC = 8;
+    localparam HC_W = 3;
+    localparam USERS_W = 5;
     localparam DATA_DEPTH = 64;
     localparam DATA_ADDR_W = 6;
     localparam HALF_W = DW / 2;
@@ -221,46 +223,85 @@ module lv_rc_decomp (
     wire [      ID_W-1:0] req_id = req_head[3*`LV_ADDR_W+4+:ID_W];
 
     // ------------------------------------------------------------------------
-    // Stage B: header reads of compressed tiles
+    // Stage B: header cache lookup and header reads of compressed tiles
     // ------------------------------------------------------------------------
-    // Pending: {id, reuse, compressed, column, half, raw address, slot address}
-    localparam PEND_W = ID_W + 1 + 1 + 2 + 1 + 2 * `LV_ADDR_W;
+    // Pending: {id, header entry, compressed, column, half, raw address, slot
+    // address}
+    localparam PEND_W = ID_W + HC_W + 1 + 2 + 1 + 2 * `LV_ADDR_W;
+    localparam HTAG_W = `LV_ADDR_W - 5;
 
     wire pend_ready;
+    wire pend_pop;
     wire header_ar;
     wire data_ar;
-    reg  [4:0] header_reserved_reg;
-    wire header_room = (header_reserved_reg < HDR_DEPTH[4:0]);
 
     // A header read waiting for the port keeps it, so its address stays put
     reg header_hold_reg;
     wire data_wants;
 
-    // A tile of the same segment as the last header read reuses its headers.
-    // The key is dropped at a picture start and at every table write, since
-    // the buffer behind an address may then hold another picture.
-    reg                  last_header_valid_reg;
-    reg [`LV_ADDR_W-1:0] last_header_reg;
-    reg                  last_half_reg;
-    wire                 req_reuse = req_compressed && last_header_valid_reg &&
-        (last_header_reg == req_header) && (last_half_reg == req_half);
+    // Header cache: whole header sectors, each the headers of two segments.
+    // An entry is taken by its read and by every tile that found it, and is
+    // replaced only once all of them have passed stage C, so a tile always
+    // reads the headers it was matched with. Tags are dropped at a picture
+    // start and at every table write, since the buffer behind an address may
+    // then hold another picture.
+    reg  [    HTAG_W-1:0] hc_tag_reg     [0:HC-1];
+    reg  [        HC-1:0] hc_tag_valid_reg;
+    reg  [        HC-1:0] hc_ready_reg;
+    reg  [   USERS_W-1:0] hc_users_reg   [0:HC-1];
+    reg  [        DW-1:0] hc_data_reg    [0:HC-1];
+    reg  [`LV_RESP_W-1:0] hc_resp_reg    [0:HC-1];
+    reg  [      HC_W-1:0] hc_next_reg;
 
-    assign header_ar = req_valid && req_compressed && !req_reuse && pend_ready && header_room &&
-        (header_hold_reg || !data_wants);
-    assign req_pop = req_valid && pend_ready &&
-        (!req_compressed || req_reuse || (header_ar && m_l2_arready));
+    wire [        HC-1:0] hc_hit_vec;
+    wire [        HC-1:0] hc_free_vec;
 
-    always @(posedge clk) begin
-        if (!rst_n || start_valid || ref_wr_valid) begin
-            last_header_valid_reg <= 1'b0;
-        end else if (header_ar && m_l2_arready) begin
-            last_header_valid_reg <= 1'b1;
+    genvar e;
+    generate
+        for (e = 0; e < HC; e = e + 1) begin : g_header_entry
+            assign hc_hit_vec[e]  = hc_tag_valid_reg[e] && (hc_tag_reg[e] == req_header[`LV_ADDR_W-1:5]);
+            assign hc_free_vec[e] = (hc_users_reg[e] == {USERS_W{1'b0}});
         end
-        if (header_ar && m_l2_arready) begin
-            last_header_reg <= req_header;
-            last_half_reg   <= req_half;
+    endgenerate
+
+    // Matching entry
+    reg [HC_W-1:0] hc_hit_index;
+
+    always @(*) begin
+        hc_hit_index = {HC_W{1'b0}};
+        for (i = 0; i < HC; i = i + 1) begin
+            if (hc_hit_vec[i]) begin
+                hc_hit_index = i[HC_W-1:0];
+            end
         end
     end
+
+    // Victim: the first free entry from the replacement pointer on
+    wire [2*HC-1:0] hc_free_twice = {hc_free_vec, hc_free_vec} >> hc_next_reg;
+    reg  [  HC_W-1:0] hc_victim_step;
+    reg               hc_victim_found;
+
+    always @(*) begin
+        hc_victim_step  = {HC_W{1'b0}};
+        hc_victim_found = 1'b0;
+        for (i = HC - 1; i >= 0; i = i - 1) begin
+            if (hc_free_twice[i]) begin
+                hc_victim_step  = i[HC_W-1:0];
+                hc_victim_found = 1'b1;
+            end
+        end
+    end
+
+    wire [HC_W-1:0] hc_victim = hc_next_reg + hc_victim_step;
+    wire            req_hit = req_compressed && (|hc_hit_vec);
+    wire [HC_W-1:0] req_entry = req_hit ? hc_hit_index : hc_victim;
+
+    assign header_ar = req_valid && req_compressed && !req_hit && pend_ready && hc_victim_found &&
+        (header_hold_reg || !data_wants);
+    assign req_pop = req_valid && pend_ready &&
+        (!req_compressed || req_hit || (header_ar && m_l2_arready));
+
+    wire header_issue = header_ar && m_l2_arready;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -270,10 +311,78 @@ module lv_rc_decomp (
         end
     end
 
+    // Entries of the header reads in flight, which return in order
+    wire            inflight_valid;
+    wire [HC_W-1:0] inflight_entry;
+    wire            inflight_in_ready;
+    wire [HC_W:0]   inflight_count;
+    wire            header_beat = m_l2_rvalid && m_l2_rid == ID_HEADER;
+
+    lv_fifo #(
+        .WIDTH(HC_W),
+        .DEPTH(HC)
+    ) u_header_entries (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .s_valid(header_issue),
+        .s_ready(inflight_in_ready),
+        .s_data (hc_victim),
+        .m_valid(inflight_valid),
+        .m_ready(header_beat),
+        .m_data (inflight_entry),
+        .count  (inflight_count)
+    );
+
     wire              pend_valid;
-    wire              pend_pop;
     wire [PEND_W-1:0] pend_head;
     wire [       4:0] pend_count;
+    wire [  HC_W-1:0] pend_entry;
+    wire              pend_compressed;
+
+    // Users of each entry
+    always @(posedge clk) begin
+        for (i = 0; i < HC; i = i + 1) begin
+            if (!rst_n) begin
+                hc_users_reg[i] <= {USERS_W{1'b0}};
+            end else begin
+                hc_users_reg[i] <= hc_users_reg[i] +
+                    {{(USERS_W - 1) {1'b0}}, req_pop && req_compressed && (req_entry == i[HC_W-1:0])} -
+                    {{(USERS_W - 1) {1'b0}}, pend_pop && pend_compressed && (pend_entry == i[HC_W-1:0])};
+            end
+        end
+    end
+
+    // Tags, allocation and returning header beats
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            hc_tag_valid_reg <= {HC{1'b0}};
+            hc_ready_reg     <= {HC{1'b0}};
+            hc_next_reg      <= {HC_W{1'b0}};
+        end else begin
+            if (header_issue) begin
+                hc_tag_valid_reg[hc_victim] <= 1'b1;
+                hc_ready_reg[hc_victim]     <= 1'b0;
+                hc_next_reg                 <= hc_victim + 1'b1;
+            end
+            if (header_beat) begin
+                hc_ready_reg[inflight_entry] <= 1'b1;
+                // A header that came back with an error is not kept
+                if (m_l2_rresp != `LV_RESP_OKAY) begin
+                    hc_tag_valid_reg[inflight_entry] <= 1'b0;
+                end
+            end
+            if (start_valid || ref_wr_valid) begin
+                hc_tag_valid_reg <= {HC{1'b0}};
+            end
+        end
+        if (header_issue) begin
+            hc_tag_reg[hc_victim] <= req_header[`LV_ADDR_W-1:5];
+        end
+        if (header_beat) begin
+            hc_data_reg[inflight_entry] <= m_l2_rdata;
+            hc_resp_reg[inflight_entry] <= m_l2_rresp;
+        end
+    end
 
     lv_fifo #(
         .WIDTH(PEND_W),
@@ -283,7 +392,7 @@ module lv_rc_decomp (
         .rst_n  (rst_n),
         .s_valid(req_pop),
         .s_ready(pend_ready),
-        .s_data ({req_id, req_reuse, req_compressed, req_column, req_half, req_raw, req_slot}),
+        .s_data ({req_id, req_entry, req_compressed, req_column, req_half, req_raw, req_slot}),
         .m_valid(pend_valid),
         .m_ready(pend_pop),
         .m_data (pend_head),
@@ -291,55 +400,13 @@ module lv_rc_decomp (
     );
 
     // ------------------------------------------------------------------------
-    // Read returns, split by local ID; space is reserved at the read
+    // Data returns; space is reserved at the read
     // ------------------------------------------------------------------------
-    wire                           header_valid;
-    wire                           header_pop;
-    wire [HALF_W+`LV_RESP_W-1:0] header_head;
-    wire [                    4:0] header_count;
-    wire                           header_in_ready;
-    wire                           half_valid;
-    wire                           half_head;
-    wire                           half_in_ready;
-    wire [                    4:0] half_count;
     wire                           data_valid;
     wire                           data_pop;
     wire [    DW+`LV_RESP_W-1:0] data_head;
-    wire                           header_beat = m_l2_rvalid && m_l2_rid == ID_HEADER;
 
     assign m_l2_rready = 1'b1;
-
-    // Header reads return in order, so the half of each beat that holds the
-    // segment's headers is known from the order of the reads.
-    lv_fifo #(
-        .WIDTH(1),
-        .DEPTH(HDR_DEPTH)
-    ) u_header_halves (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(header_ar && m_l2_arready),
-        .s_ready(half_in_ready),
-        .s_data (req_half),
-        .m_valid(half_valid),
-        .m_ready(header_beat),
-        .m_data (half_head),
-        .count  (half_count)
-    );
-
-    lv_fifo #(
-        .WIDTH(HALF_W + `LV_RESP_W),
-        .DEPTH(HDR_DEPTH)
-    ) u_header_beats (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(header_beat),
-        .s_ready(header_in_ready),
-        .s_data ({m_l2_rresp, half_head ? m_l2_rdata[DW-1:HALF_W] : m_l2_rdata[HALF_W-1:0]}),
-        .m_valid(header_valid),
-        .m_ready(header_pop),
-        .m_data (header_head),
-        .count  (header_count)
-    );
 
     // Data beats in a RAM; the head word waits on the RAM output
     reg  [DATA_ADDR_W:0] data_write_reg;
@@ -383,15 +450,6 @@ module lv_rc_decomp (
 
     assign data_valid = data_out_reg;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            header_reserved_reg <= 5'd0;
-        end else begin
-            header_reserved_reg <= header_reserved_reg + {4'd0, header_ar && m_l2_arready} -
-                {4'd0, header_pop};
-        end
-    end
-
     // ------------------------------------------------------------------------
     // Stage C: header check, tile offset and data read
     // ------------------------------------------------------------------------
@@ -399,22 +457,15 @@ module lv_rc_decomp (
     wire [`LV_ADDR_W-1:0] pend_raw = pend_head[`LV_ADDR_W+:`LV_ADDR_W];
     wire                  pend_half = pend_head[2*`LV_ADDR_W];
     wire [           1:0] pend_column = pend_head[2*`LV_ADDR_W+1+:2];
-    wire                  pend_compressed = pend_head[2*`LV_ADDR_W+3];
-    wire                  pend_reuse = pend_head[2*`LV_ADDR_W+4];
-    wire [      ID_W-1:0] pend_id = pend_head[2*`LV_ADDR_W+5+:ID_W];
+    assign pend_compressed = pend_head[2*`LV_ADDR_W+3];
+    assign pend_entry = pend_head[2*`LV_ADDR_W+4+:HC_W];
+    wire [      ID_W-1:0] pend_id = pend_head[2*`LV_ADDR_W+4+HC_W+:ID_W];
 
-    // The headers of the last segment read stay here for the tiles that
-    // reuse them
-    reg  [HALF_W+`LV_RESP_W-1:0] held_header_reg;
-    wire [HALF_W+`LV_RESP_W-1:0] header_word = pend_reuse ? held_header_reg : header_head;
-    wire [                127:0] segment_headers = header_word[HALF_W-1:0];
-    wire                         header_error = (header_word[HALF_W+:`LV_RESP_W] != `LV_RESP_OKAY);
-
-    always @(posedge clk) begin
-        if (header_pop) begin
-            held_header_reg <= header_head;
-        end
-    end
+    // Headers of the tile's segment from its cache entry
+    wire [    DW-1:0] header_sector = hc_data_reg[pend_entry];
+    wire [HALF_W-1:0] segment_headers = pend_half ? header_sector[DW-1:HALF_W] :
+        header_sector[HALF_W-1:0];
+    wire              header_error = (hc_resp_reg[pend_entry] != `LV_RESP_OKAY);
 
     // Headers of the segment: each raw, coded or rejected, and its size
     wire [3:0] header_raw;
@@ -484,12 +535,11 @@ module lv_rc_decomp (
     wire       issue_done = issue_valid_reg && asm_in_ready &&
         (issue_none || (data_ar && m_l2_arready));
     wire       issue_free = !issue_valid_reg || issue_done;
-    wire       pend_ok = pend_valid && (!pend_compressed || pend_reuse || header_valid);
+    wire       pend_ok = pend_valid && (!pend_compressed || hc_ready_reg[pend_entry]);
 
     assign data_wants = issue_valid_reg && !issue_none && data_room && asm_in_ready;
     assign data_ar    = data_wants && !header_hold_reg;
     assign pend_pop   = pend_ok && issue_free;
-    assign header_pop = pend_pop && pend_compressed && !pend_reuse;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -746,8 +796,7 @@ module lv_rc_decomp (
 
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, s_ref_araddr, s_ref_arlen, m_l2_rlast, motion_offset, total_bytes,
-        header_count, pend_count, header_in_ready, req_ready, half_valid, half_in_ready,
-        half_count, pend_half, pend_slot[7:0],
+        pend_count, req_ready, inflight_valid, inflight_in_ready, inflight_count, pend_slot[7:0],
         tile_end[8], tile_end[4:0], sector_span[2], asm_count};
     // verilator lint_on UNUSEDSIGNAL
 endmodule
