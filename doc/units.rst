@@ -920,14 +920,31 @@ slot (section 6.5 of the interface specification).
 ------------
 
 The L2 (``lv_l2``) has one read-only memory port (section 1.1) per engine,
-whose bursts are 32-byte sectors of one 256-byte block. It returns data in
+whose bursts are 32-byte sectors of one 256-byte block. In the full build
+each engine's decompressor (section 4.7) drives it. The L2 returns data in
 the order in which it accepts reads on a port, so data also returns in order
-within one local ID. A read whose local ID has bit ``LV_L2_LID_WHOLE`` (1)
-set asks for every missing sector of its block on a miss, and any other read
-for its own sectors only. The decompressor sets the bit on raw tile reads. In the full build each engine's ``m_ref`` port is
-connected to it; the decompressor is later placed between them. A raw tile
-read is two sectors of one line and obeys these rules. The ports are listed
-below, with ``NP`` the number of engines.
+within one local ID.
+
+Beside each read the port carries a fill mask (``s_arfill``, one bit per
+sector of the block). A miss fetches the read's own missing sectors and
+every missing sector of the mask, in one burst, so the neighbors of a tile
+need no fill of their own. A read whose local ID has bit ``LV_L2_LID_WHOLE``
+(1) set takes every sector of the block as its mask. The decompressor uses
+the port as below.
+
+.. table:: Decompressor reads on the L2 port
+
+   ============== ======== ==================== ===================================
+   Read           Local ID Sectors              Fill mask
+   ============== ======== ==================== ===================================
+   Header         0        The header sector    None
+   Compressed     1        One to three         Sectors 0 to the last byte of the
+   tile data                                    data of the segment's tiles inside
+                                                the picture, from its headers
+   Raw tile       3        Two                  The whole block
+   ============== ======== ==================== ===================================
+
+The ports are listed below, with ``NP`` the number of engines.
 
 .. table:: lv_l2 ports
 
@@ -935,6 +952,7 @@ below, with ``NP`` the number of engines.
    Port                    Dir   Bits     Meaning
    ======================= ===== ======== =========================================
    s_ar*, s_r*             --    --       Engine read ports, NP of each signal
+   s_arfill                in    8 x NP   Fill mask of each read
    cur_mb_addr             in    17 x NP  MB whose references each engine fetches
    rws_other_stall         in    NP       The engine is stalled on anything but
                                           its own L2 port
@@ -1022,10 +1040,9 @@ way of each half and decides as below.
    ==================================== ==========================================
 
 The sectors to fetch are the requested sectors that are neither valid nor
-being fetched, or every such sector of the block for a read that asks for
-the whole block. The burst writes the sectors of its range that are missing
-and not being fetched, and the other sectors of the range are read again and
-dropped. Fills of a bank return in allocation order, so the youngest fill of
+being fetched, together with every such sector of the read's fill mask.
+The burst writes the sectors of its range that are missing and not being
+fetched, and the other sectors of the range are read again and dropped. Fills of a bank return in allocation order, so the youngest fill of
 a block completes after the others. A burst with an error response sets no
 valid bit, and its error is also that of every younger fill of the block
 outstanding with it. The reads waiting for such a fill return zero data with
@@ -1133,7 +1150,7 @@ its last beat leaves. The engine records ERRF_DECOMP for the picture. An L2
 read with an error response makes the tile's answer SLVERR with zero data,
 which the engine records as ERRF_AXI.
 
-The header cache holds eight header sectors (two segments each) in flops.
+The header cache holds sixteen header sectors (two segments each) in flops.
 An entry is held by its header read and by every tile that found it, from
 stage 2 until the tile passes stage 3, and only an entry that nothing holds
 is replaced, starting from a pointer that advances on each replacement. A

@@ -15,6 +15,7 @@ module lv_l2 #(
     input  wire [   NP*`LV_ADDR_W-1:0] s_araddr,
     input  wire [NP*`LV_MEM_LEN_W-1:0] s_arlen,
     input  wire [NP*`LV_MEM_LID_W-1:0] s_arid,
+    input  wire [NP*`LV_L2_SECTORS-1:0] s_arfill,
     output wire [              NP-1:0] s_rvalid,
     input  wire [              NP-1:0] s_rready,
     output wire [              NP-1:0] s_rlast,
@@ -167,7 +168,7 @@ module lv_l2 #(
     wire [    NP*TAG_W-1:0] lk_tag;
     wire [    NP*ROW_W-1:0] lk_row;
     wire [     NP*SECS-1:0] lk_mask;
-    wire [          NP-1:0] lk_whole;
+    wire [     NP*SECS-1:0] lk_fill;
     wire [   NP*SLOT_W-1:0] lk_slot;
     wire [          NP-1:0] lk_grant;
 
@@ -264,6 +265,7 @@ module lv_l2 #(
                 .s_araddr  (s_araddr[p*ADDR_W+:ADDR_W]),
                 .s_arlen   (s_arlen[p*LEN_W+:LEN_W]),
                 .s_arid    (s_arid[p*LID_W+:LID_W]),
+                .s_arfill  (s_arfill[p*SECS+:SECS]),
                 .s_rvalid  (s_rvalid[p]),
                 .s_rready  (s_rready[p]),
                 .s_rlast   (s_rlast[p]),
@@ -278,7 +280,7 @@ module lv_l2 #(
                 .lk_tag    (lk_tag[p*TAG_W+:TAG_W]),
                 .lk_row    (lk_row[p*ROW_W+:ROW_W]),
                 .lk_mask   (lk_mask[p*SECS+:SECS]),
-                .lk_whole  (lk_whole[p]),
+                .lk_fill   (lk_fill[p*SECS+:SECS]),
                 .lk_slot   (lk_slot[p*SLOT_W+:SLOT_W]),
                 .lk_grant  (lk_grant[p]),
                 .res_valid (res_valid),
@@ -342,7 +344,7 @@ module lv_l2 #(
                 .req_tag   (lk_tag),
                 .req_row   (lk_row),
                 .req_mask  (lk_mask),
-                .req_whole (lk_whole),
+                .req_fill  (lk_fill),
                 .req_slot  (lk_slot),
                 .prio_port (prio_port),
                 .pin_valid (pin_valid),

@@ -18,7 +18,7 @@ module lv_l2_bank #(
     input  wire [  NP*`LV_L2_TAG_W-1:0] req_tag,
     input  wire [  NP*`LV_L2_ROW_W-1:0] req_row,
     input  wire [NP*`LV_L2_SECTORS-1:0] req_mask,
-    input  wire [               NP-1:0] req_whole,
+    input  wire [NP*`LV_L2_SECTORS-1:0] req_fill,
     input  wire [        NP*SLOT_W-1:0] req_slot,
     input  wire                         prio_port,
 
@@ -145,7 +145,7 @@ module lv_l2_bank #(
     reg  [   TAG_W-1:0] c_tag_reg;
     reg  [   ROW_W-1:0] c_row_reg;
     reg  [    SECS-1:0] c_mask_reg;
-    reg                 c_whole_reg;
+    reg  [    SECS-1:0] c_fill_reg;
     reg  [      MW-1:0] c_mshr_reg;
 
     reg                 w_valid_reg;
@@ -389,12 +389,12 @@ module lv_l2_bank #(
 
     // Lookup decision
     // A read waits for the fills of its block when they cover every sector
-    // it misses. Otherwise a fill reads its uncovered sectors, or every
-    // uncovered sector of the block for a read that asks for the whole block.
+    // it misses. Otherwise a fill reads its uncovered sectors and the
+    // uncovered sectors of the read's fill mask.
     wire [ SECS-1:0] missing = ~sec_valid;
     wire [ SECS-1:0] needed = c_mask_reg & missing;
     wire [ SECS-1:0] uncovered = missing & ~pend_cover;
-    wire [ SECS-1:0] fetch = c_whole_reg ? uncovered : (uncovered & c_mask_reg);
+    wire [ SECS-1:0] fetch = uncovered & (c_mask_reg | c_fill_reg);
     wire             is_hit = (needed == {SECS{1'b0}});
     wire             is_pend = ((needed & ~pend_cover) == {SECS{1'b0}});
     reg  [ SECS-1:0] fetch_write;
@@ -556,7 +556,7 @@ module lv_l2_bank #(
                 (({1'b0, filled_index} < NM_END) ? m_tag_reg[filled_index] : {TAG_W{1'b0}}) :
                 req_tag[req_port*TAG_W+:TAG_W];
             c_mask_reg <= req_mask[req_port*SECS+:SECS];
-            c_whole_reg <= req_whole[req_port];
+            c_fill_reg <= req_fill[req_port*SECS+:SECS];
             pend_match_reg <= pend_match_next;
             if (fill_issue) begin
                 m_state_reg[filled_index] <= M_PIPE;

@@ -17,6 +17,7 @@ module lv_l2_port #(
     input  wire [   `LV_ADDR_W-1:0] s_araddr,
     input  wire [`LV_MEM_LEN_W-1:0] s_arlen,
     input  wire [`LV_MEM_LID_W-1:0] s_arid,
+    input  wire [`LV_L2_SECTORS-1:0] s_arfill,
     output wire                     s_rvalid,
     input  wire                     s_rready,
     output wire                     s_rlast,
@@ -35,7 +36,7 @@ module lv_l2_port #(
     output wire [  `LV_L2_TAG_W-1:0] lk_tag,
     output wire [  `LV_L2_ROW_W-1:0] lk_row,
     output wire [`LV_L2_SECTORS-1:0] lk_mask,
-    output wire                      lk_whole,
+    output wire [`LV_L2_SECTORS-1:0] lk_fill,
     output wire [        SLOT_W-1:0] lk_slot,
     input  wire                      lk_grant,
 
@@ -115,6 +116,7 @@ module lv_l2_port #(
     reg     [ADDR_W-1:0] addr_reg      [0:OQ_DEPTH-1];
     reg     [ LEN_W-1:0] len_reg       [0:OQ_DEPTH-1];
     reg     [ LID_W-1:0] id_reg        [0:OQ_DEPTH-1];
+    reg     [       7:0] fill_reg      [0:OQ_DEPTH-1];
     reg     [ WAY_W-1:0] way0_reg      [0:OQ_DEPTH-1];
     reg     [ WAY_W-1:0] way1_reg      [0:OQ_DEPTH-1];
     reg     [    MW-1:0] mshr_reg      [0:OQ_DEPTH-1];
@@ -177,7 +179,7 @@ module lv_l2_port #(
     reg  [ TAG_W-1:0] lk_tag_reg;
     reg  [ ROW_W-1:0] lk_row_reg;
     reg  [       7:0] lk_mask_reg;
-    reg               lk_whole_reg;
+    reg  [       7:0] lk_fill_reg;
     reg  [SLOT_W-1:0] lk_slot_reg;
 
     always @(posedge clk) begin
@@ -195,7 +197,7 @@ module lv_l2_port #(
             lk_tag_reg  <= issue_addr[`LV_L2_A_TAG];
             lk_row_reg  <= issue_addr[`LV_L2_A_ROW];
             lk_mask_reg <= sector_mask(issue_addr[`LV_L2_A_SEC], len_reg[issue_reg]);
-            lk_whole_reg <= id_reg[issue_reg][`LV_L2_LID_WHOLE];
+            lk_fill_reg <= id_reg[issue_reg][`LV_L2_LID_WHOLE] ? 8'hFF : fill_reg[issue_reg];
             lk_slot_reg <= issue_reg;
         end
     end
@@ -205,7 +207,7 @@ module lv_l2_port #(
     assign lk_tag   = lk_tag_reg;
     assign lk_row   = lk_row_reg;
     assign lk_mask  = lk_mask_reg;
-    assign lk_whole = lk_whole_reg;
+    assign lk_fill  = lk_fill_reg;
     assign lk_slot  = lk_slot_reg;
 
     // ------------------------------------------------------------------------
@@ -379,6 +381,7 @@ module lv_l2_port #(
                 addr_reg[tail_reg] <= s_araddr;
                 len_reg[tail_reg]  <= s_arlen;
                 id_reg[tail_reg]   <= s_arid;
+                fill_reg[tail_reg] <= s_arfill;
                 tail_reg           <= slot_inc(tail_reg);
             end
             count_reg <= count_reg + {{SLOT_W{1'b0}}, accept_l2} - {{SLOT_W{1'b0}}, pop};

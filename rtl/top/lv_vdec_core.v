@@ -838,6 +838,7 @@ module lv_vdec_core #(
             wire [NUM_RE*ADDR_W-1:0] l2p_araddr;
             wire [ NUM_RE*LEN_W-1:0] l2p_arlen;
             wire [ NUM_RE*LID_W-1:0] l2p_arid;
+            wire [ NUM_RE*`LV_L2_SECTORS-1:0] l2p_arfill;
             wire [       NUM_RE-1:0] l2p_rvalid;
             wire [       NUM_RE-1:0] l2p_rready;
             wire [       NUM_RE-1:0] l2p_rlast;
@@ -885,6 +886,7 @@ module lv_vdec_core #(
                     .m_l2_araddr      (l2p_araddr[g*ADDR_W+:ADDR_W]),
                     .m_l2_arlen       (l2p_arlen[g*LEN_W+:LEN_W]),
                     .m_l2_arid        (l2p_arid[g*LID_W+:LID_W]),
+                    .m_l2_arfill      (l2p_arfill[g*`LV_L2_SECTORS+:`LV_L2_SECTORS]),
                     .m_l2_rvalid      (l2p_rvalid[g]),
                     .m_l2_rready      (l2p_rready[g]),
                     .m_l2_rlast       (l2p_rlast[g]),
@@ -905,6 +907,7 @@ module lv_vdec_core #(
                 .s_araddr       (l2p_araddr),
                 .s_arlen        (l2p_arlen),
                 .s_arid         (l2p_arid),
+                .s_arfill       (l2p_arfill),
                 .s_rvalid       (l2p_rvalid),
                 .s_rready       (l2p_rready),
                 .s_rlast        (l2p_rlast),

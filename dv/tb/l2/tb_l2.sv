@@ -131,6 +131,7 @@ module tb_l2;
         .s_araddr       (s_araddr),
         .s_arlen        (s_arlen),
         .s_arid         (s_arid),
+        .s_arfill       ('0),
         .s_rvalid       (s_rvalid),
         .s_rready       (s_rready),
         .s_rlast        (s_rlast),

@@ -54,6 +54,7 @@ module tb_l2_uncached;
         .s_araddr       ({{`LV_ADDR_W{1'b0}}, s_araddr}),
         .s_arlen        ({NP * `LV_MEM_LEN_W{1'b0}}),
         .s_arid         ({NP * `LV_MEM_LID_W{1'b0}}),
+        .s_arfill       ({NP * `LV_L2_SECTORS{1'b0}}),
         .s_rvalid       (s_rvalid),
         .s_rready       ({NP{1'b1}}),
         .s_rlast        (s_rlast),

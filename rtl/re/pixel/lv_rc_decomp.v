@@ -36,6 +36,7 @@ module lv_rc_decomp (
     output wire [    `LV_ADDR_W-1:0] m_l2_araddr,
     output wire [ `LV_MEM_LEN_W-1:0] m_l2_arlen,
     output wire [ `LV_MEM_LID_W-1:0] m_l2_arid,
+    output wire [`LV_L2_SECTORS-1:0] m_l2_arfill,
     input  wire                      m_l2_rvalid,
     output wire                      m_l2_rready,
     input  wire                      m_l2_rlast,
@@ -52,8 +53,8 @@ module lv_rc_decomp (
     localparam ROW_BITS = `LV_CMP_ROW_MAX_BITS;
     localparam ENTRIES = 1 << `LV_DPB_W;
     localparam DECODERS = 4;
-    localparam HC = 8;
-    localparam HC_W = 3;
+    localparam HC = 16;
+    localparam HC_W = 4;
     localparam USERS_W = 5;
     localparam DATA_DEPTH = 64;
     localparam DATA_ADDR_W = 6;
@@ -101,12 +102,30 @@ module lv_rc_decomp (
     wire [31:0] motion_offset;
     wire [31:0] total_bytes;
 
+    // The picture size is registered before the layout, which is timed from
+    // flops. Reads wait while the start is in this register.
+    reg                 start_reg;
+    reg [`LV_MBX_W-1:0] width_reg;
+    reg [`LV_MBY_W-1:0] height_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            start_reg <= 1'b0;
+        end else begin
+            start_reg <= start_valid;
+        end
+        if (start_valid) begin
+            width_reg  <= start_width_mbs;
+            height_reg <= start_height_mbs;
+        end
+    end
+
     lv_buf_layout u_layout (
         .clk                 (clk),
         .rst_n               (rst_n),
-        .in_valid            (start_valid),
-        .width_mbs           (start_width_mbs),
-        .height_mbs          (start_height_mbs),
+        .in_valid            (start_reg),
+        .width_mbs           (width_reg),
+        .height_mbs          (height_reg),
         .out_valid           (layout_valid),
         .tile_pitch          (tile_pitch),
         .header_pitch        (header_pitch),
@@ -124,7 +143,7 @@ module lv_rc_decomp (
     // ------------------------------------------------------------------------
     // Request: {id, coded slot, column in segment, header half, raw, header,
     // slot addresses}
-    localparam REQ_W = ID_W + 1 + 2 + 1 + 3 * `LV_ADDR_W;
+    localparam REQ_W = 2 + ID_W + 1 + 2 + 1 + 3 * `LV_ADDR_W;
 
     wire                  req_ready;
     wire [           3:0] req_count;
@@ -132,7 +151,7 @@ module lv_rc_decomp (
     reg                   a2_valid_reg;
 
     // Room in the request queue for the tiles in the two address stages
-    assign s_ref_arready = layout_valid && (req_count <= 4'd5);
+    assign s_ref_arready = layout_valid && !start_reg && (req_count <= 4'd5);
 
     wire take = s_ref_arvalid && s_ref_arready;
     wire [`LV_DPB_W-1:0] entry = s_ref_artile[`LV_RT_ENTRY];
@@ -143,6 +162,9 @@ module lv_rc_decomp (
     reg [`LV_TROW_W-1:0] a1_row_reg;
     reg [ `LV_MBX_W-1:0] a1_x_reg;
     reg [      ID_W-1:0] a1_id_reg;
+
+    // Tiles of the segment inside the picture, less one
+    wire [`LV_MBX_W-1:0] segment_room = width_reg - {a1_x_reg[`LV_MBX_W-1:2], 2'd0};
 
     always @(posedge clk) begin
         if (take) begin
@@ -160,6 +182,7 @@ module lv_rc_decomp (
     reg                  a2_plane_reg;
     reg [ `LV_MBX_W-1:0] a2_x_reg;
     reg [      ID_W-1:0] a2_id_reg;
+    reg [           1:0] a2_last_reg;
     reg [          31:0] a2_tile_row_reg;
     reg [          31:0] a2_header_row_reg;
 
@@ -169,6 +192,7 @@ module lv_rc_decomp (
         a2_plane_reg      <= a1_plane_reg;
         a2_x_reg          <= a1_x_reg;
         a2_id_reg         <= a1_id_reg;
+        a2_last_reg       <= (segment_room > 9'd3) ? 2'd3 : segment_room[1:0] - 2'd1;
         a2_tile_row_reg   <= a1_row_reg * tile_pitch;
         a2_header_row_reg <= a1_row_reg * header_pitch;
     end
@@ -206,7 +230,7 @@ module lv_rc_decomp (
         .rst_n  (rst_n),
         .s_valid(a2_valid_reg),
         .s_ready(req_ready),
-        .s_data ({a2_id_reg, a2_compressed_reg, a2_x_reg[1:0], a2_x_reg[2], raw_addr,
+        .s_data ({a2_last_reg, a2_id_reg, a2_compressed_reg, a2_x_reg[1:0], a2_x_reg[2], raw_addr,
                   header_addr, slot_addr}),
         .m_valid(req_valid),
         .m_ready(req_pop),
@@ -221,13 +245,14 @@ module lv_rc_decomp (
     wire [           1:0] req_column = req_head[3*`LV_ADDR_W+1+:2];
     wire                  req_compressed = req_head[3*`LV_ADDR_W+3];
     wire [      ID_W-1:0] req_id = req_head[3*`LV_ADDR_W+4+:ID_W];
+    wire [           1:0] req_last = req_head[3*`LV_ADDR_W+4+ID_W+:2];
 
     // ------------------------------------------------------------------------
     // Stage B: header cache lookup and header reads of compressed tiles
     // ------------------------------------------------------------------------
     // Pending: {id, header entry, compressed, column, half, raw address, slot
     // address}
-    localparam PEND_W = ID_W + HC_W + 1 + 2 + 1 + 2 * `LV_ADDR_W;
+    localparam PEND_W = 2 + ID_W + HC_W + 1 + 2 + 1 + 2 * `LV_ADDR_W;
     localparam HTAG_W = `LV_ADDR_W - 5;
 
     wire pend_ready;
@@ -392,7 +417,8 @@ module lv_rc_decomp (
         .rst_n  (rst_n),
         .s_valid(req_pop),
         .s_ready(pend_ready),
-        .s_data ({req_id, req_entry, req_compressed, req_column, req_half, req_raw, req_slot}),
+        .s_data ({req_last, req_id, req_entry, req_compressed, req_column, req_half, req_raw,
+                  req_slot}),
         .m_valid(pend_valid),
         .m_ready(pend_pop),
         .m_data (pend_head),
@@ -460,6 +486,7 @@ module lv_rc_decomp (
     assign pend_compressed = pend_head[2*`LV_ADDR_W+3];
     assign pend_entry = pend_head[2*`LV_ADDR_W+4+:HC_W];
     wire [      ID_W-1:0] pend_id = pend_head[2*`LV_ADDR_W+4+HC_W+:ID_W];
+    wire [           1:0] pend_last = pend_head[2*`LV_ADDR_W+4+HC_W+ID_W+:2];
 
     // Headers of the tile's segment from its cache entry
     wire [    DW-1:0] header_sector = hc_data_reg[pend_entry];
@@ -506,6 +533,7 @@ module lv_rc_decomp (
     wire [2:0] sector_span = tile_end[7:5] - first_sector;
     wire [1:0] sector_count = sector_span[1:0] + 2'd1;
 
+
     // Outcome of the pending tile
     wire c_gray = pend_compressed && (header_error || header_bad);
     wire [1:0] c_beats = !pend_compressed ? 2'd2 : c_gray ? 2'd0 : sector_count;
@@ -524,6 +552,8 @@ module lv_rc_decomp (
     reg [`LV_ADDR_W-1:0] issue_addr_reg;
     reg [           1:0] issue_beats_reg;
     reg                  issue_raw_reg;
+    reg [          27:0] issue_sizes_reg;
+    reg [           1:0] issue_last_reg;
     reg [     ASM_W-1:0] issue_asm_reg;
 
     // Data space for the beats of the reads in flight
@@ -553,6 +583,8 @@ module lv_rc_decomp (
             issue_addr_reg  <= c_addr;
             issue_beats_reg <= c_beats;
             issue_raw_reg   <= !pend_compressed;
+            issue_sizes_reg <= header_size;
+            issue_last_reg  <= pend_last;
             issue_asm_reg   <= {pend_id, pend_compressed && header_error, c_gray, c_coded, c_beats,
                                 c_skip, own_header};
         end
@@ -567,10 +599,23 @@ module lv_rc_decomp (
         end
     end
 
+    // A data miss in the L2 also fetches every sector that the segment's
+    // tiles inside the picture use, so the other tiles of the segment find
+    // theirs. The sum is formed from the issue registers, off the header
+    // check path.
+    wire [9:0] segment_bytes = {3'd0, issue_sizes_reg[6:0]} +
+        ((issue_last_reg > 2'd0) ? {3'd0, issue_sizes_reg[13:7]} : 10'd0) +
+        ((issue_last_reg > 2'd1) ? {3'd0, issue_sizes_reg[20:14]} : 10'd0) +
+        ((issue_last_reg > 2'd2) ? {3'd0, issue_sizes_reg[27:21]} : 10'd0);
+    wire [2:0] segment_last = (segment_bytes[9:8] != 2'd0) ? 3'd7 :
+        segment_bytes[7:5] - {2'd0, segment_bytes[4:0] == 5'd0};
+    wire [7:0] segment_fill = 8'hFF >> (3'd7 - segment_last);
+
     assign m_l2_arvalid = data_ar || header_ar;
     assign m_l2_araddr  = data_ar ? issue_addr_reg : req_header;
     assign m_l2_arlen   = data_ar ? {1'b0, issue_beats_reg - 2'd1} : 3'd0;
     assign m_l2_arid    = !data_ar ? ID_HEADER : issue_raw_reg ? ID_RAW : ID_DATA;
+    assign m_l2_arfill  = (data_ar && !issue_raw_reg) ? segment_fill : 8'h00;
 
     wire              asm_valid;
     wire [       4:0] asm_count;
