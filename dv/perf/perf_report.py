@@ -14,6 +14,9 @@ import sys
 # the architecture (Reconstruction engine)
 RE_TARGET = 96.0
 BINS_TARGET = 0.9
+# Lead of the motion path in MBs, L of the unit interfaces (reconstruction
+# engine)
+LEAD_TARGET = 8
 STAGES = ["rec_rd", "mvd", "ref_fetch", "inter", "iqit", "intra", "deblock", "writeback"]
 BUDGET = {
     "mvd": "32",
@@ -36,6 +39,7 @@ STALLS = re.compile(r"^PERF_STALLS rec=(\d+) fence=(\d+) rws=(\d+) write=(\d+) r
 FETCH = re.compile(r"^PERF_FETCH engine=(\d+) lane=(\d+) tiles=(\d+) misses=(\d+) fence=(\d+) "
                    r"window=(\d+) slot=(\d+) limit=(\d+) port=(\d+) queue=(\d+) read=(\d+) "
                    r"outstanding=(\d+)")
+LEAD = re.compile(r"^PERF_LEAD engine=(\d+) mbs=([0-9.]+)")
 TYPES = re.compile(r"^ctx 0 \S+ (\d+) types=(\S+) .* mbs=(\d+)")
 
 
@@ -44,12 +48,13 @@ class Missing(Exception):
 
 
 def parse(folder):
-    engines = [0] if "_one" in os.path.basename(folder) else [0, 1]
+    base = os.path.basename(folder)
+    engines = [0] if "_one" in base or "_edge" in base else [0, 1]
     log_path = os.path.join(folder, "sim.log")
     if not os.path.exists(log_path):
         raise Missing("no simulation log")
     run = {"status": {}, "stage": {}, "class": {}, "intra": {}, "engines": {}, "fetch": {},
-           "verdict": None, "exit": None}
+           "lead": {}, "verdict": None, "exit": None}
     with open(log_path) as handle:
         for line in handle:
             line = line.strip()
@@ -81,6 +86,9 @@ def parse(folder):
                 total = run["fetch"].setdefault(int(m.group(2)), [0] * 10)
                 for i, value in enumerate(m.groups()[2:]):
                     total[i] += int(value)
+            m = LEAD.match(line)
+            if m:
+                run["lead"][int(m.group(1))] = float(m.group(2))
             m = INTRA.match(line)
             if m:
                 total = run["intra"].setdefault(m.group(2), [0, 0, 0])
@@ -111,10 +119,23 @@ def parse(folder):
         raise Missing("no intra probe lines")
     if sorted(run["fetch"]) != [0, 1]:
         raise Missing("no fetch probe lines")
+    if sorted(run["lead"]) != engines:
+        raise Missing("no lead probe lines")
     if len(run["status"]) != len(run["types"]):
         raise Missing("%d status entries for %d pictures" % (len(run["status"]),
                                                             len(run["types"])))
     return run
+
+
+def manifest_cases():
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases",
+                        "PERF_MANIFEST")
+    with open(path) as handle:
+        return sorted({line.split()[0] for line in handle
+                       if line.strip() and not line.startswith("#")})
+
+
+CASES = manifest_cases()
 
 
 def per_type(run, kind):
@@ -164,15 +185,28 @@ def main():
            "B counted/MB", "record wait", "fence wait", "target", "", "test"], rows)
     print("busy/MB is R_PERF_RE_BUSY over R_PERF_MBS, every wait included. counted/MB is the")
     print("RE cycles of the status entries over their MBs, which leave out record and fence")
-    print("waits. The target is for IBBP streams (perf_ibbp_cabac). Runs named _one have one")
-    print("engine, and runs named _bypass have the L2 and recompression bypassed.")
+    print("waits. The target is for IBBP streams (perf_ibbp_long, and its first nine pictures")
+    print("perf_ibbp_cabac). Runs named _one have one engine, _edge the edge build, and _bypass")
+    print("the L2 and recompression bypassed.")
 
     rows = []
     for name, run in runs.items():
-        if "_one" in name:
+        for engine, lead in sorted(run["lead"].items()):
+            rows.append([name, engine, "%.2f" % lead, LEAD_TARGET,
+                         "meets" if lead >= LEAD_TARGET else "misses"])
+    table("Lead of the tag check over the MB leaving intra prediction, mean in MBs over the\n"
+          "cycles in which it leads within a picture",
+          ["case", "engine", "lead", "target L", ""], rows)
+
+    rows = []
+    for name, run in runs.items():
+        if "_one" in name or "_edge" in name:
             continue
-        single = name.replace("perf_ibbp_cabac", "perf_ibbp_cabac_one", 1)
-        if single == name or single not in runs:
+        base = max((c for c in CASES if name.startswith(c)), key=len, default=None)
+        if base is None:
+            continue
+        single = base + "_one" + name[len(base):]
+        if single not in runs:
             continue
         two_cycles = run["elapsed"][0]
         one_cycles = runs[single]["elapsed"][0]
