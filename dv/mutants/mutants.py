@@ -61,6 +61,7 @@ UNIT_TESTS = [
     ("rtl/re/pixel/lv_rc_", "rc"),
     ("rtl/re/motion/lv_mvd_dsf", "mvd_dsf"),
     ("rtl/re/motion/lv_ref_lane", "ref_fetch"),
+    ("rtl/re/motion/lv_ref_l1", "ref_fetch"),
     ("rtl/re/motion/lv_mvd_", "top_bframes"),
     ("rtl/ed/cabac/", "cabac"),
     ("rtl/ed/cavlc/", "cavlc"),
