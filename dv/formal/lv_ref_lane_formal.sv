@@ -20,11 +20,14 @@ module lv_ref_lane_formal (
     input wire [            `LV_ADDR_W-1:0] s_win_base,
     input wire [                      27:0] s_win_offset,
     input wire [          `LV_MBADDR_W-1:0] s_win_mb_addr,
-    input wire                              m_ar_ready,
-    input wire                              fill_write,
-    input wire                              fill_high,
-    input wire [                       6:0] fill_slot,
-    input wire [                     255:0] fill_data,
+    input wire [            `LV_WSEQ_W-1:0] s_win_seq,
+    input wire                              other_pending_valid,
+    input wire [            `LV_WSEQ_W-1:0] other_pending_seq,
+    input wire                              check_go,
+    input wire [          `LV_REF_ID_W-1:0] check_id,
+    input wire                              read_en,
+    input wire                              read_wait,
+    input wire [                     511:0] read_data,
     input wire                              rw_ready,
     input wire [             `LV_DPB_W-1:0] watched
 );
@@ -121,83 +124,103 @@ module lv_ref_lane_formal (
     // ------------------------------------------------------------------------
     // Unit under proof
     // ------------------------------------------------------------------------
-    wire                    s_win_ready;
-    wire                    m_ar_valid;
-    wire [  `LV_ADDR_W-1:0] m_ar_addr;
-    wire [             6:0] m_ar_slot;
-    wire [    `LV_RT_W-1:0] m_ar_tile;
-    wire                    rw_valid;
-    wire [           255:0] rw_data;
-    wire                    rw_plane;
-    wire                    rw_first;
-    wire                    rw_last;
-    wire                    rw_mb_last;
-    wire [             2:0] rw_frac_x;
-    wire [             2:0] rw_frac_y;
-    wire [             1:0] rw_blk_x;
-    wire [             1:0] rw_blk_y;
-    wire [             1:0] rw_width;
-    wire                    req_take;
-    wire [`LV_MBADDR_W-1:0] iter_mb_addr;
-    wire                    stall_fence;
-    wire                    stall_read;
+    // The shared L1 is left out. Its answers (check_go, check_id), the other
+    // lane's oldest window and the tile reads are free inputs.
+    wire                     s_win_ready;
+    wire                     pending_valid;
+    wire [   `LV_WSEQ_W-1:0] pending_seq;
+    wire [`LV_REF_SET_W-1:0] req_set;
+    wire                     check_valid;
+    wire [`LV_REF_SET_W-1:0] check_set;
+    wire [`LV_REF_TAG_W-1:0] check_tag;
+    wire [   `LV_ADDR_W-1:0] check_addr;
+    wire [     `LV_RT_W-1:0] check_tile;
+    wire                     queue_in_ready;
+    wire                     queue_valid;
+    wire [ `LV_REF_ID_W-1:0] read_id;
+    wire                     read_room;
+    wire                     rw_valid;
+    wire [            255:0] rw_data;
+    wire                     rw_plane;
+    wire                     rw_first;
+    wire                     rw_last;
+    wire                     rw_mb_last;
+    wire [              2:0] rw_frac_x;
+    wire [              2:0] rw_frac_y;
+    wire [              1:0] rw_blk_x;
+    wire [              1:0] rw_blk_y;
+    wire [              1:0] rw_width;
+    wire                     req_take;
+    wire [ `LV_MBADDR_W-1:0] iter_mb_addr;
+    wire                     stall_fence;
+    wire                     stall_read;
 
     lv_ref_lane #(
         .WIN_W(112)
     ) u_dut (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .pic_start       (pic_start),
-        .pic_width_mbs   (MAX_WIDTH_MBS[`LV_MBX_W-1:0]),
-        .pic_height_mbs  (MAX_HEIGHT_MBS[`LV_MBY_W-1:0]),
-        .pitch_units     (PITCH_UNITS[6:0]),
-        .ref_base        (start_ref_base),
-        .ref_fenced      (ref_fenced_reg),
-        .fence_active    (fence_active_reg),
-        .partner_progress(partner_progress),
-        .s_win_valid     (s_win_valid),
-        .s_win_ready     (s_win_ready),
-        .s_win_data      (s_win_data),
-        .s_win_entry     (s_win_entry),
-        .s_win_base      (s_win_base),
-        .s_win_offset    (s_win_offset),
-        .s_win_mb_addr   (s_win_mb_addr),
-        .m_ar_valid      (m_ar_valid),
-        .m_ar_ready      (m_ar_ready),
-        .m_ar_addr       (m_ar_addr),
-        .m_ar_slot       (m_ar_slot),
-        .m_ar_tile       (m_ar_tile),
-        .fill_write      (fill_write),
-        .fill_high       (fill_high),
-        .fill_slot       (fill_slot),
-        .fill_data       (fill_data),
-        .rw_valid        (rw_valid),
-        .rw_ready        (rw_ready),
-        .rw_data         (rw_data),
-        .rw_plane        (rw_plane),
-        .rw_first        (rw_first),
-        .rw_last         (rw_last),
-        .rw_mb_last      (rw_mb_last),
-        .rw_frac_x       (rw_frac_x),
-        .rw_frac_y       (rw_frac_y),
-        .rw_blk_x        (rw_blk_x),
-        .rw_blk_y        (rw_blk_y),
-        .rw_width        (rw_width),
-        .req_take        (req_take),
-        .iter_mb_addr_reg(iter_mb_addr),
-        .stall_fence     (stall_fence),
-        .stall_read      (stall_read)
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .pic_start          (pic_start),
+        .pic_width_mbs      (MAX_WIDTH_MBS[`LV_MBX_W-1:0]),
+        .pic_height_mbs     (MAX_HEIGHT_MBS[`LV_MBY_W-1:0]),
+        .pitch_units        (PITCH_UNITS[6:0]),
+        .ref_base           (start_ref_base),
+        .ref_fenced         (ref_fenced_reg),
+        .fence_active       (fence_active_reg),
+        .partner_progress   (partner_progress),
+        .s_win_valid        (s_win_valid),
+        .s_win_ready        (s_win_ready),
+        .s_win_data         (s_win_data),
+        .s_win_entry        (s_win_entry),
+        .s_win_base         (s_win_base),
+        .s_win_offset       (s_win_offset),
+        .s_win_mb_addr      (s_win_mb_addr),
+        .s_win_seq          (s_win_seq),
+        .pending_valid      (pending_valid),
+        .pending_seq        (pending_seq),
+        .other_pending_valid(other_pending_valid),
+        .other_pending_seq  (other_pending_seq),
+        .req_set            (req_set),
+        .check_valid_reg    (check_valid),
+        .check_set          (check_set),
+        .check_tag          (check_tag),
+        .check_addr_reg     (check_addr),
+        .check_tile_reg     (check_tile),
+        .queue_in_ready     (queue_in_ready),
+        .check_go           (check_go),
+        .check_id           (check_id),
+        .queue_valid        (queue_valid),
+        .read_id            (read_id),
+        .read_room          (read_room),
+        .read_en            (read_en),
+        .read_wait          (read_wait),
+        .read_data          (read_data),
+        .rw_valid           (rw_valid),
+        .rw_ready           (rw_ready),
+        .rw_data            (rw_data),
+        .rw_plane           (rw_plane),
+        .rw_first           (rw_first),
+        .rw_last            (rw_last),
+        .rw_mb_last         (rw_mb_last),
+        .rw_frac_x          (rw_frac_x),
+        .rw_frac_y          (rw_frac_y),
+        .rw_blk_x           (rw_blk_x),
+        .rw_blk_y           (rw_blk_y),
+        .rw_width           (rw_width),
+        .req_take           (req_take),
+        .iter_mb_addr_reg   (iter_mb_addr),
+        .stall_fence        (stall_fence),
+        .stall_read         (stall_read)
     );
 
-    // The engine starts a picture only with the fetch's address stage, the
-    // lane's walk, its tag check and its miss queue empty.
+    // The engine starts a picture only with the fetch's address stage and
+    // the lane's input queue, walk and tag check empty.
     always @(*) begin
         if (init_reg && pic_start) begin
             assume (!s_win_valid);
             assume (u_dut.u_input_fifo.count_reg == 3'd0);
             assume (!u_dut.iter_valid_reg);
-            assume (!u_dut.check_valid_reg);
-            assume (u_dut.u_ar_fifo.count_reg == 3'd0);
+            assume (!check_valid);
         end
     end
 
@@ -228,19 +251,12 @@ module lv_ref_lane_formal (
         end
     endfunction
 
-    wire [`LV_RT_W-1:0] check_tile = u_dut.check_tile_reg;
-    wire [`LV_ADDR_W-1:0] check_addr = u_dut.check_addr_reg;
-
-    // F1: every tile leaving the tag check, hit or miss, and every miss
-    // leaving the lane
+    // F1: every tile presented to the L1's tag check. The L1 answers, hit
+    // or miss, and queues a miss only from a presented check, so this
+    // holds every tile leaving the check and every miss it issues.
     always @(*) begin
-        if (init_reg) begin
-            if (u_dut.check_go) begin
-                f1_check: assert (tile_ok(check_tile, check_addr));
-            end
-            if (m_ar_valid) begin
-                f1_issue: assert (tile_ok(m_ar_tile, m_ar_addr));
-            end
+        if (init_reg && check_valid) begin
+            f1_check: assert (tile_ok(check_tile, check_addr));
         end
     end
 
@@ -271,15 +287,14 @@ module lv_ref_lane_formal (
                 i_iter_last: assert (iter_last_x <= LAST_TILE_X);
                 i_iter_cols: assert (iter_cols == 2'd0 || u_dut.iter_column_reg < iter_cols);
             end
-            if (u_dut.check_valid_reg) begin
-                i_check: assert (tile_ok(check_tile, check_addr));
-            end
         end
     end
 
     // Window input queue entries in order from the read pointer: {window,
-    // entry, first row address, MB address}
-    localparam INPUT_W = 112 + `LV_DPB_W + `LV_ADDR_W + `LV_MBADDR_W;
+    // entry, first row address, MB address, window number}
+    localparam INPUT_W = 112 + `LV_DPB_W + `LV_ADDR_W + `LV_MBADDR_W + `LV_WSEQ_W;
+    localparam INPUT_ADDR = `LV_MBADDR_W + `LV_WSEQ_W;
+    localparam INPUT_ENTRY = INPUT_ADDR + `LV_ADDR_W;
 
     genvar position;
     generate
@@ -288,8 +303,8 @@ module lv_ref_lane_formal (
             wire held = ({1'b0, age} < u_dut.u_input_fifo.count_reg);
             wire [INPUT_W-1:0] word = u_dut.u_input_fifo.mem_reg[position];
             wire [111:0] win = word[INPUT_W-1-:112];
-            wire [`LV_DPB_W-1:0] entry = word[`LV_ADDR_W+`LV_MBADDR_W+:`LV_DPB_W];
-            wire [`LV_ADDR_W-1:0] row_addr = word[`LV_MBADDR_W+:`LV_ADDR_W];
+            wire [`LV_DPB_W-1:0] entry = word[INPUT_ENTRY+:`LV_DPB_W];
+            wire [`LV_ADDR_W-1:0] row_addr = word[INPUT_ADDR+:`LV_ADDR_W];
             wire plane = win[WIN_PLANE];
             wire [8:0] first_x = win[WIN_TILE_X+:9];
             wire [1:0] cols = win[WIN_TILE_COLS+:2];
@@ -321,45 +336,34 @@ module lv_ref_lane_formal (
         end
     end
 
-    // Miss queue entries in order from the read pointer
-    genvar index;
-    generate
-        for (index = 0; index < 4; index = index + 1) begin : g_ar
-            wire [1:0] age = index[1:0] - u_dut.u_ar_fifo.rd_ptr_reg;
-            wire held = ({1'b0, age} < u_dut.u_ar_fifo.count_reg);
-            wire [`LV_RT_W+7+`LV_ADDR_W-1:0] word = u_dut.u_ar_fifo.mem_reg[index];
-
-            always @(*) begin
-                if (init_reg && held) begin
-                    i_ar_entry: assert (tile_ok(word[`LV_ADDR_W+7+:`LV_RT_W],
-                                                word[`LV_ADDR_W-1:0]));
-                end
-            end
-        end
-    endgenerate
-
-    always @(*) begin
-        if (init_reg) begin
-            i_ar_count: assert (u_dut.u_ar_fifo.count_reg <= 3'd4);
-            i_ar_ptr: assert (u_dut.u_ar_fifo.wr_ptr_reg ==
-                              u_dut.u_ar_fifo.rd_ptr_reg + u_dut.u_ar_fifo.count_reg[1:0]);
-        end
-    end
-
     // ------------------------------------------------------------------------
     // Reachability of the checked cases
     // ------------------------------------------------------------------------
+    // A fenced CbCr tile of the watched entry leaves the tag check after the
+    // fence held the walk.
+    reg stalled_reg;
+
+    always @(posedge clk) begin
+        if (!rst_n || pic_start) begin
+            stalled_reg <= 1'b0;
+        end else if (stall_fence) begin
+            stalled_reg <= 1'b1;
+        end
+    end
+
     always @(*) begin
         if (init_reg) begin
-            c_fenced_miss: cover (m_ar_valid && m_ar_tile[24:21] == watched && fence_active_reg &&
-                                  ref_fenced_reg[watched] && m_ar_tile[20]);
+            c_fenced_check: cover (check_valid && check_go && check_tile[24:21] == watched &&
+                                   fence_active_reg && ref_fenced_reg[watched] &&
+                                   check_tile[20] && stalled_reg);
             c_fence_stall: cover (stall_fence);
         end
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    wire unused = &{1'b0, s_win_ready, m_ar_slot, rw_valid, rw_data, rw_plane, rw_first, rw_last,
-        rw_mb_last, rw_frac_x, rw_frac_y, rw_blk_x, rw_blk_y, rw_width, req_take, iter_mb_addr,
-        stall_fence, stall_read};
+    wire unused = &{1'b0, s_win_ready, pending_valid, pending_seq, req_set, check_set, check_tag,
+        queue_in_ready, queue_valid, read_id, read_room, rw_valid, rw_data, rw_plane, rw_first,
+        rw_last, rw_mb_last, rw_frac_x, rw_frac_y, rw_blk_x, rw_blk_y, rw_width, req_take,
+        iter_mb_addr, stall_read, check_id};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

@@ -4,7 +4,7 @@ reach
 
 [options]
 lane: mode prove
-lane: depth 2
+lane: depth 6
 reach: mode cover
 reach: depth 12
 
@@ -16,9 +16,9 @@ reach: smtbmc yices
 read_slang -I . --top lv_ref_lane_formal lv_ref_lane_formal.sv lv_ref_lane.v lv_deep_fifo.v lv_fifo.v lv_ram_tp_free.v lv_ref_asm_free.v
 prep -top lv_ref_lane_formal
 flatten
-# Hit or miss, and when a request moves on, is left free: the slot state
-# only decides those.
-cutpoint lv_ref_lane_formal/w:u_dut.miss_room lv_ref_lane_formal/w:u_dut.queue_in_ready lv_ref_lane_formal/w:u_dut.win_in_ready lv_ref_lane_formal/w:u_dut.check_hit
+# When a window moves on to the assembler queue is left free: that queue
+# only decides the walk's pace.
+cutpoint lv_ref_lane_formal/w:u_dut.win_in_ready
 setundef -undriven -anyseq
 opt_clean
 setundef -anyseq
