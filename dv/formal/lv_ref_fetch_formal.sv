@@ -35,7 +35,7 @@ module lv_ref_fetch_formal (
     input wire                              m_ref_rlast,
     input wire [            `LV_MEM_DW-1:0] m_ref_rdata,
     input wire [            `LV_RESP_W-1:0] m_ref_rresp,
-    input wire [         `LV_MEM_LID_W-1:0] m_ref_rid,
+    input wire [          `LV_REF_ID_W-1:0] m_ref_rid,
     input wire                              rw_ready,
     input wire [             `LV_DPB_W-1:0] watched
 );
@@ -149,7 +149,7 @@ module lv_ref_fetch_formal (
     wire                     m_ref_arvalid;
     wire [   `LV_ADDR_W-1:0] m_ref_araddr;
     wire [`LV_MEM_LEN_W-1:0] m_ref_arlen;
-    wire [`LV_MEM_LID_W-1:0] m_ref_arid;
+    wire [ `LV_REF_ID_W-1:0] m_ref_arid;
     wire [     `LV_RT_W-1:0] m_ref_artile;
     wire                     m_ref_rready;
     wire                     rw_valid;
@@ -236,17 +236,22 @@ module lv_ref_fetch_formal (
     );
 
     // The engine starts a picture only with the job register, the geometry
-    // and address stages and every lane idle.
+    // and address stages and every lane's tag check idle, and with no miss
+    // of the L1 outstanding.
     always @(*) begin
         if (init_reg && pic_start) begin
             assume (!u_dut.job_valid);
             assume (!u_dut.geo_valid_reg);
             assume (!u_dut.addr_valid_reg);
+            assume (u_dut.lane_check_valid == 2'b00);
+`ifdef LV_FORMAL_L1
+            assume (u_dut.u_l1.u_ar_fifo.count_reg == 3'd0);
+`endif
         end
     end
 
     // ------------------------------------------------------------------------
-    // Tile rule, as the lane proof gives it at each lane's miss port
+    // Tile rule, as the lane proof gives it at each lane's tag check
     // ------------------------------------------------------------------------
     function automatic tile_ok;
         input [`LV_RT_W-1:0] tile;
@@ -273,12 +278,25 @@ module lv_ref_fetch_formal (
 
     genvar list;
     generate
-        for (list = 0; list < LANES; list = list + 1) begin : g_lane_miss
+        for (list = 0; list < LANES; list = list + 1) begin : g_lane_check
+            wire [`LV_RT_W-1:0] tile = u_dut.lane_check_tile[list*`LV_RT_W+:`LV_RT_W];
+            wire [`LV_ADDR_W-1:0] address = u_dut.lane_check_addr[list*`LV_ADDR_W+:`LV_ADDR_W];
+
             always @(*) begin
-                if (init_reg && u_dut.lane_ar_valid[list]) begin
-                    assume (tile_ok(u_dut.lane_ar_tile[list], u_dut.lane_ar_addr[list]));
+                if (init_reg && u_dut.lane_check_valid[list]) begin
+                    assume (tile_ok(tile, address));
                 end
             end
+
+`ifdef LV_FORMAL_ISSUE
+            // F1: a check leaves the L1, hit or miss, only while its lane
+            // presents it
+            always @(*) begin
+                if (init_reg && u_dut.lane_check_go[list]) begin
+                    f1_go: assert (u_dut.lane_check_valid[list]);
+                end
+            end
+`endif
         end
     endgenerate
 
@@ -287,6 +305,34 @@ module lv_ref_fetch_formal (
     always @(*) begin
         if (init_reg && m_ref_arvalid) begin
             f1_issue: assert (tile_ok(m_ref_artile, m_ref_araddr));
+        end
+    end
+
+    // Miss queue entries in order from the read pointer: {tile, read ID,
+    // address}
+    localparam AR_W = `LV_RT_W + `LV_REF_ID_W + `LV_ADDR_W;
+
+    genvar index;
+    generate
+        for (index = 0; index < 4; index = index + 1) begin : g_ar
+            wire [1:0] age = index[1:0] - u_dut.u_l1.u_ar_fifo.rd_ptr_reg;
+            wire held = ({1'b0, age} < u_dut.u_l1.u_ar_fifo.count_reg);
+            wire [AR_W-1:0] word = u_dut.u_l1.u_ar_fifo.mem_reg[index];
+
+            always @(*) begin
+                if (init_reg && held) begin
+                    i_ar_entry: assert (tile_ok(word[AR_W-1-:`LV_RT_W], word[`LV_ADDR_W-1:0]));
+                end
+            end
+        end
+    endgenerate
+
+    always @(*) begin
+        if (init_reg) begin
+            i_ar_count: assert (u_dut.u_l1.u_ar_fifo.count_reg <= 3'd4);
+            i_ar_ptr: assert (u_dut.u_l1.u_ar_fifo.wr_ptr_reg ==
+                              u_dut.u_l1.u_ar_fifo.rd_ptr_reg +
+                              u_dut.u_l1.u_ar_fifo.count_reg[1:0]);
         end
     end
 `endif
@@ -424,6 +470,10 @@ module lv_ref_fetch_formal (
         if (init_reg) begin
             c_window_l1: cover (u_dut.addr_out && u_dut.addr_pred_reg[1] && addr_win[1][WIN_PLANE]
                                 && u_dut.addr_entry_reg[1] == watched);
+`ifdef LV_FORMAL_L1
+            c_fenced_miss: cover (m_ref_arvalid && m_ref_artile[24:21] == watched &&
+                                  fence_active_reg && ref_fenced_reg[watched] && m_ref_artile[20]);
+`endif
         end
     end
 

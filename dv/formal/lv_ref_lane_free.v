@@ -1,8 +1,8 @@
 // ============================================================================
 // lv_ref_lane_free.v : reference lane cut for proofs, outputs free
 // ============================================================================
-// The fetch geometry proof reads this in place of the lane, whose own proof
-// covers what it does with the windows it takes.
+// The fetch proofs read this in place of the lane, whose own proof covers
+// what it does with the windows it takes.
 `include "lv_defs.vh"
 
 module lv_ref_lane #(
@@ -29,19 +29,32 @@ module lv_ref_lane #(
     input  wire [  `LV_ADDR_W-1:0] s_win_base,
     input  wire [            27:0] s_win_offset,
     input  wire [`LV_MBADDR_W-1:0] s_win_mb_addr,
+    input  wire [  `LV_WSEQ_W-1:0] s_win_seq,
 
-    // Tile misses
-    output wire                  m_ar_valid,
-    input  wire                  m_ar_ready,
-    output wire [`LV_ADDR_W-1:0] m_ar_addr,
-    output wire [           6:0] m_ar_slot,
-    output wire [  `LV_RT_W-1:0] m_ar_tile,
+    // Oldest window of each lane not through the tag check
+    output wire                  pending_valid,
+    output wire [`LV_WSEQ_W-1:0] pending_seq,
+    input  wire                  other_pending_valid,
+    input  wire [`LV_WSEQ_W-1:0] other_pending_seq,
 
-    // Fill beats
-    input wire         fill_write,
-    input wire         fill_high,
-    input wire [  6:0] fill_slot,
-    input wire [255:0] fill_data,
+    // Tag check in the shared L1
+    output wire [`LV_REF_SET_W-1:0] req_set,
+    output wire                     check_valid_reg,
+    output wire [`LV_REF_SET_W-1:0] check_set,
+    output wire [`LV_REF_TAG_W-1:0] check_tag,
+    output wire [   `LV_ADDR_W-1:0] check_addr_reg,
+    output wire [     `LV_RT_W-1:0] check_tile_reg,
+    output wire                     queue_in_ready,
+    input  wire                     check_go,
+    input  wire [ `LV_REF_ID_W-1:0] check_id,
+
+    // Tile reads from the shared L1
+    output wire                    queue_valid,
+    output wire [`LV_REF_ID_W-1:0] read_id,
+    output wire                    read_room,
+    input  wire                    read_en,
+    input  wire                    read_wait,
+    input  wire [           511:0] read_data,
 
     // Window rows
     output wire         rw_valid,
@@ -59,7 +72,7 @@ module lv_ref_lane #(
 
     // Status
     output wire                    req_take,
-    output reg  [`LV_MBADDR_W-1:0] iter_mb_addr_reg,
+    output wire [`LV_MBADDR_W-1:0] iter_mb_addr_reg,
     output wire                    stall_fence,
     output wire                    stall_read
 );
