@@ -16,6 +16,7 @@ module lv_formal_ref_fetch_chk (
     input wire [            `LV_ADDR_W-1:0] check_addr_reg,
     input wire                              pic_start,
     input wire                              s_win_valid,
+    input wire                              input_valid,
     input wire                              iter_valid_reg,
     input wire                              check_valid_reg
 );
@@ -60,16 +61,20 @@ module lv_formal_ref_fetch_chk (
     endfunction
 
     // ------------------------------------------------------------------------
-    // F1: a read of a fenced entry only below the partner's progress
+    // F1: a tile of a fenced entry at the tag check only below the partner's
+    // progress, and the L1 answers only a presented check, hit or miss
     // ------------------------------------------------------------------------
     a_f1_fence: assert property (@(posedge clk) disable iff (!rst_n)
-        check_go |-> !fence_broken());
+        check_valid_reg |-> !fence_broken());
+
+    a_f1_go: assert property (@(posedge clk) disable iff (!rst_n)
+        check_go |-> check_valid_reg);
 
     // ------------------------------------------------------------------------
     // Assumptions of the lane proof
     // ------------------------------------------------------------------------
     a_f1_start_idle: assert property (@(posedge clk) disable iff (!rst_n)
-        pic_start |-> !s_win_valid && !iter_valid_reg && !check_valid_reg);
+        pic_start |-> !s_win_valid && !input_valid && !iter_valid_reg && !check_valid_reg);
 
     a_f1_progress_grows: assert property (@(posedge clk) disable iff (!rst_n)
         $past(rst_n) && fence_active && !pic_start |-> partner_progress >= $past(partner_progress));
@@ -84,10 +89,11 @@ module lv_formal_ref_geo_chk (
     input wire pic_start,
     input wire job_valid,
     input wire geo_valid_reg,
-    input wire addr_valid_reg
+    input wire addr_valid_reg,
+    input wire ar_valid
 );
     a_f1_geo_idle: assert property (@(posedge clk) disable iff (!rst_n)
-        pic_start |-> !job_valid && !geo_valid_reg && !addr_valid_reg);
+        pic_start |-> !job_valid && !geo_valid_reg && !addr_valid_reg && !ar_valid);
 endmodule
 
 bind lv_ref_lane lv_formal_ref_fetch_chk u_lv_formal_ref_fetch_chk (.*);
