@@ -630,12 +630,12 @@ The harnesses are given in the table below.
      - Environment
    * - ``lv_ref_lane_formal``
      - ``lv_ref_lane``
-     - Window assembler, L1 tag and data RAMs (free read data), and the hit, slot room and queue room decisions
-     - Windows as the fetch's address stage forms them, a picture start only with the lane idle, partner progress that does not fall while the fence is active
+     - Window assembler, the ready of the window queue to it, and the shared L1, whose answers (check_go, check_id), tile reads and the other lane's oldest window are free inputs
+     - Windows as the fetch's address stage forms them, a picture start only with the lane's input queue, walk and tag check empty, partner progress that does not fall while the fence is active
    * - ``lv_ref_fetch_formal``
-     - ``lv_ref_fetch`` with ``lv_buf_layout``
-     - Both lanes, the fill and window order queues' readies
-     - Any jobs, a picture start only with the job register and both stages empty, lane misses as the lane proof gives them
+     - ``lv_ref_fetch`` with ``lv_buf_layout``, and in F1-issue and F1-fetch-reach ``lv_ref_l1``
+     - Both lanes, the window order queue's ready, and the L1 (free outputs) in F1-layout, F1-window and F1-base. In F1-issue the L1's hit, hit way, victim way, free-way flag and held-line room are free, and its data RAMs give free read data
+     - Any jobs, a picture start only with the job register, both stages and both lanes' tag checks empty and no miss queued, lane tag checks as the lane proof gives them
    * - ``lv_writeback_formal``
      - ``lv_writeback`` with ``lv_wb_source``, ``lv_wb_burst``, ``lv_wb_progress`` and ``lv_buf_layout``, compressed copy off
      - Compressor (free outputs)
@@ -680,6 +680,13 @@ listed failures), and its time limits bound a run at about 13 minutes. Times
 vary by a factor of about two with the load, and the limits of F2-order,
 F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
 
+The F1 tasks were run again after the lanes moved to the shared L1, with
+``make formal`` at commit f78f9a5 and a load average of about 5, so their
+times are lower than the load above would give. F1-lane runs at depth 6
+rather than 2, so that its base case reaches a fenced tag check from reset
+(F1-lane-reach, step 6) and a broken fence compare gives a counterexample
+trace instead of only a failed induction step.
+
 .. list-table:: Proof results
    :header-rows: 1
    :widths: 12 48 20 10 10
@@ -690,29 +697,29 @@ F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
      - Time
      - Result
    * - F1-lane
-     - Every tile leaving the lane's tag check, hit or miss, and every miss on its read port lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
-     - k-induction, depth 2, bitwuzla
-     - 61 s
+     - Every tile the lane presents to the L1's tag check, and so every tile leaving it, hit or miss, lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
+     - k-induction, depth 6, bitwuzla
+     - 34 s
      - Proved
    * - F1-layout
      - The fetch's layout gives one pitch unit and a CbCr offset of 4,096 bytes from the first window of a picture on, and the harness's watched base matches the engine's table
      - k-induction, depth 3, yices
-     - 7 s
+     - 3 s
      - Proved
    * - F1-window
      - Every window handed to a lane has its first tile row no later than its last, its last row and column inside the picture, and a row offset of the CbCr offset plus 256 per tile row
      - k-induction, depth 3, yices
-     - 8 s
+     - 3 s
      - Proved
    * - F1-base
      - Every window of the watched entry carries that entry's base
      - k-induction, depth 1, bitwuzla
-     - 15 s
+     - 4 s
      - Proved
    * - F1-issue
-     - Every tile read leaving the fetch meets the rule of F1-lane
+     - The L1 lets a tag check go, hit or miss, only while its lane presents it, and every tile read leaving the fetch through the L1's miss queue meets the rule of F1-lane
      - k-induction, depth 3, yices
-     - 8 s
+     - 17 s
      - Proved
    * - F1-progress
      - The write-back's progress never exceeds the leading tile rows whose raw luma, raw CbCr and motion writes have all been acknowledged, from the addresses of the acknowledged bursts
@@ -801,12 +808,14 @@ F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
      - Listed failure, counterexample at step 67 (section 7.4)
 
 The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach, F3-reach,
-F3-status-reach and F3-ring-reach reach a fenced CbCr miss of the watched
-entry (step 5), a CbCr window of list 1 on the watched entry (step 14), a
+F3-status-reach and F3-ring-reach reach a fenced CbCr tile of the watched
+entry leaving the tag check after the fence held the walk (step 6), a CbCr
+window of list 1 on the watched entry and a fenced CbCr miss of the watched
+entry on the fetch's read port (steps 13 and 3), a
 fence against the other engine's picture for the watched pair (step 27), a
 fill burst and a motion section burst (steps 16 and 14), a status entry in
 the last slot of a ring of more than one entry (step 6) and a record burst
-(step 5). They took 15, 10, 95, 35, 3 and 5 s in the run above.
+(step 5). They took 3, 8, 95, 35, 3 and 5 s in the runs above.
 F3-regs-reach reaches the core and a context enabled (step 14), F7-fence-reach
 a fenced start of engine 1 whose partner then finishes (step 44, 127 s, in
 ``make formal-long``), and F3-comp-reach a segment write and a header write
@@ -815,7 +824,14 @@ a fenced start of engine 1 whose partner then finishes (step 44, 127 s, in
 
 The induction proofs were checked against deliberate faults applied to copies
 of the RTL, never to the tree: a CbCr fence that needs progress above 2c
-instead of 2c+1 fails F1-lane, and a write-back bound check without its end
+instead of 2c+1 fails F1-lane with a base case counterexample at step 5
+(19 s), an L1 that lets a check go without its lane presenting it fails
+F1-issue (``f1_go``), and an L1 that queues a miss with the other lane's
+tile fails F1-issue (``i_ar_entry``, base case step 2). The 2c fault passes
+the ref_fetch testbench and the SVA twin there, probably because a CbCr
+window follows the luma window of the same partition, whose rows already
+need more progress. A lane with no fence check at all fails the twin
+``a_f1_fence`` in that testbench. A write-back bound check without its end
 comparison fails F3-bounds, a status position masked with the ring size
 instead of the size minus one fails F3-status, record bursts not cut at
 their 256-byte block fail F3-ring, and a context ring register write
@@ -852,12 +868,12 @@ Each assumption of a harness and what discharges it is listed below.
    * - The lane's pitch input is one unit
      - F1-lane
      - F1-layout (from the first window of a picture on)
-   * - A lane's misses meet the tile rule
+   * - A tile that a lane presents to the L1's tag check meets the tile rule
      - F1-issue
      - F1-lane
-   * - A picture starts only with the lane's input queue, walk, tag check and miss queue empty and no window offered, and with the fetch's job register and stages empty
+   * - A picture starts only with the lane's input queue, walk and tag check empty and no window offered, and with the fetch's job register and stages empty and no miss in the L1's miss queue
      - F1-lane, F1-window, F1-base, F1-issue
-     - Engine sequencer, not proved, because it needs the whole motion path in one harness. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, except that ``a_f1_start_idle`` does not yet check the input queue, and ``a_start_fetch_idle`` at the engine (no job offered to the fetch and its reads idle at a start)
+     - Engine sequencer, not proved, because it needs the whole motion path in one harness. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, and ``a_start_fetch_idle`` at the engine (no job offered to the fetch and its reads idle at a start)
    * - Partner progress does not fall while the fence-active flag is set
      - F1-lane, F1-issue
      - F7-fence0 for the scheduler: engine 1's start is taken while engine 0's flag is set only in the cycle that clears it. F7-fence1 fails for engine 1's flag after engine 1 finished first (section 7.4), so the assumption holds only while the fenced engine runs a picture. That an engine's progress falls only at its own start is read from ``lv_wb_progress``, whose progress register is reset only by a start, and is not proved. SVA ``a_f7_start_unfenced0`` and ``a_f7_start_unfenced1`` at the scheduler and ``a_f1_progress_grows`` in every test
