@@ -1021,14 +1021,31 @@ slot (section 6.5 of the interface specification).
 ------------
 
 The L2 (``lv_l2``) has one read-only memory port (section 1.1) per engine,
-whose bursts are 32-byte sectors of one 256-byte block. It returns data in
+whose bursts are 32-byte sectors of one 256-byte block. In the full build
+each engine's decompressor (section 4.7) drives it. The L2 returns data in
 the order in which it accepts reads on a port, so data also returns in order
-within one local ID. A read whose local ID has bit ``LV_L2_LID_WHOLE`` (1)
-set asks for every missing sector of its block on a miss, and any other read
-for its own sectors only. The decompressor sets the bit on raw tile reads. In the full build each engine's ``m_ref`` port is
-connected to it; the decompressor is later placed between them. A raw tile
-read is two sectors of one line and obeys these rules. The ports are listed
-below, with ``NP`` the number of engines.
+within one local ID.
+
+Beside each read the port carries a fill mask (``s_arfill``, one bit per
+sector of the block). A miss fetches the read's own missing sectors and
+every missing sector of the mask, in one burst, so the neighbors of a tile
+need no fill of their own. A read whose local ID has bit ``LV_L2_LID_WHOLE``
+(1) set takes every sector of the block as its mask. The decompressor uses
+the port as below.
+
+.. table:: Decompressor reads on the L2 port
+
+   ============== ======== ==================== ===================================
+   Read           Local ID Sectors              Fill mask
+   ============== ======== ==================== ===================================
+   Header         0        The header sector    None
+   Compressed     1        One to three         Sectors 0 to the last byte of the
+   tile data                                    data of the segment's tiles inside
+                                                the picture, from its headers
+   Raw tile       3        Two                  The whole block
+   ============== ======== ==================== ===================================
+
+The ports are listed below, with ``NP`` the number of engines.
 
 .. table:: lv_l2 ports
 
@@ -1036,6 +1053,7 @@ below, with ``NP`` the number of engines.
    Port                    Dir   Bits     Meaning
    ======================= ===== ======== =========================================
    s_ar*, s_r*             --    --       Engine read ports, NP of each signal
+   s_arfill                in    8 x NP   Fill mask of each read
    cur_mb_addr             in    17 x NP  MB whose references each engine fetches
    rws_other_stall         in    NP       The engine is stalled on anything but
                                           its own L2 port
@@ -1063,8 +1081,10 @@ engine counts no watchdog cycle while ``rws_block`` is high.
 
 The L2 holds 256 KB in eight banks of 32 KB. A line is 128 bytes of four
 32-byte sectors, each with its own valid bit. Both lines of a 256-byte block
-sit in one bank, in one row of its tag RAM, so the bank is address bits 10:8,
-the row bits 15:11, the half (line) bit 7 and the tag bits 39:16. Each half of
+sit in one bank, in one row of its tag RAM. The bank is address bits 10:8
+XOR bits 13:11, so the tiles of one column in successive tile rows of a
+7,680-wide picture spread over all eight banks. The row is bits 15:11, the
+half (line) bit 7 and the tag bits 39:16. Each half of
 a row is a four-way set, so a bank has 32 rows of two sets, 64 sets in all.
 The table below gives the arrays of one bank, each a one-port RAM behind
 ``lv_ram_sp``.
@@ -1121,10 +1141,9 @@ way of each half and decides as below.
    ==================================== ==========================================
 
 The sectors to fetch are the requested sectors that are neither valid nor
-being fetched, or every such sector of the block for a read that asks for
-the whole block. The burst writes the sectors of its range that are missing
-and not being fetched, and the other sectors of the range are read again and
-dropped. Fills of a bank return in allocation order, so the youngest fill of
+being fetched, together with every such sector of the read's fill mask.
+The burst writes the sectors of its range that are missing and not being
+fetched, and the other sectors of the range are read again and dropped. Fills of a bank return in allocation order, so the youngest fill of
 a block completes after the others. A burst with an error response sets no
 valid bit, and its error is also that of every younger fill of the block
 outstanding with it. The reads waiting for such a fill return zero data with
@@ -1202,11 +1221,10 @@ A tile read goes through the stages below, each in request order.
 1. The entry's base and flags are looked up and the raw tile, header sector
    and slot addresses are formed from the picture layout. A read is accepted
    only once the layout of the started picture is known (seven cycles).
-2. A compressed read fetches the 32-byte sector holding the size headers of
-   its segment (one beat, local ID 0). A read of the same segment as the
-   header read before it reuses those headers and reads none. The reuse is
-   dropped at a picture start and at every reference table write. A raw read
-   skips this stage.
+2. A compressed read looks up the 32-byte sector holding the size headers
+   of its segment in the header cache. On a hit it reads no header. On a
+   miss it takes a free entry and reads the sector (one beat, local ID 0).
+   A raw read skips this stage.
 3. The headers of the tile and of every tile before it in the segment are
    checked (interface specification, section 6.5). A rejected header makes
    the tile gray with no data read. Otherwise the tile's byte offset in the
@@ -1233,10 +1251,21 @@ its last beat leaves. The engine records ERRF_DECOMP for the picture. An L2
 read with an error response makes the tile's answer SLVERR with zero data,
 which the engine records as ERRF_AXI.
 
+The header cache holds sixteen header sectors (two segments each) in flops.
+An entry is held by its header read and by every tile that found it, from
+stage 2 until the tile passes stage 3, and only an entry that nothing holds
+is replaced, starting from a pointer that advances on each replacement. A
+tile therefore always reads the headers it was matched with. Every tag is
+dropped at each picture start of the engine and at every reference table
+write, because the buffer behind an address may then hold another picture,
+and a header sector that returns with an error response is not kept. Reads
+reach the decompressor only after their fence has passed, so the cache
+holds only headers of rows that are final.
+
 Space for the returning beats is reserved when a read is issued, so the L2
-port's read data is always accepted. Header beats keep the 16 bytes of the
-segment (16 in flight), and data beats go to a RAM of 64 beats, so up to 21
-tiles of three sectors can be in flight.
+port's read data is always accepted. Header beats are written into their
+cache entry, and data beats go to a RAM of 64 beats, so up to 21 tiles of
+three sectors can be in flight.
 Every read lies inside the 256-byte block of its slot, header sector or raw
 tile, whatever the headers hold.
 
