@@ -14,6 +14,9 @@ module tb_ref_fetch;
     localparam RW_RATE     = 70;
     localparam WARM_MBS    = 16;
     localparam WATCHDOG    = 20000;
+    localparam FENCE_STEP  = 160;
+    localparam HOLD_PERIOD = 1024;
+    localparam HOLD_CYCLES = 700;
 
     reg clk = 1'b0;
     reg rst_n = 1'b0;
@@ -28,6 +31,9 @@ module tb_ref_fetch;
     string          group_name[0:MAX_GROUPS-1];
     integer         group_mbs [0:MAX_GROUPS-1];
     reg             group_timed[0:MAX_GROUPS-1];
+    reg             group_held [0:MAX_GROUPS-1];
+    reg             group_fence[0:MAX_GROUPS-1];
+    string          group_order[0:MAX_GROUPS-1];
     integer n_jobs, n_rows, n_words, n_groups;
     integer width_mbs, height_mbs, entries, entry_bytes, fenced_entry, chroma_offset;
     string out_dir;
@@ -47,7 +53,11 @@ module tb_ref_fetch;
         code = $fscanf(fd, "%d", n_groups);
         for (int g = 0; g < n_groups; g++) begin
             code = $fscanf(fd, "%s %d", group_name[g], group_mbs[g]);
-            group_timed[g] = (group_name[g] != "random");
+            group_held[g] = (group_name[g] == "held_set");
+            group_fence[g] = (group_name[g] == "fence");
+            group_timed[g] = (group_name[g] != "random") && !group_held[g] && !group_fence[g];
+            // fill order of a group without +fill_order
+            group_order[g] = group_held[g] ? "reverse" : group_fence[g] ? "random" : "order";
         end
         $fclose(fd);
         if (n_jobs > MAX_JOBS || n_rows > MAX_ROWS || n_words > MAX_WORDS || n_jobs <= 0
@@ -64,6 +74,8 @@ module tb_ref_fetch;
     // Unit under test
     // ------------------------------------------------------------------------
     reg                              pic_start;
+    reg                              pic_restart = 1'b0;
+    reg                              fence_restarted = 1'b0;
     reg  [`LV_MAX_DPB*`LV_ADDR_W-1:0] ref_base;
     reg  [           `LV_MAX_DPB-1:0] ref_fenced;
     reg                              fence_active;
@@ -111,7 +123,7 @@ module tb_ref_fetch;
     lv_ref_fetch u_dut (
         .clk             (clk),
         .rst_n           (rst_n),
-        .pic_start       (pic_start),
+        .pic_start       (pic_start || pic_restart),
         .pic_width_mbs   (width_mbs[`LV_MBX_W-1:0]),
         .pic_height_mbs  (height_mbs[`LV_MBY_W-1:0]),
         .ref_base        (ref_base),
@@ -200,6 +212,10 @@ module tb_ref_fetch;
         return job_mem[index][108:101];
     endfunction
 
+    function automatic integer group_rows(input integer g);
+        return rows_before[g+1] - rows_before[g];
+    endfunction
+
     reg started = 1'b0;
     always @(posedge clk) begin
         integer next_index;
@@ -216,7 +232,9 @@ module tb_ref_fetch;
             job_index <= next_index;
             if (!(job_valid && !job_ready)) begin
                 job_valid <= (next_index < n_jobs)
-                    && (rw_count >= rows_before[group_of_job(next_index)]);
+                    && (rw_count >= rows_before[group_of_job(next_index)])
+                    && !(group_fence[group_of_job(next_index)] && !fence_restarted)
+                    && !pic_restart;
             end
         end
     end
@@ -238,11 +256,21 @@ module tb_ref_fetch;
     integer max_misses = 0;
     integer reads = 0;
     integer out_of_order = 0;
+    integer group_out_of_order[0:MAX_GROUPS-1];
+    integer group_fenced_reads[0:MAX_GROUPS-1];
+    integer group_wait_slot   [0:MAX_GROUPS-1];
+    integer group_wait_fence  [0:MAX_GROUPS-1];
     string fill_order;
 
     initial begin
-        if (!$value$plusargs("fill_order=%s", fill_order)) fill_order = "order";
+        if (!$value$plusargs("fill_order=%s", fill_order)) fill_order = "";
         for (int i = 0; i < (1 << `LV_REF_ID_W); i++) id_busy[i] = 0;
+        for (int g = 0; g < MAX_GROUPS; g++) begin
+            group_out_of_order[g] = 0;
+            group_fenced_reads[g] = 0;
+            group_wait_slot[g] = 0;
+            group_wait_fence[g] = 0;
+        end
     end
 
     assign r_ready = 1'b1;
@@ -262,14 +290,25 @@ module tb_ref_fetch;
         tile_of[`LV_RT_X] = (offset % ((width_mbs + 3) / 4 * 256)) / 64;
     endfunction
 
+    // Group whose jobs are entering, or the last group past the last job
+    function automatic integer active_group();
+        return group_of_job(job_index < n_jobs ? job_index : n_jobs - 1);
+    endfunction
+
+    function automatic string order_now();
+        return fill_order != "" ? fill_order : group_order[active_group()];
+    endfunction
+
     // Index of the read to answer next, -1 when none is due
     function automatic integer next_read();
         integer due[$];
+        string order;
+        order = order_now();
         for (int i = 0; i < read_due.size(); i++)
             if (read_due[i] <= cycle) due.push_back(i);
         if (due.size() == 0) return -1;
-        if (fill_order == "reverse") return due[due.size()-1];
-        if (fill_order == "random") return due[$urandom % due.size()];
+        if (order == "reverse") return due[due.size()-1];
+        if (order == "random") return due[$urandom % due.size()];
         return (read_due[0] <= cycle) ? 0 : -1;
     endfunction
 
@@ -300,6 +339,9 @@ module tb_ref_fetch;
                     $error("read of fenced tile row %0d at progress %0d", tile[`LV_RT_ROW],
                            partner_progress);
                 end
+                if (fence_active && ref_fenced[tile[`LV_RT_ENTRY]]
+                    && partner_progress < 4 * height_mbs)
+                    group_fenced_reads[active_group()]++;
                 read_due.push_back(cycle + LATENCY);
                 read_addr.push_back(ar_addr);
                 read_id.push_back(ar_id);
@@ -309,7 +351,10 @@ module tb_ref_fetch;
 
             if (r_valid && r_ready) begin
                 if (r_last) begin
-                    if (pick != 0) out_of_order = out_of_order + 1;
+                    if (pick != 0) begin
+                        out_of_order = out_of_order + 1;
+                        group_out_of_order[active_group()]++;
+                    end
                     id_busy[read_id[pick]] = 0;
                     read_due.delete(pick);
                     read_addr.delete(pick);
@@ -360,6 +405,8 @@ module tb_ref_fetch;
             end
             if (!u_dut.g_lane[0].u_lane.win_in_ready) wait_window[0]++;
             if (!u_dut.g_lane[1].u_lane.win_in_ready) wait_window[1]++;
+            if (started && (u_dut.lane_wait_slot != 0)) group_wait_slot[active_group()]++;
+            if (started && stall_fence) group_wait_fence[active_group()]++;
         end
     end
 
@@ -368,10 +415,23 @@ module tb_ref_fetch;
     // once the group that reads it has started
     // ------------------------------------------------------------------------
     // Past the last job the job memory holds no group, so progress only grows.
+    // The fence group starts a new picture once the rows before it are out,
+    // and its partner publishes from row 0 again, a row every FENCE_STEP
+    // cycles. Progress drops only at that picture start.
     always @(posedge clk) begin
-        if (!rst_n || (job_index < n_jobs && group_timed[group_of_job(job_index)])) begin
+        integer g;
+        g = group_of_job(job_index < n_jobs ? job_index : n_jobs - 1);
+        pic_restart <= 1'b0;
+        if (!rst_n || (job_index < n_jobs && group_timed[g])) begin
             partner_progress <= 0;
-        end else if (cycle % 64 == 0 && partner_progress < 4 * height_mbs + 1) begin
+        end else if (job_index < n_jobs && group_fence[g] && !fence_restarted) begin
+            if (rw_count >= rows_before[g] && !job_valid && axi_idle && !pic_restart) begin
+                pic_restart <= 1'b1;
+                fence_restarted <= 1'b1;
+                partner_progress <= 0;
+            end
+        end else if (cycle % (group_fence[g] ? FENCE_STEP : 64) == 0
+                     && partner_progress < 4 * height_mbs + 1) begin
             partner_progress <= partner_progress + 1'b1;
         end
     end
@@ -381,6 +441,9 @@ module tb_ref_fetch;
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) rw_ready <= 1'b0;
+        else if (rw_count < n_rows && group_held[rw_mem[rw_count][551:544]])
+            // rows held for long stretches, so queued reads hold every way of their sets
+            rw_ready <= (cycle % HOLD_PERIOD) >= HOLD_CYCLES;
         else if (rw_count < n_rows)
             rw_ready <= group_timed[rw_mem[rw_count][551:544]] || (($urandom % 100) < RW_RATE);
         else rw_ready <= 1'b1;
@@ -487,7 +550,38 @@ module tb_ref_fetch;
                          real'(group_end[g] - group_warm[g]) / (group_mbs[g] - WARM_MBS));
         end
         $display("tile reads %0d, most misses outstanding %0d (memory %0d), fills out of order %0d (%s)",
-                 reads, max_misses, max_outstanding, out_of_order, fill_order);
+                 reads, max_misses, max_outstanding, out_of_order,
+                 fill_order != "" ? fill_order : "by group");
+        // Each case must have reached the state it is named for.
+        for (int g = 0; g < n_groups; g++) begin
+            string order;
+            order = fill_order != "" ? fill_order : group_order[g];
+            $display("group %s: fills out of order %0d, cycles on a held set %0d, on a fence %0d, fenced reads below full progress %0d",
+                     group_name[g], group_out_of_order[g], group_wait_slot[g],
+                     group_wait_fence[g], group_fenced_reads[g]);
+            if (order != "order" && group_rows(g) > 0) begin
+                checks = checks + 1;
+                if (group_out_of_order[g] == 0) begin
+                    errors = errors + 1;
+                    $error("group %s: no fill returned out of order (%s)", group_name[g], order);
+                end
+            end
+            if (group_held[g]) begin
+                checks = checks + 1;
+                if (group_wait_slot[g] == 0) begin
+                    errors = errors + 1;
+                    $error("group %s: no tag check waited on a held set", group_name[g]);
+                end
+            end
+            if (group_fence[g]) begin
+                checks = checks + 1;
+                if (group_wait_fence[g] == 0 || group_fenced_reads[g] == 0) begin
+                    errors = errors + 1;
+                    $error("group %s: no read waited on the fence (%0d cycles, %0d reads)",
+                           group_name[g], group_wait_fence[g], group_fenced_reads[g]);
+                end
+            end
+        end
         for (int l = 0; l < 2; l++)
             $display("lane %0d cycles: tag check on a held set %0d, on the miss or held limit %0d, on the port %0d, read on a fill %0d, window queue full %0d",
                      l, wait_slot[l], wait_misses[l], wait_port[l], wait_fill[l], wait_window[l]);
