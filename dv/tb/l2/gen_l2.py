@@ -14,6 +14,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import l2model  # noqa: E402
+import picbuf   # noqa: E402
 
 BASE = 0x20_0000
 STRIDE = 128 * l2model.BANKS * l2model.SETS
@@ -190,6 +191,32 @@ def build(generator):
     script.go()
     for way in range(4):
         script.request(1 - way % 2, BASE + 0x8_7000 + way * STRIDE + 32)
+    script.go()
+
+    # one tile column in 48 successive tile rows of a 7,680-wide picture: the
+    # bank hash spreads them over all eight banks, so all 48 miss entries
+    # fill at once, where one bank would hold them to its six
+    script.phase("spread_7680", latency=3000)
+    script.add("MAXOUT 48")
+    wide = picbuf.Layout(480, 270)
+    column = BASE + 0x100_0000 + 64 * 5
+    for row in range(48):
+        script.request(row % 2, column + row * wide.pitch, 2)
+    script.go()
+
+    # a hit queued behind a miss of its port is looked up at once: it is
+    # counted, and the miss behind it issued, before the first miss's fill
+    # returns. A hit on the other port is answered by then.
+    script.phase("hit_warm", latency=200)
+    warm = BASE + 256 * 50
+    script.request(0, warm)
+    script.go()
+    script.phase("hit_behind_miss", latency=2000)
+    script.add("LOOKAHEAD 2 2 1")
+    script.request(0, BASE + 256 * 51)
+    script.request(0, warm + 32)
+    script.request(0, BASE + 256 * 52)
+    script.request(1, warm + 64)
     script.go()
 
     # random traffic under backpressure and reordering: data only

@@ -14,6 +14,8 @@
 //   L2EN value                         ctrl_l2_en, then both engines start
 //   MAXOUT count                       fabric reads outstanding must reach count
 //   FILLS count, HITS count            perf_fills and perf_hits of the phase at its GO
+//   LOOKAHEAD hits bursts answers      at least these hits, fabric bursts and answers
+//                                      in the phase when its first fill completes
 //   RANDOM count base span             random reads under backpressure, data only
 //   RESET cycles base span             reset under traffic, memory rewritten meanwhile
 //   RWS                                the RWS block table and lift
@@ -180,6 +182,12 @@ module tb_l2;
     burst_t finished[$];         // bursts answered in full, in order
     int outstanding = 0;
     int max_outstanding = 0;
+    int first_fill_hits = 0;
+    int first_fill_bursts = 0;
+    int first_fill_answers = 0;
+    int hit_total = 0;
+    int hit_base = 0;
+    int answers = 0;
     int serving = -1;
     int beat = 0;
 
@@ -219,6 +227,11 @@ module tb_l2;
                     burst_t burst;
                     burst = fills[serving];
                     burst.done = cycles;
+                    if (finished.size() == 0) begin
+                        first_fill_hits = hit_total - hit_base;
+                        first_fill_bursts = seen.size();
+                        first_fill_answers = answers;
+                    end
                     finished.push_back(burst);
                     fills.delete(serving);
                     outstanding--;
@@ -276,7 +289,6 @@ module tb_l2;
     request_t waiting[NP][4][$];
     int answer_beat[NP][4];
     int pending_answers = 0;
-    int answers = 0;
     bit expect_errors = 1'b0;
 
     always @(posedge clk) begin
@@ -429,9 +441,7 @@ module tb_l2;
                  phase_name, seen.size(), expected.size(), matched, answers, max_outstanding);
     endtask
 
-    int hit_total = 0;
     int fill_total = 0;
-    int hit_base = 0;
     int fill_base = 0;
     always @(posedge clk) begin
         if (rst_n) begin
@@ -628,6 +638,12 @@ module tb_l2;
         int want_out;
         int want_fills;
         int want_hits;
+        int look_hits;
+        int look_bursts;
+        int look_answers;
+        look_hits = -1;
+        look_bursts = 0;
+        look_answers = 0;
         want_out = -1;
         want_fills = -1;
         want_hits = -1;
@@ -659,6 +675,11 @@ module tb_l2;
             end else if (command == "HITS") begin
                 count = $fscanf(fd, "%d", a);
                 want_hits = int'(a);
+            end else if (command == "LOOKAHEAD") begin
+                count = $fscanf(fd, "%d %d %d", a, b, c);
+                look_hits = int'(a);
+                look_bursts = int'(b);
+                look_answers = int'(c);
             end else if (command == "GO") begin
                 wait_quiet();
                 compare_bursts();
@@ -676,6 +697,17 @@ module tb_l2;
                 end
                 want_fills = -1;
                 want_hits = -1;
+                if (look_hits >= 0) begin
+                    if (finished.size() == 0 || first_fill_hits < look_hits
+                        || first_fill_bursts < look_bursts || first_fill_answers < look_answers)
+                        fail($sformatf("%s: at the first fill %0d hits, %0d bursts and %0d answers, expected at least %0d, %0d and %0d",
+                                       phase_name, first_fill_hits, first_fill_bursts,
+                                       first_fill_answers, look_hits, look_bursts, look_answers));
+                    else pass();
+                    $display("%s: at the first fill %0d hits, %0d bursts, %0d answers", phase_name,
+                             first_fill_hits, first_fill_bursts, first_fill_answers);
+                    look_hits = -1;
+                end
                 if (want_out >= 0) begin
                     if (max_outstanding != want_out)
                         fail($sformatf("%s: %0d fabric reads outstanding at most, expected %0d",
