@@ -126,6 +126,14 @@ module tb_rc_decomp;
     bit decode_bad[0:1][0:255][0:31];
     byte unsigned mem[longint];
 
+    // Reads of each tile from the format model, for both pictures
+    logic [31:0] header_sector[1:2][0:1][0:255][0:31];
+    logic [31:0] data_offset[1:2][0:1][0:255][0:31];
+    int data_beats[1:2][0:1][0:255][0:31];
+    logic [511:0] decode2_data[0:1][0:255][0:31];
+    longint unsigned pic2_offset[$];
+    byte unsigned pic2_byte[$];
+
     function automatic longint align4k(longint value);
         return (value + 4095) & ~longint'(4095);
     endfunction
@@ -165,6 +173,39 @@ module tb_rc_decomp;
             decode_bad[plane][row][x] = bad[0];
         end
         $fclose(fd);
+        load_reads(1, {out_dir, "/reads1.txt"});
+        load_reads(2, {out_dir, "/reads2.txt"});
+        fd = $fopen({out_dir, "/decode2.hex"}, "r");
+        while ($fscanf(fd, "%d %d %d %d %h", plane, row, x, bad, data) == 5)
+            decode2_data[plane][row][x] = data;
+        $fclose(fd);
+        fd = $fopen({out_dir, "/pic2.hex"}, "r");
+        while ($fscanf(fd, "%h %h", offset, value) == 2) begin
+            pic2_offset.push_back(offset);
+            pic2_byte.push_back(byte'(value));
+        end
+        $fclose(fd);
+    endtask
+
+    task automatic load_reads(int picture, string path);
+        int fd;
+        int plane;
+        int row;
+        int x;
+        int beats;
+        logic [31:0] sector;
+        logic [31:0] offset;
+        int count;
+        fd = $fopen(path, "r");
+        count = 0;
+        while ($fscanf(fd, "%d %d %d %h %h %d", plane, row, x, sector, offset, beats) == 6) begin
+            header_sector[picture][plane][row][x] = sector;
+            data_offset[picture][plane][row][x] = offset;
+            data_beats[picture][plane][row][x] = beats;
+            count++;
+        end
+        $fclose(fd);
+        if (count == 0) fail({"no tile reads in ", path});
     endtask
 
     // ------------------------------------------------------------------------
@@ -249,6 +290,67 @@ module tb_rc_decomp;
     read_t reads[$];
     int l2_reads = 0;
 
+    // ------------------------------------------------------------------------
+    // Reads the model expects: tile data and raw tiles in request order, and
+    // header sectors of the tiles asked for
+    // ------------------------------------------------------------------------
+    typedef struct {
+        logic [39:0] addr;
+        int beats;
+    } expect_read_t;
+    expect_read_t want_data[$];
+    expect_read_t want_raw[$];
+    int sector_asked[longint];
+    int header_reads = 0;
+    int data_reads = 0;
+    int gray_no_read = 0;
+
+    function automatic longint raw_tile_address(int plane, int row, int x);
+        return BASE + (plane ? align4k(4 * height_mbs * tile_pitch) : 0) + row * tile_pitch + 64 * x;
+    endfunction
+
+    // picture 0 is the raw plane
+    function automatic void expect_tile_reads(int picture, int plane, int row, int x);
+        if (picture == 0) begin
+            want_raw.push_back('{raw_tile_address(plane, row, x), 2});
+        end else begin
+            sector_asked[BASE + header_sector[picture][plane][row][x]] = 1;
+            if (data_beats[picture][plane][row][x] > 0)
+                want_data.push_back('{BASE + data_offset[picture][plane][row][x],
+                                      data_beats[picture][plane][row][x]});
+            else gray_no_read++;
+        end
+    endfunction
+
+    task automatic check_l2_read(logic [39:0] addr, int beats, logic [1:0] id);
+        expect_read_t want;
+        if (id == 2'd0) begin
+            header_reads++;
+            if (beats != 1 || !sector_asked.exists(addr))
+                fail($sformatf("header read %h of %0d beats is no sector of a tile asked for",
+                               addr, beats));
+            else checks++;
+        end else if (id == 2'd1 || id == 2'd3) begin
+            if (id == 2'd1 && want_data.size() == 0) begin
+                fail($sformatf("tile data read %h with no tile whose header allows one", addr));
+                return;
+            end
+            if (id == 2'd3 && want_raw.size() == 0) begin
+                fail($sformatf("raw read %h with no raw tile asked for", addr));
+                return;
+            end
+            want = (id == 2'd1) ? want_data.pop_front() : want_raw.pop_front();
+            data_reads += (id == 2'd1);
+            if (addr != want.addr || beats != want.beats)
+                fail($sformatf("%s read %h of %0d beats, expected %h of %0d beats",
+                               id == 2'd1 ? "tile data" : "raw tile", addr, beats, want.addr,
+                               want.beats));
+            else checks++;
+        end else begin
+            fail($sformatf("read %h on local ID %0d", addr, id));
+        end
+    endtask
+
     always @(posedge clk) begin
         if (!rst_n) l2_arready <= 1'b0;
         else l2_arready <= $urandom_range(99) < ready_pct;
@@ -259,6 +361,7 @@ module tb_rc_decomp;
                                l2_arlen + 1));
             if (l2_araddr < BASE || l2_araddr + 32 * (l2_arlen + 1) > BASE + buffer_size)
                 fail($sformatf("read %h outside the buffer", l2_araddr));
+            check_l2_read(l2_araddr, l2_arlen + 1, l2_arid);
             reads.push_back('{l2_araddr, 0, l2_arlen + 1, l2_arid, cycles + latency});
         end
     end
@@ -288,8 +391,13 @@ module tb_rc_decomp;
         int plane;
         int row;
         int x;
+        int position;
     } want_t;
     want_t wants[$];
+    want_t id_wants[int];
+    bit by_id = 1'b0;
+    int answered_last = -1;
+    int out_of_order = 0;
     logic [255:0] first_beat;
     int bad_seen = 0;
     int bad_expected = 0;
@@ -301,6 +409,22 @@ module tb_rc_decomp;
         if (rst_n && rvalid && rready) begin
             if (!rlast) begin
                 first_beat <= rdata;
+            end else if (by_id) begin
+                if (!id_wants.exists(int'(rid))) begin
+                    fail($sformatf("answer with ID %0d, which no read in flight has", rid));
+                end else begin
+                    want_t want;
+                    want = id_wants[int'(rid)];
+                    id_wants.delete(int'(rid));
+                    answered++;
+                    if (want.position < answered_last) out_of_order++;
+                    else answered_last = want.position;
+                    if ({rdata, first_beat} !== want.data || rresp != 2'b00)
+                        fail($sformatf("ID %0d, plane %0d row %0d tile %0d: expected %h, seen %h resp %0d",
+                                       rid, want.plane, want.row, want.x, want.data,
+                                       {rdata, first_beat}, rresp));
+                    else checks++;
+                end
             end else if (wants.size() == 0) begin
                 fail("answer without a read");
             end else begin
@@ -349,6 +473,7 @@ module tb_rc_decomp;
             x = order[i] % 256;
             want.data = expect_raw ? tile_data[p][r][x] : decode_data[p][r][x];
             want.bad = !expect_raw && decode_bad[p][r][x];
+            expect_tile_reads(expect_raw ? 0 : 1, p, r, x);
             bad_expected += want.bad;
             want.plane = p;
             want.row = r;
@@ -375,7 +500,170 @@ module tb_rc_decomp;
         if (bad_seen != bad_expected)
             fail($sformatf("%0d bad tiles flagged, %0d expected", bad_seen, bad_expected));
         else checks++;
+        check_reads_done("read_all");
         $display("decompressor: %0d tiles, %0d bad, %0d L2 reads", order.size(), bad_seen, l2_reads);
+    endtask
+
+    task automatic check_reads_done(string phase);
+        if (want_data.size() != 0 || want_raw.size() != 0)
+            fail($sformatf("%s: %0d tile data and %0d raw reads expected and not seen", phase,
+                           want_data.size(), want_raw.size()));
+        else checks++;
+        want_data.delete();
+        want_raw.delete();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Listed tiles, each entry * 2^20 + plane * 2^16 + row * 2^8 + column.
+    // Picture 0 reads raw, 1 the damaged copy and 2 the second picture. With
+    // by_id set every read in flight has its own ID and answers are matched
+    // by ID in any order.
+    // ------------------------------------------------------------------------
+    task automatic read_tiles(string phase, int list[$], int compressed_picture, bit match_id);
+        longint start;
+        int ids[$];
+        bad_seen = 0;
+        bad_expected = 0;
+        answered = 0;
+        answered_last = -1;
+        out_of_order = 0;
+        by_id = match_id;
+        foreach (list[i]) begin
+            int entry;
+            int p;
+            int r;
+            int x;
+            int picture;
+            want_t want;
+            entry = list[i] / (1 << 20);
+            p = (list[i] / 65536) % 16;
+            r = (list[i] / 256) % 256;
+            x = list[i] % 256;
+            picture = (entry == 3 && rc_enable) ? compressed_picture : 0;
+            want.data = picture == 0 ? tile_data[p][r][x] :
+                picture == 1 ? decode_data[p][r][x] : decode2_data[p][r][x];
+            want.bad = picture == 1 && decode_bad[p][r][x];
+            bad_expected += want.bad;
+            want.plane = p;
+            want.row = r;
+            want.x = x;
+            want.position = i;
+            if (match_id) begin
+                // an ID no read in flight holds
+                ids.delete();
+                while (ids.size() == 0) begin
+                    for (int id = 0; id < 256; id++) if (!id_wants.exists(id)) ids.push_back(id);
+                    if (ids.size() == 0) @(posedge clk);
+                end
+                want.id = `LV_REF_ID_W'(ids[$urandom_range(ids.size() - 1)]);
+                id_wants[int'(want.id)] = want;
+            end else begin
+                want.id = `LV_REF_ID_W'($urandom_range(255));
+                wants.push_back(want);
+            end
+            expect_tile_reads(picture, p, r, x);
+            arvalid <= 1'b1;
+            arid <= want.id;
+            artile <= '0;
+            artile[`LV_RT_ROW] <= 11'(r);
+            artile[`LV_RT_X] <= 9'(x);
+            artile[`LV_RT_PLANE] <= p[0];
+            artile[`LV_RT_ENTRY] <= 4'(entry);
+            @(posedge clk);
+            while (!arready) @(posedge clk);
+        end
+        arvalid <= 1'b0;
+        start = cycles;
+        while (answered < list.size() && cycles - start < WATCHDOG) @(posedge clk);
+        if (answered < list.size()) fail({phase, ": decompressor did not answer: cycle watchdog"});
+        repeat (4) @(posedge clk);
+        by_id = 1'b0;
+        if (bad_seen != bad_expected)
+            fail($sformatf("%s: %0d bad tiles flagged, %0d expected", phase, bad_seen,
+                           bad_expected));
+        else checks++;
+        check_reads_done(phase);
+        $display("%s: %0d tiles, %0d bad, %0d answered out of request order", phase, list.size(),
+                 bad_seen, out_of_order);
+    endtask
+
+    // Every tile of the listed rows, shuffled
+    function automatic void rows_of(ref int list[$], input int entry, input int plane,
+                                    input int first_row, input int rows);
+        for (int r = first_row; r < first_row + rows; r++)
+            for (int x = 0; x < width_mbs; x++)
+                list.push_back(entry * (1 << 20) + plane * 65536 + r * 256 + x);
+    endfunction
+
+    function automatic int sectors_of(int list[$], int picture);
+        int sectors[longint];
+        foreach (list[i])
+            sectors[header_sector[picture][(list[i] / 65536) % 16][(list[i] / 256) % 256]
+                    [list[i] % 256]] = 1;
+        return sectors.num();
+    endfunction
+
+    task automatic start_picture();
+        start_valid <= 1'b1;
+        @(posedge clk);
+        start_valid <= 1'b0;
+        repeat (10) @(posedge clk);
+    endtask
+
+    task automatic expect_header_reads(string phase, int first_count, int model_count);
+        if (header_reads - first_count != model_count)
+            fail($sformatf("%s: %0d header reads, the model expects %0d", phase,
+                           header_reads - first_count, model_count));
+        else checks++;
+        $display("%s: %0d header reads", phase, header_reads - first_count);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Header cache, answers by ID, and a buffer reused by a new picture
+    // ------------------------------------------------------------------------
+    task automatic cache_phases();
+        int rows[$];
+        int more[$];
+        int mixed[$];
+        int first_count;
+        // twelve header sectors, fewer than the cache holds, so nothing is replaced
+        rows_of(rows, 3, 0, 0, 3);
+        rows_of(rows, 3, 0, 4, 1);
+        rows_of(rows, 3, 1, 0, 2);
+        rows_of(more, 3, 0, 6, 1);
+
+        // misses after a picture start, then hits on every sector
+        start_picture();
+        first_count = header_reads;
+        rows.shuffle();
+        read_tiles("header_miss", rows, 1, 1'b0);
+        expect_header_reads("header_miss", first_count, sectors_of(rows, 1));
+        first_count = header_reads;
+        rows.shuffle();
+        read_tiles("header_hit", rows, 1, 1'b0);
+        expect_header_reads("header_hit", first_count, 0);
+        first_count = header_reads;
+        read_tiles("header_more", more, 1, 1'b0);
+        expect_header_reads("header_more", first_count, sectors_of(more, 1));
+
+        // compressed, gray and raw tiles mixed, each read with its own ID
+        rows_of(mixed, 3, 0, 0, 8);
+        rows_of(mixed, 5, 0, 0, 8);
+        rows_of(mixed, 3, 1, 0, 4);
+        rows_of(mixed, 5, 1, 0, 4);
+        mixed.shuffle();
+        read_tiles("by_id", mixed, 1, 1'b1);
+
+        // the buffer holds a new picture at the next start: no header of the
+        // first picture may be used, though the cache held the same sectors
+        rows.shuffle();
+        read_tiles("before_reuse", rows, 1, 1'b0);
+        foreach (pic2_offset[i]) mem[BASE + pic2_offset[i]] = pic2_byte[i];
+        start_picture();
+        first_count = header_reads;
+        rows.shuffle();
+        read_tiles("buffer_reuse", rows, 2, 1'b0);
+        expect_header_reads("buffer_reuse", first_count, sectors_of(rows, 2));
     endtask
 
     // ------------------------------------------------------------------------
@@ -453,6 +741,7 @@ module tb_rc_decomp;
                      real'(cycles - start) / real'(6 * width_mbs * height_mbs));
         end
 
+        cache_phases();
         round_trip(400);
         if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
         else begin
