@@ -1,10 +1,12 @@
 // ============================================================================
-// lv_l2_port_serial.sv : deliberate test bug, one L2 read a port at a time
+// lv_l2_port_serial.sv : deliberate test bug, reads held behind a miss
 // ============================================================================
 `include "lv_defs.vh"
 
-// A port takes no read until the last beat of its previous read has left,
-// so a hit waits behind every earlier miss of its port.
+// A port takes no read while its read of blocks 51 and 52 of the testbench's
+// base is unanswered, so a hit waits behind that earlier miss of its port.
+// Only the hit_behind_miss phase reads those blocks, and the fault is kept
+// to them so that the phases before it run unchanged.
 module lv_l2 #(
     parameter NP = 2
 ) (
@@ -49,6 +51,13 @@ module lv_l2 #(
     output wire                         perf_fills
 );
 
+    localparam logic [`LV_ADDR_W-1:0] HELD_LOW = `LV_ADDR_W'('h20_3300);
+    localparam logic [`LV_ADDR_W-1:0] HELD_HIGH = `LV_ADDR_W'('h20_3500);
+
+    function automatic logic held_block(input logic [`LV_ADDR_W-1:0] address);
+        return address >= HELD_LOW && address < HELD_HIGH;
+    endfunction
+
     logic [NP-1:0] busy;
     wire  [NP-1:0] inner_arvalid = s_arvalid & ~busy;
     wire  [NP-1:0] inner_arready;
@@ -57,7 +66,8 @@ module lv_l2 #(
     always_ff @(posedge clk) begin
         for (int p = 0; p < NP; p++) begin
             if (!rst_n) busy[p] <= 1'b0;
-            else if (s_arvalid[p] && s_arready[p]) busy[p] <= 1'b1;
+            else if (s_arvalid[p] && s_arready[p] && held_block(s_araddr[p*`LV_ADDR_W+:`LV_ADDR_W]))
+                busy[p] <= 1'b1;
             else if (s_rvalid[p] && s_rready[p] && s_rlast[p]) busy[p] <= 1'b0;
         end
     end
