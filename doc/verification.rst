@@ -91,6 +91,16 @@ interface specification.
      - Partition jobs of both lists on four reference pictures in the tiled raw layout, tiles served in order after 200 cycles with 80% ready on both channels. Every window row of each list used is compared with windows cut from the pictures by the inter testbench's model, with its flags, and every tile read with its m_ref_artile name, arlen and the fence rule on a fenced entry, named in either list, whose partner progress climbs one tile row every 64 cycles from the start of the random group. The lane checkers and the SVA twin of F1a are bound. Timed groups of bi-predicted 16x16 and 8x8 MBs give cycles per MB once the first 16 MBs are out, and the most misses outstanding is reported (Lobby-VDEC Performance, section 3.5).
      - make test-ref_fetch
      - Passes on two seeds
+   * - ref_fetch (held_set and fence groups)
+     - lv_ref_fetch
+     - Two untimed groups after the random group. In held_set every bi-predicted 16x16 window of entries 0 to 2 is aimed at tile columns c and c + 8 and tile rows r and r + 16, which share every L1 set bit, while window rows are taken only in the last 324 of every 1,024 cycles, so queued reads hold every way of those sets and the tag check must wait. Fills of the group are answered youngest first. In fence a new picture starts, its partner publishes from row 0 one tile row every 160 cycles, and both lists read only the fenced entry one to six tile rows below their MB, with fills answered in random order. Every window row is compared with the model, every read of the fenced entry with the fence rule at acceptance (Lobby-VDEC Interface Specification, section 8.2), and each group must reach its state: a tag check waiting on a held set, fills out of order, and reads that waited on the fence and were issued while the partner had not finished.
+     - make test-ref_fetch
+     - Passes on seeds 1 and 2. Seed 1 spends 20,957 lane cycles on a held set and 1,604 fills out of order in held_set, and 2,472 cycles on the fence with 643 fenced reads below full progress in fence. The held-set wait is seen on the lanes' wait signal, which the testbench reads for coverage only
+   * - ref_fetch_reverse, ref_fetch_random
+     - lv_ref_fetch
+     - The ref_fetch testbench and stimulus, with every group's fills answered youngest due read first, or any due read at random (``+fill_order``). Every window row of every group is compared with the model, and every group must see fills out of order.
+     - make test-ref_fetch_reverse, make test-ref_fetch_random
+     - See the status paragraph below the table
    * - mc
      - lv_ref_fetch, lv_inter
      - Both units together, fed partition jobs and partition weight transfers, with reference tiles served from a memory model of five pictures at a latency of 0, 20 or 200 cycles and 80% or full ready. Every prediction beat is compared with the testbench's own model of the standard's interpolation and weighting (``dv/tb/mc/mc_model.py``), which agrees with the inter testbench's model on every fraction and size. Groups cover every block size at all 64 eighth-sample fraction pairs, uni and bi-prediction, default, explicit (logWD 0 to 7, negative weights and offsets) and implicit weights, vectors to the 16-bit limits and a fenced entry whose partner progress climbs one tile row every 40 cycles. One reference buffer is rewritten between two pictures, so tiles kept from the first are stale, and in the last group six tiles of one reference are answered with an error response and garbage data, which must be predicted as zero samples and raise axi_error. Every tile read is checked against its m_ref_artile name, the picture bounds and the fence rule. Cycles per partition are reported for each group.
@@ -121,6 +131,11 @@ interface specification.
      - The rc testbench's picture and damaged image from its generator, read tile by tile in a shuffled order through an L2 model of 40-cycle latency and 70% ready: compressed with damage against the format model's segment decoder (27 bad tiles, counted on decomp_error), raw through an entry without a compressed copy, and raw with CTRL_RC_EN clear. Every L2 read must stay in its 256-byte block and in the buffer. The SVA twin of F4 runs 400 random tiles through four row coders and decoders
      - make test-rc_decomp
      - Passes. 4.12 cycles a tile with every channel ready and 10-cycle latency, including the pipeline's start and end
+   * - rc_decomp (read, cache and ID phases)
+     - lv_rc_decomp
+     - Every L2 read is compared with the reads that the format model (``dv/tb/rc_decomp/gen_decomp.py``) gives for the tiles asked for: tile data on local ID 1 from the sector of the tile's first byte to that of its last, in request order, none for a tile behind a rejected header, raw tiles on local ID 3, and header reads on local ID 0 only of the header sectors of tiles asked for. After a picture start, twelve header sectors of the damaged image are read in shuffled order and must be read once each, a second pass must read none, and one more row must read its two. Compressed, gray and raw tiles of two entries are then read with a distinct ID for every read in flight and matched by ID in any order. Last, the cache is filled with the same twelve sectors, a second picture with new headers is written to the buffer, and after the next picture start its tiles must decode to the second picture with the twelve sectors read again.
+     - make test-rc_decomp
+     - Passes on seeds 1 to 3. The decompressor answers in request order, so the by-ID phase sees no answer out of order. The stages are specified in request order (Lobby-VDEC Unit Interfaces, section 4.7), so the phase checks the IDs but cannot reorder the answers
    * - rc_row_enc
      - lv_rc_row_enc
      - 4,000 rows on two seeds, flat, ramps, small and full noise and alternating 0 and 255, with random gaps between rows. Each row's ``k`` and length in bits must follow the row code rule, the shortest ``k`` and the smallest on a tie (Lobby-VDEC Interface Specification, section 6.1), one output must leave per row in order, and none may leave in the 40 cycles after reset before the first row.
@@ -142,6 +157,69 @@ interface specification.
      - make test-l2
      - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold. The port checker ``lv_l2_chk`` is bound here and in the campaign testbench (err_campaign_sample and ``make campaign``). It is not yet in the checker list of the other top-level tests. It holds requests and responses stable, returns one beat for every requested beat of each engine port in acceptance order with ``rlast`` on the last, answers every read within 200,000 cycles, keeps at most 38 reads per engine port (the 32-entry queue, and six beats in the read register, the bank's read stages and the six-beat output FIFO), at most 48 fills and 112 reads on the fabric port, accepts no read on a port held by RWS, and holds the invalidation request until its one-cycle ready. The l2 testbench reaches 36 reads on one port
 
+The cases of the reference path were each checked against a deliberate test
+bug applied to a copy of the tree by ``dv/mutants/refpath/run_faults.py``,
+which runs the row's test on its first seed. The bugs are listed in
+``dv/mutants/refpath/faults.tsv``. Those on the decompressor and the L2 are
+wrappers around a renamed copy of the unit, and those of the reference fetch
+change a copy of its testbench, because that testbench reads signals inside
+the unit. A build error or a time-out would not count as a catch. The
+outcomes are given below.
+
+.. list-table:: Reference path test bugs (deliberate, run_faults.py)
+   :header-rows: 1
+   :widths: 14 18 44 24
+
+   * - Bug
+     - Test
+     - Change
+     - First failure
+   * - order_id
+     - ref_fetch_reverse
+     - Every fill carries the ID of the oldest read in flight
+     - L1 checker ``a_fill_pending``
+   * - held_way
+     - ref_fetch
+     - In held_set, a fill goes to another way of its set whose own fill is outstanding
+     - L1 checker ``a_fill_pending``
+   * - fence_ahead
+     - ref_fetch
+     - The fetch sees the partner's progress two rows ahead
+     - Read of fenced tile row 21 at progress 20
+   * - keep_headers
+     - rc_decomp
+     - Only the first picture start reaches the decompressor
+     - Wrong tile data after the second start
+   * - drop_tags
+     - rc_decomp
+     - A write of unused entry 15 every 64 cycles drops the header tags
+     - header_hit: 18 header reads, where the model expects 0
+   * - no_error
+     - rc_decomp
+     - ``decomp_error`` never pulses
+     - 0 bad tiles flagged, 27 expected
+   * - slot_shift
+     - rc_decomp
+     - Tile data reads go one 256-byte block up
+     - Tile data read one block above the model's
+   * - id_swap
+     - rc_decomp
+     - Bit 0 of every answer's ID is inverted
+     - Answer with another ID
+   * - bank_low
+     - l2
+     - The bank is address bits 10:8 alone
+     - spread_7680: 6 fabric reads outstanding, 48 expected
+   * - port_serial
+     - l2
+     - A port takes no read while its read of the phase's missed blocks is unanswered
+     - hit_behind_miss: 1 hit, 1 burst and 1 answer at the first fill
+
+The fence_ahead and held_way bugs change the testbench rather than the fetch,
+so they show that the checks fail when the fetch reads above the published
+row or when a fill lands in another held way, and not that a particular fault
+of the fetch's RTL is caught.
+
 3 Top-level stream tests
 ========================
 
@@ -161,6 +239,11 @@ The first group uses I and P pictures only. The later groups add B pictures,
    :header-rows: 1
    :widths: 16 56 14 14
 
+   * - l2 (spread_7680 and hit_behind_miss phases)
+     - lv_l2
+     - spread_7680 reads the raw tile of column 5 in 48 successive tile rows of a 7,680-wide picture (pitch 30,720 bytes) at a 3,000-cycle latency. The blocks share address bits 10:8, and only the XOR with bits 13:11 spreads them over the eight banks, so all 48 miss entries must be outstanding at once, where one bank would hold six. hit_behind_miss queues a miss, a hit and a miss on port 0 and a hit on port 1 at a 2,000-cycle latency. When the first fill returns, both hits must have been counted on ``perf_hits``, both misses issued and the port 1 hit answered. The fabric bursts and the answers, with their local IDs, are compared as in the other phases.
+     - make test-l2
+     - Passes
    * - Test
      - Streams and setup
      - Run by
