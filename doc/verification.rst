@@ -100,7 +100,7 @@ interface specification.
      - lv_ref_fetch
      - The ref_fetch testbench and stimulus, with every group's fills answered youngest due read first, or any due read at random (``+fill_order``). Every window row of every group is compared with the model, and every group must see fills out of order.
      - make test-ref_fetch_reverse, make test-ref_fetch_random
-     - See the status paragraph below the table
+     - Both pass on seed 1, with 13,090 fills out of order in reverse and 11,136 in random order, and some in every group
    * - mc
      - lv_ref_fetch, lv_inter
      - Both units together, fed partition jobs and partition weight transfers, with reference tiles served from a memory model of five pictures at a latency of 0, 20 or 200 cycles and 80% or full ready. Every prediction beat is compared with the testbench's own model of the standard's interpolation and weighting (``dv/tb/mc/mc_model.py``), which agrees with the inter testbench's model on every fraction and size. Groups cover every block size at all 64 eighth-sample fraction pairs, uni and bi-prediction, default, explicit (logWD 0 to 7, negative weights and offsets) and implicit weights, vectors to the 16-bit limits and a fenced entry whose partner progress climbs one tile row every 40 cycles. One reference buffer is rewritten between two pictures, so tiles kept from the first are stale, and in the last group six tiles of one reference are answered with an error response and garbage data, which must be predicted as zero samples and raise axi_error. Every tile read is checked against its m_ref_artile name, the picture bounds and the fence rule. Cycles per partition are reported for each group.
