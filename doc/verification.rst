@@ -95,7 +95,7 @@ interface specification.
      - lv_ref_fetch
      - Two untimed groups after the random group. In held_set every bi-predicted 16x16 window of entries 0 to 2 is aimed at tile columns c and c + 8 and tile rows r and r + 16, which share every L1 set bit, while window rows are taken only in the last 324 of every 1,024 cycles, so queued reads hold every way of those sets and the tag check must wait. Fills of the group are answered youngest first. In fence a new picture starts, its partner publishes from row 0 one tile row every 160 cycles, and both lists read only the fenced entry one to six tile rows below their MB, with fills answered in random order. Every window row is compared with the model, every read of the fenced entry with the fence rule at acceptance (Lobby-VDEC Interface Specification, section 8.2), and each group must reach its state: a tag check waiting on a held set, fills out of order, and reads that waited on the fence and were issued while the partner had not finished.
      - make test-ref_fetch
-     - Passes on seeds 1 and 2. Seed 1 spends 20,957 lane cycles on a held set and 1,604 fills out of order in held_set, and 2,472 cycles on the fence with 643 fenced reads below full progress in fence. The held-set wait is seen on the lanes' wait signal, which the testbench reads for coverage only
+     - Passes on seeds 1 and 2. Seed 1 spends 20,957 lane cycles on a held set and 1,604 fills out of order in held_set, and 2,469 cycles on the fence with 639 fenced reads below full progress in fence. The held-set wait is seen on the lanes' wait signal, which the testbench reads for coverage only
    * - ref_fetch_reverse, ref_fetch_random
      - lv_ref_fetch
      - The ref_fetch testbench and stimulus, with every group's fills answered youngest due read first, or any due read at random (``+fill_order``). Every window row of every group is compared with the model, and every group must see fills out of order.
