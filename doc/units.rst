@@ -392,6 +392,38 @@ words of the PIC record through ``sl_wr_valid``, ``sl_wr_index`` (5 bits) and
 ``sl_wr_data`` (64 bits), and the picture's flat-scaling bit through
 ``sl_flat``.
 
+3.1.1 Lead of the motion path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The motion path (record reader, MV unit, tag check and miss issue) must lead
+the pixel path (interpolation onward) by L = ceil(mean miss-to-fill latency /
+96) + 2 MBs. At 550 cycles L is 8 (LEAD_MBS). Each MB's records are read once,
+and every queue from the record reader and the MV unit to the pixel stages is
+sized for L MBs, so that none of them holds the motion path back. The queues
+are RAM FIFOs and are listed in the table below.
+
+.. table:: Engine queues behind the motion path
+
+   ==================== ============= ======================== ===============
+   Queue                From          To                       Depth
+   ==================== ============= ======================== ===============
+   Coefficients         Record reader lv_iqit                  64 x L beats
+   MB information       Record reader lv_iqit and lv_intra,    2 x L MBs
+                                      one queue each
+   Motion information   MV unit       lv_deblock               8 x L beats
+                                                               (2 x L MBs)
+   ==================== ============= ======================== ===============
+
+The copy of the MB information for the MV unit keeps eight entries, because
+the MV unit is part of the motion path. The MB information broadcast stops at
+its fullest queue, so no queue of it may be shallower than L MBs.
+
+The engine's ``lead_mbs`` gives the lead in MBs in every cycle: the address
+of the MB whose tile request last passed the tag check (``cur_mb_addr``)
+less the number of MBs of the picture that have left the intra unit, and zero
+when that difference is negative. Intra MBs make no tile request, so the
+figure is meaningful on P and B pictures.
+
 3.2 Coefficient stream
 ----------------------
 
@@ -577,9 +609,13 @@ and ``lv_mvd_dsf`` (direct motion and DistScaleFactor) and ``lv_mvd_emit``
 (motion information and records). ``lv_mvd_out`` holds ``lv_mvd_pred`` (one
 predictor per list) and ``lv_mvd_weight`` (partition weights). The record
 reader (``lv_rec_rd``) keeps the sequencer and is built from ``lv_rec_ring``
-(ring prefetch), ``lv_rec_check`` (MB and block checks), ``lv_rec_hdr``
-(picture, slice and list checks), ``lv_rec_buf`` (record buffer) and
-``lv_rec_emit`` (output streams).
+(ring prefetch, with the ring inputs registered), ``lv_rec_walk`` (body
+chunks, block walk and the held words 1 to 4, with two ``lv_rec_check`` for
+the MB and block checks), ``lv_rec_hdr`` (picture, slice and list checks, the
+DPB valid bits, the slice in force and the used references),
+``lv_rec_mbpos`` (expected MB position and the picture's MB counts),
+``lv_rec_buf`` (record buffer) and ``lv_rec_emit`` (job queue and output
+streams).
 
 The MV unit sends the reference fetch one transfer per partition or
 sub-partition, and one 16x16 transfer with a zero vector for an MB concealed
@@ -628,7 +664,10 @@ beat, row k of the beat in bytes 10k to 10k + 9 of each list's data. A row of
 beat, row k in bytes 16k to 16k + 15. Wider rows are sent one a beat. The
 last beat of a window carries the rows that remain, and ``rw_rows`` gives
 the count of every beat. The same rule holds for both lists of a beat, which
-have one window size.
+have one window size. The inter prediction unit takes beats of one to three
+rows by this rule. The window assembly of the reference fetch sends one row
+a beat in this release, which the rule allows for every window, so narrow
+partitions do not yet gain from it.
 
 .. table:: Reference window signals
 
@@ -657,8 +696,9 @@ have one window size.
 
 The inter prediction unit accepts one beat a cycle, filters the two lists in
 two filter lanes and sends the MB's 24 prediction beats once ``rw_mb_last``
-has been taken. A partition therefore takes h + 5 + h/2 + 1 cycles whether it
-uses one list or two.
+has been taken. A partition therefore takes one cycle a beat whether it uses
+one list or two, plus one cycle for each beat of three CbCr rows of an 8-wide
+partition that is not the first beat of its window.
 
 The fields of a list that ``job_pred`` does not name are zero. A direct
 partition or sub-MB is sent as the 16x16, 8x8 or 4x4 partitions that its
@@ -805,7 +845,7 @@ The compressor sits inside the write-back unit of every engine. When the
 picture was started with CTRL_RC_EN set (and the build has an L2), the
 write-back unit hands it every tile beat it takes, and a beat is taken only
 when both can accept it. The compressor codes the two rows of a beat in one
-cycle with two row coders of four pipeline stages, so it accepts a tile beat
+cycle with two row coders of five pipeline stages, so it accepts a tile beat
 every cycle (32 samples a cycle) while it has buffer room. It writes through
 its own write port ``m_rc_*`` (fabric slot WID_RC0 plus the engine index),
 one burst per segment and one single-beat burst per segment's size headers.
@@ -894,17 +934,19 @@ covers 200 cycles of write latency at the tile rate.
 
 The write-back unit (``lv_writeback``) holds the picture state, the buffer
 layout and the compressor, and three units of its own, listed below. The tile
-stream enters through a register slice, and the layout is computed from the
-registered picture size, so no path of the write-back unit starts at a port.
+and motion record streams enter through register slices, and the layout is
+computed from the registered picture size, so no path of the write-back unit
+starts at a port, and the ready of either stream is a flop.
 
 .. table:: Units of the write-back unit
 
    ================== ==========================================================
    Unit               Function
    ================== ==========================================================
-   ``lv_wb_source``   Tile input register, choice between tile beats, motion
-                      record beats and the abort fill, record order, and the
-                      tile beats handed to the compressor
+   ``lv_wb_source``   Tile and motion record input registers, choice between
+                      tile beats, motion record beats and the abort fill,
+                      record order, and the tile beats handed to the
+                      compressor
    ``lv_wb_burst``    Addresses of the beats (one input stage and two address
                       stages), the bounds check, bursts of up to eight beats
                       within a 256-byte block, the write port, and the units
@@ -1424,10 +1466,15 @@ a left neighbour. The checker of ``lv_deblock`` asserts the slot rules.
 
 ``lv_deblock_out`` runs one job at a time. A job reads the block rows of one
 slot in pairs of words, luma rows -1 to 2 and chroma rows -1 and 0 as tiles and
-luma row 3 and chroma row 1 into the line buffer, and takes about 22 cycles
-without back-pressure. The two halves of its line register are alternate tile
-buffers, so one block row is read while the tile before it is sent. The bottom job reads the line buffer column by column
-after the last MB of a picture. Its ports are given in the table below.
+luma row 3 and chroma row 1 into the line buffer. Without back-pressure it
+takes its 12 tile beats and four cycles more (the first reads and the line
+write). The two halves of its tile register are alternate tile
+buffers, so one block row is read while the tile before it is sent. The line
+rows go to a line word register of their own, so they are read while the last
+tiles leave. The job writes the line word in the cycle after its last tile
+beat, and the next job can start in that cycle. The bottom job reads the line
+buffer column by column after the last MB of a picture. Its ports are given in
+the table below.
 
 .. table:: lv_deblock_out ports
 
@@ -1438,7 +1485,7 @@ after the last MB of a picture. Its ports are given in the table below.
    job_slot       in    2    Slot of the finished MB
    job_x, job_y   in    9    MB column and row
    bottom_start   in    1    Start the bottom job
-   busy           out   1    A job runs
+   busy           out   1    A job runs and is not writing its line word
    busy_slot      out   2    Slot of the running job
    busy_x         out   9    Column of the running job
    store_*        --    --   Output side of the store
@@ -1541,8 +1588,12 @@ in the table below.
 ``lv_iqit_dc`` takes the scaled beats of the DC kinds and holds the DC of
 every block of the MB, luma in raster order, then Cb and Cr, 16 bits each.
 A block that uses a DC reads it when its last beat leaves the scaling
-pipeline. The walker leaves one cycle after the chroma DC beats, so that the
-chroma DC has landed before the first chroma block reads it.
+pipeline, which is two cycles after the DC beat at the earliest. The walker
+issues the first chroma block in the cycle after the last chroma DC beat.
+It waits one cycle only when the MB has a Cb DC without a Cr DC and its
+first Cb block is uncoded, because that block would read the DC a cycle
+early. The walker takes the next MB's information in the cycle in which it
+issues the last item of the MB.
 
 ``lv_iqit_order`` takes one entry per MB, whether its luma comes from the 8x8
 engine, and the results of both transforms. Its ports are given in the table

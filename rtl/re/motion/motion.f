@@ -3,6 +3,7 @@
 lv_inter_luma.v
 lv_inter_chroma.v
 lv_inter_weight.v
+lv_inter_rows.v
 lv_inter.v
 lv_mvd_pred.v
 lv_mvd_out.v
@@ -25,6 +26,8 @@ lv_rec_hdr.v
 lv_rec_buf.v
 lv_rec_ring.v
 lv_rec_emit.v
+lv_rec_walk.v
+lv_rec_mbpos.v
 lv_rec_rd.v
 lv_deep_fifo.v
 lv_engine.v
