@@ -544,8 +544,8 @@ module lv_ref_fetch (
     wire                      ar_ready;
     wire                      fill_write;
     wire [             255:0] fill_data;
-    wire [`LV_REF_MISS_W-1:0] misses;
     /* verilator lint_off UNUSEDSIGNAL */
+    wire [`LV_REF_MISS_W-1:0] misses;
     wire [               8:0] held_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -610,7 +610,22 @@ module lv_ref_fetch (
     wire fill_error = m_ref_rresp != `LV_RESP_OKAY;
 
     assign m_ref_rready = 1'b1;
-    assign axi_idle     = (misses == {`LV_REF_MISS_W{1'b0}});
+
+    // Reads on the port without their last beat. An abort stops misses that
+    // were queued but never presented, so the drain waits on these alone.
+    reg  [`LV_REF_MISS_W-1:0] issued_reg;
+    wire                      issued_inc = ar_ready;
+    wire                      issued_dec = m_ref_rvalid && m_ref_rlast;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            issued_reg <= {`LV_REF_MISS_W{1'b0}};
+        end else if (issued_inc != issued_dec) begin
+            issued_reg <= issued_inc ? issued_reg + 1'b1 : issued_reg - 1'b1;
+        end
+    end
+
+    assign axi_idle = (issued_reg == {`LV_REF_MISS_W{1'b0}});
     assign fill_write   = m_ref_rvalid;
     assign fill_data    = fill_error ? 256'd0 : m_ref_rdata;
 
