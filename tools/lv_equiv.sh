@@ -2,8 +2,10 @@
 # ============================================================================
 # lv_equiv.sh : eqcheck of a synthesized block against its RTL
 # ============================================================================
-# Usage: lv_equiv.sh TOP FILE_LIST SYNTH_DIR [NAME=VALUE ..]
-# SYNTH_DIR is the OUT_DIR of lv_synth.tcl. The RAM macros are black boxes,
+# Usage: [NETLIST=FILE] lv_equiv.sh TOP FILE_LIST SYNTH_DIR [NAME=VALUE ..]
+# SYNTH_DIR is the OUT_DIR of lv_synth.tcl, whose stages are the hints.
+# NETLIST names another netlist of the same synthesis, such as the routed
+# one, to prove in place of SYNTH_DIR/TOP.v. The RAM macros are black boxes,
 # compared at their pins.
 set -eu
 top=$1; file_list=$(realpath "$2"); synth_dir=$(realpath "$3"); shift 3
@@ -13,9 +15,11 @@ lib=$FLOW_HOME/platforms/asap7/lib/NLDM
 macros=(fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_128x64 fakeram7_256x32)
 
 # eqcheck wants its inputs one folder below a real working folder
-work=$(realpath -m "$synth_dir/equiv")
+work=$(realpath -m "$synth_dir/equiv${NETLIST:+_other}")
 rm -rf "$work"; mkdir -p "$work/in"
-cp "$synth_dir/$top.v" "$work/in/net.v"
+netlist=${NETLIST:-$synth_dir/$top.v}
+[ -f "$netlist" ] || { echo "no netlist $netlist"; exit 1; }
+cp "$netlist" "$work/in/net.v"
 cp -r "$synth_dir/stages" "$work/in/st"
 
 params=(); for p in "$@"; do params+=(-G "$p"); done

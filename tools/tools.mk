@@ -7,6 +7,8 @@ SIM_BUILD_ERROR ?= ^[^ ]+:[0-9]+: error:
 VERILATOR    ?= verilator
 SLANG        ?= slang
 ELAB_LINT    ?= gatesyn lint --rules chip --no-latches
+# A netlist with the cell models, without their timing
+SIM_GATE     ?= -nospecify --timescale 1ns/1ps
 export SIM SIM_RANDOM SIM_BUILD_ERROR
 
 # Compiled model of a testbench, built once and run for many seeds (the
@@ -22,5 +24,7 @@ export SIM_COMPILE SIM_RUN_ARGS
 SYNTH        ?= gatesyn tools/lv_synth.tcl
 SYNTH_THREADS ?= 4
 
-# Layout under the stock flow, with the router in place of openroad
-LAYOUT_FLOW  ?= OPENROAD_EXE=$(shell command -v laypnr)
+# Layout under the stock flow, with the router in place of openroad. Long
+# steps end early, with a whole design, at the layout's deadline (seconds
+# since 1970), and the router then exits with 5.
+LAYOUT_FLOW  ?= OPENROAD_EXE=$(shell command -v laypnr) PNR_DEADLINE=$(LAYOUT_DEADLINE)
