@@ -137,22 +137,78 @@ synth-unit-%:
 	grep -A1 '^SUMMARY' $(BUILD)/synth/$*/$*.log
 
 # ----------------------------------------------------------------------------
+# Equivalence of a unit's netlist with its RTL (outside CI)
+# ----------------------------------------------------------------------------
+# equiv-NAME proves the netlist of synth-unit-NAME, synthesized first if it is
+# missing. equiv-routed proves the routed netlist of the last make pnr, with
+# the hints of its synthesis. Only a proof passes; no answer fails.
+.PHONY: equiv-routed
+
+equiv-%:
+	test -f $(BUILD)/synth/$*/$*.v || $(MAKE) synth-unit-$*
+	bash tools/lv_equiv.sh $* $(RTL_FULL) $(BUILD)/synth/$*
+
+equiv-routed:
+	NETLIST=$(firstword $(wildcard $(PNR_DIR)/results/asap7/*/base/6_final.v)) \
+	    bash tools/lv_equiv.sh $(PNR_TOP) $(RTL_FULL) $(PNR_DIR)/synth $(PNR_PARAMS)
+
+# ----------------------------------------------------------------------------
+# Simulation of the synthesized edge netlist (outside CI, after synth-edge)
+# ----------------------------------------------------------------------------
+# gls-edge runs one top-level stream test on the netlist with the cell and
+# macro models, and gls-reset starts the netlist from X, holds reset and
+# checks that every control output is known when reset ends.
+GLS_TEST    ?= edge_i_cabac
+GLS_NETLIST ?= $(BUILD)/synth/edge/lv_vdec_edge.v
+GLS_DIR     := $(abspath $(BUILD))/gls
+CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_MODELS  := $(addprefix -v ,$(wildcard $(CELL_DIR)/*_RVT_*.v) $(CELL_DIR)/empty.v \
+               $(wildcard syn/models/*.v))
+GLS_TB      := dv/tb/top/tb_axil_master.sv dv/tb/top/tb_axi_dram.sv dv/tb/top/tb_top.sv
+
+.PHONY: gls-edge gls-reset
+
+gls-edge:
+	test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth-edge"; exit 1; }
+	mkdir -p $(GLS_DIR)/$(GLS_TEST)
+	dv/tb/$(GLS_TEST)/prep $(GLS_DIR)/$(GLS_TEST) > $(GLS_DIR)/$(GLS_TEST)/prep.log 2>&1
+	rc=0; $(SIM) $(SIM_GATE) +define+LV_TB_EDGE +incdir+rtl/include $(GLS_MODELS) $(GLS_NETLIST) \
+	    $(GLS_TB) dv/tb/$(GLS_TEST)/tb_$(GLS_TEST).sv --top tb_$(GLS_TEST) --seed 1 \
+	    +out_dir=$(GLS_DIR)/$(GLS_TEST) > $(GLS_DIR)/$(GLS_TEST)/sim.log 2>&1 || rc=$$?; \
+	    tail -3 $(GLS_DIR)/$(GLS_TEST)/sim.log; \
+	    [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(GLS_DIR)/$(GLS_TEST)/sim.log
+
+gls-reset:
+	test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST): run make synth-edge"; exit 1; }
+	mkdir -p $(GLS_DIR)/reset
+	rc=0; $(SIM) $(SIM_GATE) $(GLS_MODELS) $(GLS_NETLIST) syn/check/tb_reset_x.sv \
+	    --top tb_reset_x --seed 1 > $(GLS_DIR)/reset/sim.log 2>&1 || rc=$$?; \
+	    grep -E '^(X on|data output|TEST)' $(GLS_DIR)/reset/sim.log | tail -20; \
+	    [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(GLS_DIR)/reset/sim.log
+
+# ----------------------------------------------------------------------------
 # Layout of one block under the stock flow (outside CI)
 # ----------------------------------------------------------------------------
+# PNR_TOP names the block and PNR_PARAMS its parameters. The flow stops at
+# PNR_TIME seconds, and the check then fails with the step it reached.
 PNR_TOP     ?= lv_cavlc
 PNR_PARAMS  ?= MAX_WIDTH_MBS=120
 PNR_CORES   ?= 4
+PNR_TIME    ?= 5400
 PNR_DIR     := $(abspath $(BUILD))/pnr/$(PNR_TOP)
+LAYOUT_DEADLINE := $(shell echo $$(( $$(date +%s) + $(PNR_TIME) )))
 
 pnr:
 	mkdir -p $(PNR_DIR)/synth
 	$(SYNTH) $(PNR_TOP) $(RTL_FULL) $(SDC) $(PNR_DIR)/synth $(SYNTH_THREADS) $(PNR_PARAMS) \
 	    > $(PNR_DIR)/synth/$(PNR_TOP).log 2>&1 || { tail -20 $(PNR_DIR)/synth/$(PNR_TOP).log; exit 1; }
 	grep -A1 '^SUMMARY' $(PNR_DIR)/synth/$(PNR_TOP).log
-	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile $(LAYOUT_FLOW) \
+	cd $(PNR_DIR) && rc=0; timeout -k 60 $$(( $(LAYOUT_DEADLINE) - $$(date +%s) + 300 )) \
+	    $(MAKE) -f $(FLOW_HOME)/Makefile $(LAYOUT_FLOW) \
 	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) \
-	    PNR_TOP=$(PNR_TOP) PNR_NETLIST=$(PNR_DIR)/synth/$(PNR_TOP).v PNR_SDC=$(CURDIR)/$(SDC)
-	bash syn/pnr_check.sh $(PNR_DIR)
+	    PNR_TOP=$(PNR_TOP) PNR_NETLIST=$(PNR_DIR)/synth/$(PNR_TOP).v PNR_SDC=$(CURDIR)/$(SDC) \
+	    > $(PNR_DIR)/flow.log 2>&1 || rc=$$?; echo $$rc > $(PNR_DIR)/flow.exit
+	bash syn/pnr_check.sh $(PNR_DIR) $$(cat $(PNR_DIR)/flow.exit)
 
 clean:
 	rm -rf $(BUILD)

@@ -23,7 +23,15 @@ RAM_MACROS                 = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128
 export ADDITIONAL_LEFS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY     = fake.*
-export MACRO_PLACE_HALO    = 2 2
+
+# The register-file macros have their signal pins on M4 at one long edge, one
+# every third track, beside the macro's own M4 power rails. With the halo of
+# 2 um and the pins turned any way the router left hundreds of violations at
+# these pins. Each macro is now turned so that its pins face the middle of
+# the core and put on the track grid, with 4 um of halo and 3 um in front of
+# the pins kept free of cells (macro_place.tcl).
+export MACRO_PLACE_HALO    = 4 4
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 
 # ----------------------------------------------------------------------------
 # Corners
