@@ -1440,9 +1440,13 @@ below.
 7 Admission size unit (lv_sched_size)
 =====================================
 
-The admission unit of the scheduler (``lv_sched_admit``) takes the buffer
-size in pages, the ends of the output buffer and the bitstream, and the
-watchdog budget from ``lv_sched_size``. The unit registers every result and
+The scheduler (``lv_sched``) keeps the dispatch to the engines and holds the
+decoder dispatch (``lv_sched_ed``) and the picture table
+(``lv_sched_table``), which contains the admission unit (``lv_sched_admit``)
+and the status writer. The admission unit captures and checks each
+descriptor in ``lv_sched_desc``, which takes the buffer size in pages, the
+ends of the output buffer and the bitstream, and the watchdog budget from
+``lv_sched_size``. The unit registers every result and
 needs no handshake, because the descriptor fields are held from the field
 cycle to the decision. The page count and the range ends are ready within
 the four cycles of the size state, and the budget six cycles after the

@@ -20,10 +20,10 @@ order_reach: smtbmc yices
 bound: abc pdr
 
 [script]
-busy: read_slang -I . -D LV_FORMAL_BUSY --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
-order: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
-order_reach: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
-bound: read_slang -I . -D LV_FORMAL_DISPATCH --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+busy: read_slang -I . -D LV_FORMAL_BUSY --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_table.v lv_sched_ed.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+order: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_table.v lv_sched_ed.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+order_reach: read_slang -I . -D LV_FORMAL_ORDER --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_table.v lv_sched_ed.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
+bound: read_slang -I . -D LV_FORMAL_DISPATCH --top lv_sched_formal lv_sched_formal.sv lv_sched.v lv_sched_table.v lv_sched_ed.v lv_sched_admit_free.v lv_sched_status_free.v lv_ram_tp_free.v lv_fifo.v
 prep -top lv_sched_formal
 flatten
 setundef -undriven -anyseq
@@ -39,4 +39,6 @@ lv_sched_status_free.v
 lv_ram_tp_free.v
 ../../rtl/include/lv_defs.vh
 ../../rtl/top/lv_sched.v
+../../rtl/top/lv_sched_table.v
+../../rtl/top/lv_sched_ed.v
 ../../rtl/common/lv_fifo.v

@@ -140,101 +140,67 @@ module lv_sched #(
     localparam CTX_W = `LV_CTX_W;
     localparam ADDR_W = `LV_ADDR_W;
     localparam BASE_W = ADDR_W - 12;
-    localparam IW = `LV_RING_INDEX_W;
     localparam SLOT_W = `LV_SLOT_W;
     localparam DPB = `LV_MAX_DPB;
-    localparam ED_W = `LV_ED_W;
-    localparam MBA_W = `LV_MBADDR_W;
-    localparam FLAGS_W = `LV_FLAGS_W;
-    localparam CYC_W = `LV_CYC_W;
-    localparam MAP_W = `LV_ERRMAP_W;
-    localparam RES_W = `LV_RESULT_W;
     localparam CI_W = (NUM_CTX <= 2) ? 1 : $clog2(NUM_CTX);
     localparam REF_W = 3 + SLOT_W + BASE_W;
     localparam SLOTS = `LV_NUM_SLOTS;
-    localparam RESULT_W = RES_W + FLAGS_W + 2 * MBA_W + CYC_W + MAP_W;
     // Engine state is kept for two engines, the second stays idle in a
     // one-engine build
     localparam RE_N = 2;
 
+    integer                        cr4;
 
-    integer                 ce1;
-    integer                 ce2;
-    integer                 ce3;
-    integer                 cr4;
-    integer                 cr5;
-    integer                 cr6;
-    integer                 t;
-    integer                 e;
-    integer                 r;
+    integer                        e;
+    integer                        r;
 
     // ------------------------------------------------------------------------
-    // Admission
+    // Admission, picture table and status entries
     // ------------------------------------------------------------------------
-    reg     [     TAGS-1:0] tag_used_reg;
-    wire                    tag_claim;
-    wire    [    TAG_W-1:0] tag_claim_id;
-    wire                    tag_release;
+    wire                           pic_valid;
+    wire    [           TAG_W-1:0] pic_tag;
+    wire                           pic_sync;
+    wire                           pic_pair_first;
+    wire                           pair_valid;
+    wire    [           TAG_W-1:0] pair_tag;
+    wire                           pair_joined;
+    wire    [                 2:0] ed_avail;
+    wire                           ref_ram_wr_en;
+    wire    [                 7:0] ref_ram_wr_addr;
+    wire    [           REF_W-1:0] ref_ram_wr_data;
+    wire    [           CTX_W-1:0] rd_ctx;
+    wire    [          SLOT_W-1:0] rd_slot;
+    wire    [          ADDR_W-1:0] rd_base;
+    wire    [                15:0] rd_pages;
+    wire                           rd_independent;
+    wire                           table_idle;
+    reg     [            TAGS-1:0] tag_used_reg;
+    wire                           tag_claim;
+    wire    [           TAG_W-1:0] tag_claim_id;
+    wire                           tag_release;
+    wire                           st_free;
+    wire    [           TAG_W-1:0] st_free_tag;
+    wire                           order_valid;
+    wire                           order_ready;
+    wire    [           CTX_W-1:0] order_ctx;
+    wire    [`LV_RING_INDEX_W-1:0] order_index;
+    wire    [`LV_RING_INDEX_W-1:0] stat_adv_index;
+    reg     [           TAG_W-1:0] rd_tag_reg;
+    wire    [          NUM_ED-1:0] ed_start_take = ed_start_valid & ed_start_ready;
+    wire    [          NUM_ED-1:0] ed_done_take = ed_done_valid & ed_done_ready;
+    wire    [          NUM_RE-1:0] re_done_take = re_done_valid & re_done_ready;
+    wire                           re_done_index;
+    wire                           re_done_any = |re_done_take;
+    wire    [           TAG_W-1:0] re_done_own_tag;
 
-    wire                    order_ready;
-    wire                    order_valid;
-    wire    [          1:0] order_kind;
-    wire    [    TAG_W-1:0] order_tag;
-    wire    [    CTX_W-1:0] order_ctx;
-    wire    [       IW-1:0] order_index;
-    wire    [    RES_W-1:0] order_reject;
-
-    wire                    pic_valid;
-    wire    [    TAG_W-1:0] pic_tag;
-    wire    [    CTX_W-1:0] pic_ctx;
-    wire    [   ADDR_W-1:0] pic_desc_addr;
-    wire    [   SLOT_W-1:0] pic_out_slot;
-    wire    [   ADDR_W-1:0] pic_out_base;
-    wire    [`LV_MBX_W-1:0] pic_width;
-    wire    [`LV_MBY_W-1:0] pic_height;
-    wire    [ `LV_WD_W-1:0] pic_wd_budget;
-    wire    [   SLOT_W-1:0] pic_conceal;
-    wire                    pic_sync;
-    wire                    pic_pair_first;
-    wire                    pic_compressed;
-    wire    [         15:0] pic_pages;
-    wire                    pic_ref_error;
-    wire    [     TAGS-1:0] pic_depends;
-
-    wire                    pair_valid;
-    wire    [    TAG_W-1:0] pair_tag;
-    wire                    pair_joined;
-    wire                    pair_independent;
-    wire    [          2:0] ed_avail;
-
-    wire                    ref_ram_wr_en;
-    wire    [          7:0] ref_ram_wr_addr;
-    wire    [    REF_W-1:0] ref_ram_wr_data;
-
-    wire                    bt_done_valid;
-    wire                    bt_done_ready;
-    wire                    admit_idle;
-
-    wire    [    CTX_W-1:0] bt_done_ctx;
-    wire    [   SLOT_W-1:0] bt_done_slot;
-    wire    [   ADDR_W-1:0] bt_done_base;
-    wire                    bt_done_compressed;
-    wire                    bt_done_error;
-    wire    [         15:0] bt_done_pages;
-    wire    [    TAG_W-1:0] info_tag;
-    // A picture whose output slot was taken over by a later admission leaves
-    // the buffer table entry to the newer picture.
-    reg     [     TAGS-1:0] superseded_reg;
-
-    lv_sched_admit #(
+    lv_sched_table #(
         .NUM_ED        (NUM_ED),
-        .NUM_CTX       (NUM_CTX),
         .NUM_RE        (NUM_RE),
+        .NUM_CTX       (NUM_CTX),
         .HAS_L2        (HAS_L2),
         .MAX_WIDTH_MBS (MAX_WIDTH_MBS),
-        .MAX_HEIGHT_MBS(MAX_HEIGHT_MBS),
-        .TAGS          (TAGS)
-    ) u_admit (
+        .MAX_HEIGHT_MBS(MAX_HEIGHT_MBS)
+    ) u_table (
         .clk               (clk),
         .rst_n             (rst_n),
         .ctrl_enable       (ctrl_enable),
@@ -247,18 +213,19 @@ module lv_sched #(
         .ctx_desc_size     (ctx_desc_size),
         .ctx_desc_prod     (ctx_desc_prod),
         .ctx_desc_cons     (ctx_desc_cons),
+        .ctx_stat_base     (ctx_stat_base),
         .ctx_stat_size     (ctx_stat_size),
         .ctx_stat_wr       (ctx_stat_wr),
         .ctx_stat_rd       (ctx_stat_rd),
-        .stat_adv_valid    (stat_adv_valid),
-        .stat_adv_ctx      (stat_adv_ctx),
         .cons_adv_valid    (cons_adv_valid),
         .cons_adv_ctx      (cons_adv_ctx),
-        .ed_avail          (ed_avail),
+        .stat_adv_valid    (stat_adv_valid),
+        .stat_adv_ctx      (stat_adv_ctx),
         .flush_done        (flush_done),
         .ctx_active        (ctx_active),
         .err_desc_axi      (err_desc_axi),
-        .idle              (admit_idle),
+        .err_status_axi    (err_status_axi),
+        .idle              (table_idle),
         .m_desc_arvalid    (m_desc_arvalid),
         .m_desc_arready    (m_desc_arready),
         .m_desc_araddr     (m_desc_araddr),
@@ -270,159 +237,104 @@ module lv_sched #(
         .m_desc_rdata      (m_desc_rdata),
         .m_desc_rresp      (m_desc_rresp),
         .m_desc_rid        (m_desc_rid),
-        .tag_free          (~tag_used_reg),
+        .m_stat_awvalid    (m_stat_awvalid),
+        .m_stat_awready    (m_stat_awready),
+        .m_stat_awaddr     (m_stat_awaddr),
+        .m_stat_awlen      (m_stat_awlen),
+        .m_stat_awid       (m_stat_awid),
+        .m_stat_wvalid     (m_stat_wvalid),
+        .m_stat_wready     (m_stat_wready),
+        .m_stat_wlast      (m_stat_wlast),
+        .m_stat_wdata      (m_stat_wdata),
+        .m_stat_wstrb      (m_stat_wstrb),
+        .m_stat_bvalid     (m_stat_bvalid),
+        .m_stat_bready     (m_stat_bready),
+        .m_stat_bresp      (m_stat_bresp),
+        .m_stat_bid        (m_stat_bid),
+        .tag_used          (tag_used_reg),
         .tag_claim         (tag_claim),
         .tag_claim_id      (tag_claim_id),
         .tag_release       (tag_release),
-        .order_ready       (order_ready),
+        .free_valid        (st_free),
+        .free_tag          (st_free_tag),
         .order_valid       (order_valid),
-        .order_kind        (order_kind),
-        .order_tag         (order_tag),
+        .order_ready       (order_ready),
         .order_ctx         (order_ctx),
         .order_index       (order_index),
-        .order_reject      (order_reject),
+        .stat_adv_index    (stat_adv_index),
+        .ed_avail          (ed_avail),
         .pic_valid         (pic_valid),
         .pic_tag           (pic_tag),
-        .pic_ctx           (pic_ctx),
-        .pic_desc_addr     (pic_desc_addr),
-        .pic_out_slot      (pic_out_slot),
-        .pic_out_base      (pic_out_base),
-        .pic_width         (pic_width),
-        .pic_height        (pic_height),
-        .pic_wd_budget     (pic_wd_budget),
-        .pic_conceal       (pic_conceal),
         .pic_sync          (pic_sync),
         .pic_pair_first    (pic_pair_first),
-        .pic_compressed    (pic_compressed),
-        .pic_pages         (pic_pages),
-        .pic_ref_error     (pic_ref_error),
-        .pic_depends       (pic_depends),
         .pair_valid        (pair_valid),
         .pair_tag          (pair_tag),
         .pair_joined       (pair_joined),
-        .pair_independent  (pair_independent),
         .ref_wr_en         (ref_ram_wr_en),
         .ref_wr_addr       (ref_ram_wr_addr),
         .ref_wr_data       (ref_ram_wr_data),
-        .bt_done_valid     (bt_done_valid),
-        .bt_done_ready     (bt_done_ready),
-        .bt_done_ctx       (bt_done_ctx),
-        .bt_done_slot      (bt_done_slot),
-        .bt_done_base      (bt_done_base),
-        .bt_done_compressed(bt_done_compressed),
-        .bt_done_error     (bt_done_error),
-        .bt_done_pages     (bt_done_pages),
-        .bt_done_tag       (info_tag),
-        .bt_done_skip      (superseded_reg[info_tag])
+        .ed_start_take     (ed_start_take),
+        .ed_start_tag      (ed_start_tag),
+        .ed_start_desc_addr(ed_start_desc_addr),
+        .ed_start_wd_limit (ed_start_wd_limit),
+        .ed_started_valid  (ed_started_valid),
+        .ed_started_tag    (ed_started_tag),
+        .ed_started_pos    (ed_started_pos),
+        .ed_done_take      (ed_done_take),
+        .ed_done_tag       (ed_done_tag),
+        .ed_done_flags     (ed_done_flags),
+        .ed_done_cycles    (ed_done_cycles),
+        .ed_done_timeout   (ed_done_timeout),
+        .rd_tag            (rd_tag_reg),
+        .rd_ctx            (rd_ctx),
+        .rd_slot           (rd_slot),
+        .rd_base           (rd_base),
+        .rd_ring           (re_start_ring),
+        .rd_pos            (re_start_pos),
+        .rd_width          (re_start_width_mbs),
+        .rd_height         (re_start_height_mbs),
+        .rd_wd_limit       (re_start_wd_limit),
+        .rd_conceal        (re_start_conceal_ref),
+        .rd_compressed     (re_start_compressed),
+        .rd_pages          (rd_pages),
+        .rd_independent    (rd_independent),
+
+        .re_done_own_tag  (re_done_own_tag),
+        .re_done_valid    (re_done_valid),
+        .re_done_ready    (re_done_ready),
+        .re_done_index    (re_done_index),
+        .re_done_result   (re_done_result),
+        .re_done_flags    (re_done_flags),
+        .re_done_decoded  (re_done_decoded),
+        .re_done_concealed(re_done_concealed),
+        .re_done_cycles   (re_done_cycles),
+        .re_done_errmap   (re_done_errmap)
     );
 
-    // ------------------------------------------------------------------------
-    // Picture table, one entry per decode tag
-    // ------------------------------------------------------------------------
-    reg  [      TAGS*CTX_W-1:0] t_ctx_reg;
-    reg  [TAGS*(ADDR_W-10)-1:0] t_desc_reg;
-    reg  [     TAGS*SLOT_W-1:0] t_slot_reg;
-    reg  [     TAGS*BASE_W-1:0] t_base_reg;
-    reg  [  TAGS*`LV_MBX_W-1:0] t_width_reg;
-    reg  [  TAGS*`LV_MBY_W-1:0] t_height_reg;
-    reg  [   TAGS*`LV_WD_W-1:0] t_wd_reg;
-    reg  [     TAGS*SLOT_W-1:0] t_conceal_reg;
-    reg  [            TAGS-1:0] t_sync_reg;
-    reg  [            TAGS-1:0] t_pair_wait_reg;
-    reg  [            TAGS-1:0] t_paired_reg;
-    reg  [            TAGS-1:0] t_indep_reg;
-    reg  [         TAGS*16-1:0] t_pages_reg;
-    reg  [            TAGS-1:0] t_compressed_reg;
-    reg  [            TAGS-1:0] t_ref_error_reg;
-    reg  [            TAGS-1:0] t_late_error_reg;
-    reg  [       TAGS*TAGS-1:0] t_depends_reg;
-    reg  [            TAGS-1:0] t_started_reg;
-    reg  [  TAGS*`LV_POS_W-1:0] t_pos_reg;
-    reg  [       TAGS*ED_W-1:0] t_ed_reg;
-    reg  [            TAGS-1:0] t_ed_done_reg;
-    reg  [    TAGS*FLAGS_W-1:0] t_ed_flags_reg;
-    reg  [      TAGS*CYC_W-1:0] t_ed_cycles_reg;
-    reg  [            TAGS-1:0] t_ed_timeout_reg;
-    reg  [            TAGS-1:0] t_re_done_reg;
+    // Admission flags read by dispatch
+    reg [TAGS-1:0] t_sync_reg;
+    reg [TAGS-1:0] t_pair_wait_reg;
+    reg [TAGS-1:0] t_paired_reg;
+    reg [TAGS-1:0] t_started_reg;
 
     // ------------------------------------------------------------------------
     // Entropy decoder dispatch
     // ------------------------------------------------------------------------
-    wire                        edq_valid;
-    wire [             TAG_W:0] edq_count;
-    wire [           TAG_W-1:0] edq_tag;
-    reg  [          NUM_ED-1:0] ed_busy_reg;
-    reg  [          NUM_ED-1:0] ed_start_reg;
-    reg  [           TAG_W-1:0] ed_tag_reg;
-    reg  [            ED_W-1:0] ed_pick;
-    reg                         ed_pick_valid;
-    wire                        ed_start_take = |(ed_start_valid & ed_start_ready);
-
-    always @(*) begin
-        ed_pick = {ED_W{1'b0}};
-        ed_pick_valid = 1'b0;
-        for (ce1 = NUM_ED - 1; ce1 >= 0; ce1 = ce1 - 1) begin
-            if (!ed_busy_reg[ce1] && ring_room[ce1]) begin
-                ed_pick = ce1[ED_W-1:0];
-                ed_pick_valid = 1'b1;
-            end
-        end
-    end
-
-    lv_fifo #(
-        .WIDTH(TAG_W),
-        .DEPTH(TAGS)
-    ) u_ed_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(pic_valid),
-        // verilator lint_off PINCONNECTEMPTY
-        // The queue holds one entry per decode tag, so it never refuses one.
-        .s_ready(),
-        // verilator lint_on PINCONNECTEMPTY
-        .s_data (pic_tag),
-        .m_valid(edq_valid),
-        .m_ready(ed_start_take),
-        .m_data (edq_tag),
-        .count  (edq_count)
+    lv_sched_ed #(
+        .NUM_ED(NUM_ED)
+    ) u_ed (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .pic_valid     (pic_valid),
+        .pic_tag       (pic_tag),
+        .ed_avail      (ed_avail),
+        .ring_room     (ring_room),
+        .ed_start_valid(ed_start_valid),
+        .ed_start_ready(ed_start_ready),
+        .ed_start_tag  (ed_start_tag),
+        .ed_done_valid (ed_done_valid),
+        .ed_done_ready (ed_done_ready)
     );
-
-    // Decoders free for new admissions
-    reg [2:0] ed_free_count;
-
-    always @(*) begin
-        ed_free_count = 3'd0;
-        for (ce2 = 0; ce2 < NUM_ED; ce2 = ce2 + 1) begin
-            if (!ed_busy_reg[ce2] && !ed_start_reg[ce2] && ring_room[ce2]) begin
-                ed_free_count = ed_free_count + 1'b1;
-            end
-        end
-    end
-
-    wire [TAG_W+1:0] ed_free_wide = {{(TAG_W - 1) {1'b0}}, ed_free_count};
-    wire [TAG_W+1:0] ed_left = ed_free_wide - {1'b0, edq_count};
-
-    assign ed_avail           = (ed_free_wide > {1'b0, edq_count}) ? ed_left[2:0] : 3'd0;
-
-    assign ed_start_valid     = ed_start_reg;
-    assign ed_start_tag       = ed_tag_reg;
-    assign ed_start_desc_addr = {t_desc_reg[ed_tag_reg*(ADDR_W-10)+:ADDR_W-10], 10'd0};
-    assign ed_start_wd_limit  = t_wd_reg[ed_tag_reg*`LV_WD_W+:`LV_WD_W];
-
-    // Done of one decoder per cycle, lowest index first
-    reg [NUM_ED-1:0] ed_done_pick;
-
-    always @(*) begin
-        ed_done_pick = {NUM_ED{1'b0}};
-        for (ce3 = NUM_ED - 1; ce3 >= 0; ce3 = ce3 - 1) begin
-            if (ed_done_valid[ce3]) begin
-                ed_done_pick = {NUM_ED{1'b0}};
-                ed_done_pick[ce3] = 1'b1;
-            end
-        end
-    end
-
-    assign ed_done_ready = ed_done_pick;
 
     // ------------------------------------------------------------------------
     // Reconstruction dispatch queue in admission order
@@ -445,53 +357,32 @@ module lv_sched #(
     localparam [2:0] R_REFS = 3'd4;
     localparam [2:0] R_START = 3'd5;
 
-    reg  [            2:0] rd_state_reg;
-    reg  [      TAG_W-1:0] rd_tag_reg;
-    reg                    rd_re_reg;
-    reg                    rd_second_reg;
-    reg  [            4:0] rd_step_reg;
-    reg                    rd_scan_reg;
-    reg  [            3:0] rd_scan_index_reg;
-    reg                    rd_fence_reg;
-    reg                    rd_partner_done_reg;
-    reg                    hold_reg;
-    reg  [       RE_N-1:0] re_busy_reg;
-    reg  [ RE_N*TAG_W-1:0] re_tag_reg;
-    reg  [ RE_N*CTX_W-1:0] re_ctx_reg;
-    reg  [RE_N*SLOT_W-1:0] re_slot_reg;
-    reg  [ RE_N*SLOTS-1:0] re_mask_reg;
-    reg  [       RE_N-1:0] fence_clear_reg;
-    reg  [            1:0] sync_count_reg;
-    reg                    rws_reg;
-    reg                    rd_is_second_reg;
-    reg                    rd_pair_rws_reg;
-    reg                    fence_clear_late_reg;
+    reg [2:0] rd_state_reg;
+    reg rd_re_reg;
+    reg rd_second_reg;
+    reg [4:0] rd_step_reg;
+    reg rd_scan_reg;
+    reg [3:0] rd_scan_index_reg;
+    reg rd_fence_reg;
+    reg rd_partner_done_reg;
+    reg hold_reg;
+    reg [RE_N-1:0] re_busy_reg;
+    reg [RE_N*TAG_W-1:0] re_tag_reg;
+    reg [RE_N*CTX_W-1:0] re_ctx_reg;
+    reg [RE_N*SLOT_W-1:0] re_slot_reg;
+    reg [RE_N*SLOTS-1:0] re_mask_reg;
+    reg [RE_N-1:0] fence_clear_reg;
+    reg [1:0] sync_count_reg;
+    reg rws_reg;
+    reg rd_is_second_reg;
+    reg rd_pair_rws_reg;
+    reg fence_clear_late_reg;
 
-    wire [     NUM_RE-1:0] re_done_take = re_done_valid & re_done_ready;
-    wire                   other_re = !rd_re_reg;
-    // Done of one engine per cycle, lowest index first
-    reg  [     NUM_RE-1:0] re_done_pick;
-    reg                    re_done_index;
+    wire other_re = !rd_re_reg;
 
-    always @(*) begin
-        re_done_pick  = {NUM_RE{1'b0}};
-        re_done_index = 1'b0;
-        for (cr5 = NUM_RE - 1; cr5 >= 0; cr5 = cr5 - 1) begin
-            if (re_done_valid[cr5]) begin
-                re_done_pick    = {NUM_RE{1'b0}};
-                re_done_pick[cr5] = 1'b1;
-                re_done_index   = cr5[0];
-            end
-        end
-    end
-
-    assign re_done_ready = re_done_pick;
-
-    wire re_done_any = |re_done_take;
     // A partner completing in this cycle counts as finished and fences nothing
     wire other_done_now = re_done_any && (re_done_index == other_re);
     wire other_busy = (NUM_RE > 1) && re_busy_reg[other_re] && !other_done_now;
-    wire [BASE_W-1:0] rd_base = t_base_reg[rd_tag_reg*BASE_W+:BASE_W];
 
     // Picture to dispatch next
     wire head_valid = (req_count_reg != {(TAG_W + 1) {1'b0}});
@@ -519,8 +410,6 @@ module lv_sched #(
     wire dispatch_async = head_ready && !t_sync_reg[head_tag] && free_re_valid;
 
     // Buffer reuse hold against the other engine's picture
-    wire [CTX_W-1:0] rd_ctx = t_ctx_reg[rd_tag_reg*CTX_W+:CTX_W];
-    wire [SLOT_W-1:0] rd_slot = t_slot_reg[rd_tag_reg*SLOT_W+:SLOT_W];
     wire [CTX_W-1:0] other_ctx = re_ctx_reg[other_re*CTX_W+:CTX_W];
     wire [SLOT_W-1:0] other_slot = re_slot_reg[other_re*SLOT_W+:SLOT_W];
     wire [SLOTS-1:0] other_mask = re_mask_reg[other_re*SLOTS+:SLOTS];
@@ -566,60 +455,18 @@ module lv_sched #(
     wire re_start_take = |(re_start_valid & re_start_ready);
 
     assign re_start_tag          = rd_tag_reg;
-    assign re_start_ring         = t_ed_reg[rd_tag_reg*ED_W+:ED_W];
-    assign re_start_pos          = t_pos_reg[rd_tag_reg*`LV_POS_W+:`LV_POS_W];
-    assign re_start_out_base     = {rd_base, 12'd0};
-    assign re_start_width_mbs    = t_width_reg[rd_tag_reg*`LV_MBX_W+:`LV_MBX_W];
-    assign re_start_height_mbs   = t_height_reg[rd_tag_reg*`LV_MBY_W+:`LV_MBY_W];
-    assign re_start_wd_limit     = t_wd_reg[rd_tag_reg*`LV_WD_W+:`LV_WD_W];
+    assign re_start_out_base     = rd_base;
     assign re_start_fence_active = rd_fence_reg;
-    assign re_start_conceal_ref  = t_conceal_reg[rd_tag_reg*SLOT_W+:SLOT_W];
-    assign re_start_compressed   = t_compressed_reg[rd_tag_reg];
 
     assign l2_inval_valid        = (rd_state_reg == R_INVAL);
-    assign l2_inval_base         = {rd_base, 12'd0};
-    assign l2_inval_pages        = t_pages_reg[rd_tag_reg*16+:16];
+    assign l2_inval_base         = rd_base;
+    assign l2_inval_pages        = rd_pages;
 
     assign re_busy               = re_busy_reg[NUM_RE-1:0];
     assign re_fence_clear        = fence_clear_reg[NUM_RE-1:0];
     assign rws_active            = rws_reg;
 
-    wire [TAG_W-1:0] re_done_own_tag = re_tag_reg[re_done_index*TAG_W+:TAG_W];
-
-    // Results wait here until the status entry is written
-    reg [RESULT_W-1:0] result_wr_data;
-
-    always @(*) begin
-        result_wr_data = {RESULT_W{1'b0}};
-        for (cr6 = 0; cr6 < NUM_RE; cr6 = cr6 + 1) begin
-            if (re_done_pick[cr6]) begin
-                result_wr_data = result_wr_data | {
-                    re_done_result[cr6*RES_W+:RES_W],
-                    re_done_flags[cr6*FLAGS_W+:FLAGS_W],
-                    re_done_decoded[cr6*MBA_W+:MBA_W],
-                    re_done_concealed[cr6*MBA_W+:MBA_W],
-                    re_done_cycles[cr6*CYC_W+:CYC_W],
-                    re_done_errmap[cr6*MAP_W+:MAP_W]
-                };
-            end
-        end
-    end
-    wire [RESULT_W-1:0] result_rd_data;
-    wire result_rd_en;
-    wire [TAG_W-1:0] result_rd_tag;
-
-    lv_ram_tp #(
-        .WIDTH(RESULT_W),
-        .DEPTH(TAGS)
-    ) u_result_table (
-        .clk    (clk),
-        .wr_en  (re_done_any),
-        .wr_addr(re_done_own_tag),
-        .wr_data(result_wr_data),
-        .rd_en  (result_rd_en),
-        .rd_addr(result_rd_tag),
-        .rd_data(result_rd_data)
-    );
+    assign re_done_own_tag       = re_tag_reg[re_done_index*TAG_W+:TAG_W];
 
     // ------------------------------------------------------------------------
     // Dispatch sequencing
@@ -740,7 +587,7 @@ module lv_sched #(
                             rd_re_reg <= 1'b1;
                             rd_second_reg <= 1'b0;
                             rd_state_reg <= R_INVAL;
-                            rd_pair_rws_reg <= t_indep_reg[rd_tag_reg] && ctrl_rws_en &&
+                            rd_pair_rws_reg <= rd_independent && ctrl_rws_en &&
                                 ctrl_l2_en && ctx_rws_en[rd_ctx[CI_W-1:0]];
                         end else begin
                             rd_state_reg <= R_IDLE;
@@ -789,220 +636,49 @@ module lv_sched #(
         end
     end
 
-    // ------------------------------------------------------------------------
-    // Entropy decoder sequencing
-    // ------------------------------------------------------------------------
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            ed_busy_reg  <= {NUM_ED{1'b0}};
-            ed_start_reg <= {NUM_ED{1'b0}};
-            ed_tag_reg   <= {TAG_W{1'b0}};
-        end else begin
-            if (ed_start_take) begin
-                ed_start_reg <= {NUM_ED{1'b0}};
-            end else if ((ed_start_reg == {NUM_ED{1'b0}}) && edq_valid && ed_pick_valid) begin
-                for (e = 0; e < NUM_ED; e = e + 1) begin
-                    ed_start_reg[e] <= (ed_pick == e[ED_W-1:0]);
-                end
-                ed_tag_reg <= edq_tag;
-            end
-            for (e = 0; e < NUM_ED; e = e + 1) begin
-                if (ed_start_valid[e] && ed_start_ready[e]) begin
-                    ed_busy_reg[e] <= 1'b1;
-                end
-                if (ed_done_valid[e] && ed_done_ready[e]) begin
-                    ed_busy_reg[e] <= 1'b0;
-                end
-            end
-        end
-    end
-
-    // ------------------------------------------------------------------------
-    // Status entries
-    // ------------------------------------------------------------------------
-    wire [TAG_W-1:0] order_head_tag;
-    wire [   IW-1:0] stat_adv_index;
-    wire             st_free;
-    wire [TAG_W-1:0] st_free_tag;
-    wire             st_free_error;
-    wire             status_idle;
-
-    lv_sched_status #(
-        .NUM_CTX(NUM_CTX)
-    ) u_status (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .ctx_stat_base     (ctx_stat_base),
-        .ctx_stat_size     (ctx_stat_size),
-        .ctx_stat_wr       (ctx_stat_wr),
-        .order_valid       (order_valid),
-        .order_ready       (order_ready),
-        .order_kind        (order_kind),
-        .order_tag         (order_tag),
-        .order_ctx         (order_ctx),
-        .order_index       (order_index),
-        .order_reject      (order_reject),
-        .head_tag          (order_head_tag),
-        .head_complete     (t_ed_done_reg[order_head_tag] && t_re_done_reg[order_head_tag]),
-        .info_tag          (info_tag),
-        .info_slot         (t_slot_reg[info_tag*SLOT_W+:SLOT_W]),
-        .info_base         ({t_base_reg[info_tag*BASE_W+:BASE_W], 12'd0}),
-        .info_compressed   (t_compressed_reg[info_tag]),
-        .info_pages        (t_pages_reg[info_tag*16+:16]),
-        .info_ed_flags     (t_ed_flags_reg[info_tag*FLAGS_W+:FLAGS_W]),
-        .info_ed_cycles    (t_ed_cycles_reg[info_tag*CYC_W+:CYC_W]),
-        .info_ed_timeout   (t_ed_timeout_reg[info_tag]),
-        .info_ref_error    (t_ref_error_reg[info_tag] || t_late_error_reg[info_tag]),
-        .result_rd_en      (result_rd_en),
-        .result_rd_tag     (result_rd_tag),
-        .result_rd_data    (result_rd_data),
-        .bt_done_valid     (bt_done_valid),
-        .bt_done_ready     (bt_done_ready),
-        .bt_done_ctx       (bt_done_ctx),
-        .bt_done_slot      (bt_done_slot),
-        .bt_done_base      (bt_done_base),
-        .bt_done_compressed(bt_done_compressed),
-        .bt_done_error     (bt_done_error),
-        .bt_done_pages     (bt_done_pages),
-        .m_stat_awvalid    (m_stat_awvalid),
-        .m_stat_awready    (m_stat_awready),
-        .m_stat_awaddr     (m_stat_awaddr),
-        .m_stat_awlen      (m_stat_awlen),
-        .m_stat_awid       (m_stat_awid),
-        .m_stat_wvalid     (m_stat_wvalid),
-        .m_stat_wready     (m_stat_wready),
-        .m_stat_wlast      (m_stat_wlast),
-        .m_stat_wdata      (m_stat_wdata),
-        .m_stat_wstrb      (m_stat_wstrb),
-        .m_stat_bvalid     (m_stat_bvalid),
-        .m_stat_bready     (m_stat_bready),
-        .m_stat_bresp      (m_stat_bresp),
-        .m_stat_bid        (m_stat_bid),
-        .stat_adv_valid    (stat_adv_valid),
-        .stat_adv_ctx      (stat_adv_ctx),
-        .stat_adv_index    (stat_adv_index),
-        .err_status_axi    (err_status_axi),
-        .free_valid        (st_free),
-        .free_tag          (st_free_tag),
-        .free_error        (st_free_error),
-        .idle              (status_idle)
-    );
-
     assign perf_pic = stat_adv_valid;
 
     // ------------------------------------------------------------------------
-    // Picture table updates
+    // Admission flags
     // ------------------------------------------------------------------------
-
-    always @(posedge clk) begin
-        if (pic_valid) begin
-            t_ctx_reg[pic_tag*CTX_W+:CTX_W] <= pic_ctx;
-            t_desc_reg[pic_tag*(ADDR_W-10)+:ADDR_W-10] <= pic_desc_addr[ADDR_W-1:10];
-            t_slot_reg[pic_tag*SLOT_W+:SLOT_W] <= pic_out_slot;
-            t_base_reg[pic_tag*BASE_W+:BASE_W] <= pic_out_base[ADDR_W-1:12];
-            t_width_reg[pic_tag*`LV_MBX_W+:`LV_MBX_W] <= pic_width;
-            t_height_reg[pic_tag*`LV_MBY_W+:`LV_MBY_W] <= pic_height;
-            t_wd_reg[pic_tag*`LV_WD_W+:`LV_WD_W] <= pic_wd_budget;
-            t_conceal_reg[pic_tag*SLOT_W+:SLOT_W] <= pic_conceal;
-            t_compressed_reg[pic_tag] <= pic_compressed;
-            t_ref_error_reg[pic_tag] <= pic_ref_error;
-            t_pages_reg[pic_tag*16+:16] <= pic_pages;
-        end
-        for (e = 0; e < NUM_ED; e = e + 1) begin
-            if (ed_started_valid[e]) begin
-                t_pos_reg[ed_started_tag[e*TAG_W+:TAG_W]*`LV_POS_W+:`LV_POS_W] <=
-                    ed_started_pos[e*`LV_POS_W+:`LV_POS_W];
-            end
-            if (ed_start_valid[e] && ed_start_ready[e]) begin
-                t_ed_reg[ed_tag_reg*ED_W+:ED_W] <= e[ED_W-1:0];
-            end
-            if (ed_done_valid[e] && ed_done_ready[e]) begin
-                t_ed_flags_reg[ed_done_tag[e*TAG_W+:TAG_W]*FLAGS_W+:FLAGS_W] <=
-                    ed_done_flags[e*FLAGS_W+:FLAGS_W];
-                t_ed_cycles_reg[ed_done_tag[e*TAG_W+:TAG_W]*CYC_W+:CYC_W] <=
-                    ed_done_cycles[e*CYC_W+:CYC_W];
-                t_ed_timeout_reg[ed_done_tag[e*TAG_W+:TAG_W]] <= ed_done_timeout[e];
-            end
-        end
-    end
-
     always @(posedge clk) begin
         if (!rst_n) begin
-            tag_used_reg     <= {TAGS{1'b0}};
-            t_sync_reg       <= {TAGS{1'b0}};
-            t_pair_wait_reg  <= {TAGS{1'b0}};
-            t_paired_reg     <= {TAGS{1'b0}};
-            t_indep_reg      <= {TAGS{1'b0}};
-            t_late_error_reg <= {TAGS{1'b0}};
-            t_depends_reg    <= {(TAGS * TAGS) {1'b0}};
-            t_started_reg    <= {TAGS{1'b0}};
-            t_ed_done_reg    <= {TAGS{1'b0}};
-            t_re_done_reg    <= {TAGS{1'b0}};
-            superseded_reg   <= {TAGS{1'b0}};
+            t_sync_reg      <= {TAGS{1'b0}};
+            t_pair_wait_reg <= {TAGS{1'b0}};
+            t_paired_reg    <= {TAGS{1'b0}};
+            t_started_reg   <= {TAGS{1'b0}};
+            tag_used_reg    <= {TAGS{1'b0}};
         end else begin
-            if (tag_claim) begin
-                superseded_reg[tag_claim_id] <= 1'b0;
-            end
-            if (pic_valid) begin
-                for (t = 0; t < TAGS; t = t + 1) begin
-                    if (tag_used_reg[t] && (t[TAG_W-1:0] != pic_tag) &&
-                        (t_ctx_reg[t*CTX_W+:CTX_W] == pic_ctx) &&
-                        (t_slot_reg[t*SLOT_W+:SLOT_W] == pic_out_slot)) begin
-                        superseded_reg[t] <= 1'b1;
-                    end
-                end
-            end
             if (tag_claim) begin
                 tag_used_reg[tag_claim_id] <= 1'b1;
             end
             if (tag_release) begin
                 tag_used_reg[pic_tag] <= 1'b0;
             end
+            if (st_free) begin
+                tag_used_reg[st_free_tag] <= 1'b0;
+            end
             if (pic_valid) begin
-                t_sync_reg[pic_tag]               <= pic_sync;
-                t_pair_wait_reg[pic_tag]          <= pic_pair_first;
-                t_paired_reg[pic_tag]             <= 1'b0;
-                t_indep_reg[pic_tag]              <= 1'b0;
-                t_late_error_reg[pic_tag]         <= 1'b0;
-                t_started_reg[pic_tag]            <= 1'b0;
-                t_ed_done_reg[pic_tag]            <= 1'b0;
-                t_re_done_reg[pic_tag]            <= 1'b0;
-                t_depends_reg[pic_tag*TAGS+:TAGS] <= pic_depends & tag_used_reg;
+                t_sync_reg[pic_tag]      <= pic_sync;
+                t_pair_wait_reg[pic_tag] <= pic_pair_first;
+                t_paired_reg[pic_tag]    <= 1'b0;
+                t_started_reg[pic_tag]   <= 1'b0;
             end
             if (pair_valid) begin
                 t_pair_wait_reg[pair_tag] <= 1'b0;
                 t_paired_reg[pair_tag]    <= pair_joined;
-                t_indep_reg[pair_tag]     <= pair_joined && pair_independent;
             end
             for (e = 0; e < NUM_ED; e = e + 1) begin
                 if (ed_started_valid[e]) begin
                     t_started_reg[ed_started_tag[e*TAG_W+:TAG_W]] <= 1'b1;
                 end
-                if (ed_done_valid[e] && ed_done_ready[e]) begin
-                    t_ed_done_reg[ed_done_tag[e*TAG_W+:TAG_W]] <= 1'b1;
-                end
-            end
-            if (re_done_any) begin
-                t_re_done_reg[re_done_own_tag] <= 1'b1;
-            end
-
-            // A finished picture passes its error to every picture that
-            // references its buffer, then leaves the dependency matrix.
-            if (st_free) begin
-                tag_used_reg[st_free_tag] <= 1'b0;
-                for (t = 0; t < TAGS; t = t + 1) begin
-                    if (st_free_error && t_depends_reg[t*TAGS+{{(32-TAG_W){1'b0}}, st_free_tag}]) begin
-                        t_late_error_reg[t] <= 1'b1;
-                    end
-                    t_depends_reg[t*TAGS+{{(32-TAG_W) {1'b0}}, st_free_tag}] <= 1'b0;
-                end
             end
         end
     end
 
-    assign sched_idle = admit_idle && status_idle && (tag_used_reg == {TAGS{1'b0}});
+    assign sched_idle = table_idle && (tag_used_reg == {TAGS{1'b0}});
 
-    wire unused_sched = &{1'b0, stat_adv_index, ed_left[TAG_W+1:3], m_stat_bid, re_done_tag, ed_done_mbs, ed_pick, fence_clear_reg, pic_desc_addr[9:0],
-        pic_out_base[11:0]};
+    wire unused_sched = &{1'b0, re_done_tag, ed_done_mbs, fence_clear_reg, order_valid, order_ready,
+        order_ctx, order_index, stat_adv_index};
 
 endmodule
