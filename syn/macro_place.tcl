@@ -3,11 +3,15 @@
 # ============================================================================
 # Runs after macro placement. The register-file macros have their signal pins
 # on M4 along one long edge, one pin every third M4 track, with M4 power rails
-# of the macro ending 0.024 um behind the pin column. Each macro is mirrored
-# so that its pin edge faces the middle of the core, moved onto the M4 and M5
-# track grid so that every pin lies on a track, and given a soft placement
-# blockage in front of the pin edge so that cells leave the access wires room.
-# The blockage is soft because the row end cells next to the macro lie in it.
+# of the macro ending 0.024 um behind the pin column. Where the pin column lies
+# under an M5 track, the router drops the pins of many nets from that one
+# track, which shorts them, and the M4 enclosure of those vias comes too near
+# the rail ends. Each macro is therefore moved so that its pins lie on M4
+# tracks and halfway between two M5 tracks, which leaves only planar access on
+# M4 from outside the macro, and mirrored so that its pin edge faces the
+# middle of the core. A soft placement blockage in front of the pin edge
+# leaves the access wires room (soft, because the row end cells next to the
+# macro lie in it).
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
@@ -18,6 +22,7 @@ set core_mid [expr {([$core xMin] + [$core xMax]) / 2}]
 # 0.012 um offset (the platform's track file).
 set pitch [expr {round(0.048 * $dbu)}]
 set offset [expr {round(0.012 * $dbu)}]
+set between [expr {$offset + $pitch / 2}]
 set pin_room [expr {round(3.0 * $dbu)}]
 
 proc pin_edge_x {inst} {
@@ -69,7 +74,7 @@ foreach inst [$block getInsts] {
             break
         }
     }
-    set dx [expr {(($offset - $pin_x) % $pitch + $pitch) % $pitch}]
+    set dx [expr {(($between - $pin_x) % $pitch + $pitch) % $pitch}]
     set dy [expr {(($offset - $iterm_y) % $pitch + $pitch) % $pitch}]
     set box [$inst getBBox]
     if {[$box xMax] + $dx > [$core xMax]} {
@@ -94,4 +99,4 @@ foreach inst [$block getInsts] {
     [odb::dbBlockage_create $block $bx0 [$box yMin] $bx1 [$box yMax]] setSoft
     incr moved
 }
-puts "macro_place: $moved macros turned to the core and put on the track grid"
+puts "macro_place: $moved macros turned to the core, pins on M4 tracks between M5 tracks"
