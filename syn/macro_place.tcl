@@ -2,13 +2,15 @@
 # macro_place.tcl : turn RAM macro pins to the core and onto tracks
 # ============================================================================
 # Runs after macro placement. The register-file macros have their signal pins
-# on M4 along one long edge, one pin every third M4 track, with M4 power rails
-# of the macro ending 0.024 um behind the pin column. Where the pin column lies
-# under an M5 track, the router drops the pins of many nets from that one
-# track, which shorts them, and the M4 enclosure of those vias comes too near
-# the rail ends. Each macro is therefore moved so that its pins lie on M4
-# tracks and halfway between two M5 tracks, which leaves only planar access on
-# M4 from outside the macro, and mirrored so that its pin edge faces the
+# on M4 along one long edge, one pin every third M4 track, and M4 power rails
+# 0.096 um wide that end 0.024 um behind the pin column. About a quarter of the
+# pins lie in line with a rail, so any wire or via of the router that reaches
+# past such a pin's inner edge breaks the 0.072 um spacing of wide M4 (and the
+# 0.04 um end-to-end spacing). The router takes a pin at an M5 track that
+# crosses it, and the M4 enclosure of its via reaches 0.023 um to each side.
+# Each macro is therefore moved so that its pins lie on M4 tracks with an M5
+# track on the pin's outer edge, which keeps every wire and via of the access
+# inside the pin on the rail side, and mirrored so that its pin edge faces the
 # middle of the core. A soft placement blockage in front of the pin edge
 # leaves the access wires room (soft, because the row end cells next to the
 # macro lie in it).
@@ -22,7 +24,7 @@ set core_mid [expr {([$core xMin] + [$core xMax]) / 2}]
 # 0.012 um offset (the platform's track file).
 set pitch [expr {round(0.048 * $dbu)}]
 set offset [expr {round(0.012 * $dbu)}]
-set between [expr {$offset + $pitch / 2}]
+set half_pin [expr {round(0.012 * $dbu)}]
 set pin_room [expr {round(3.0 * $dbu)}]
 
 proc pin_edge_x {inst} {
@@ -74,7 +76,14 @@ foreach inst [$block getInsts] {
             break
         }
     }
-    set dx [expr {(($between - $pin_x) % $pitch + $pitch) % $pitch}]
+    # An M5 track on the pin's outer edge, away from the macro
+    set box [$inst getBBox]
+    if {$pin_x < ([$box xMin] + [$box xMax]) / 2} {
+        set track_x [expr {$pin_x - $half_pin}]
+    } else {
+        set track_x [expr {$pin_x + $half_pin}]
+    }
+    set dx [expr {(($offset - $track_x) % $pitch + $pitch) % $pitch}]
     set dy [expr {(($offset - $iterm_y) % $pitch + $pitch) % $pitch}]
     set box [$inst getBBox]
     if {[$box xMax] + $dx > [$core xMax]} {
@@ -99,4 +108,4 @@ foreach inst [$block getInsts] {
     [odb::dbBlockage_create $block $bx0 [$box yMin] $bx1 [$box yMax]] setSoft
     incr moved
 }
-puts "macro_place: $moved macros turned to the core, pins on M4 tracks between M5 tracks"
+puts "macro_place: $moved macros turned to the core, pins on M4 tracks with an M5 track on the outer edge"
