@@ -17,9 +17,12 @@ The full build is synthesized whole by ``make synth`` and the edge build by
 ``make synth-edge``. Each unit of the full build is synthesized on its own by
 ``make synth-unit-NAME`` (all of them by ``make synth-units``), at the
 full-build parameter values. Layout runs the
-stock OpenROAD-flow-scripts flow on one unit at a time (``make pnr``) with the
-settings of ``syn/config.mk``. The tools that run each step are listed in
-``tools/README.rst``.
+stock OpenROAD-flow-scripts flow on one unit at a time (``make pnr
+PNR_TOP=NAME``, with parameters in ``PNR_PARAMS``) with the settings of
+``syn/config.mk`` and the same constraint file. A netlist is proved equal to
+its RTL by ``make equiv-NAME``, and the synthesized edge netlist is simulated
+by ``make gls-edge`` and ``make gls-reset`` (section 8). The tools that run
+each step are listed in ``tools/README.rst``.
 
 Synthesis times the netlist with ideal clocks and wires estimated from the
 area, before any buffering or sizing by placement. Its slack is therefore
@@ -139,28 +142,53 @@ parser of ``lv_cabac`` was split into modules at commit 08559ba (section 5.1).
 Their figures at each step are given there.
 
 The edge build (``lv_vdec_edge``) was synthesized by ``make synth-edge`` with
-two threads at commit a810d88, after the timing changes of section 5. Its
-results are given in the table below, beside the earlier run at commit a8cd06d.
+four threads at commit e674a23, and earlier with two threads at commits
+a810d88 and a8cd06d. The results are given in the table below.
 
 .. table:: Edge build at the slow corner, 2350 ps (make synth-edge)
 
-   ========================= ========================= =========================
-   Item                      Commit a810d88            Commit a8cd06d
-   ========================= ========================= =========================
-   Cells                     727,162                   774,522
-   Registers                 145,078                   141,982
-   Area                      134,768 um2               133,429 um2
-   Netlist slack             -335.4 ps                 -1894.6 ps
-   Estimate after layout     +11 ps                    -1248 ps
-   ========================= ========================= =========================
+   ===================== ================ ================ ================
+   Item                  Commit e674a23   Commit a810d88   Commit a8cd06d
+   ===================== ================ ================ ================
+   Cells                 726,703          727,162          774,522
+   Registers             145,078          145,078          141,982
+   Area                  134,691 um2      134,768 um2      133,429 um2
+   Netlist slack         -521.7 ps        -335.4 ps        -1894.6 ps
+   TNS                   -133,010 ps      not kept         not kept
+   Estimate after layout +10 ps           +11 ps           -1248 ps
+   ===================== ================ ================ ================
 
-At commit a810d88 the failing endpoints lie in ``lv_ref_fetch`` (-335.4 ps),
+The run at commit e674a23 lists its 300 worst endpoints, all of them inside
+two units, ``lv_ed`` and ``lv_engine``. No path between units is among them,
+so no register was added at a unit boundary of ``lv_vdec_core``. The table
+below gives the worst slack and the count of the 300 endpoints by the unit
+that holds the endpoint. The worst path starts in the CAVLC residual
+decoder's slot register and ends at the window registers of the bitstream
+reader, within ``lv_ed``. The CABAC path runs from the arithmetic decoder's
+offset into the MB parser, and the ``lv_writeback`` paths lie in the tile
+compressor's coders.
+
+.. table:: Failing endpoints of the edge build by unit (make synth-edge, e674a23)
+
+   ===================== =========== ========== ============
+   Endpoint unit         Worst (ps)  Endpoints  Owner
+   ===================== =========== ========== ============
+   lv_bsr                -521.7      12         entropy
+   lv_intra              -248.7      38         pixel
+   lv_writeback          -232.3      210        pixel
+   lv_cabac              -225.2      8          entropy
+   lv_slice_hdr          -201.6      12         entropy
+   lv_cavlc              -200.0      18         entropy
+   lv_rec_rd             -167.1      2          motion
+   lv_ref_fetch          -141.4      1          fetch
+   ===================== =========== ========== ============
+
+At commit a810d88 the failing endpoints lay in ``lv_ref_fetch`` (-335.4 ps),
 ``lv_cavlc`` (-292.1), ``lv_slice_hdr`` (-230.5), ``lv_writeback`` (-225.6),
 ``lv_cabac`` (-223.8), ``lv_rec_rd`` (-217.0) and ``lv_intra`` (-187.5).
-``lv_ref_fetch``, ``lv_writeback`` and ``lv_intra`` meet the clock in their
-own unit runs, so these paths depend on how the larger netlist is buffered.
-The run at commit 18645aa, before these changes, gave -400.7 ps with the worst
-path in the CABAC context banks.
+Several of these units meet the clock in their own unit runs, so these paths
+depend on how the larger netlist is buffered. The run at commit 18645aa gave
+-400.7 ps with the worst path in the CABAC context banks.
 
 The full build was synthesized whole by ``make synth`` with four threads at
 commit a810d88. It has 1,940,845 cells (372,267 registers) and 509,208 um2,
@@ -526,6 +554,42 @@ returned to its previous form and its failing path of section 5.4 remains.
 ``lv_engine``, which holds ``lv_mvd`` and ``lv_rec_rd``, and the full build
 were not synthesized again.
 
+5.7 Scheduler modules
+---------------------
+
+The scheduler was split into modules below the 600 lines of logic of the
+style rules, with its ports and behaviour unchanged. ``lv_sched`` keeps the
+dispatch to the engines, whose registers the F2 proofs and the bound
+checkers read, and the admission flags that the dispatch reads. The
+decoder dispatch moved into ``lv_sched_ed``, and the admission unit, the
+status writer, the result table and the rest of the picture table into
+``lv_sched_table``. The descriptor capture, the field checks and the size
+unit moved out of ``lv_sched_admit`` into ``lv_sched_desc``. The table below
+gives the lines of logic (lines that are neither blank nor comments) of each
+file.
+
+.. table:: Scheduler files, lines of logic
+
+   =================== ======== =======
+   File                Before   After
+   =================== ======== =======
+   lv_sched            871      592
+   lv_sched_admit      672      561
+   lv_sched_table      --       473
+   lv_sched_desc       --       188
+   lv_sched_ed         --       105
+   =================== ======== =======
+
+The scheduler tests err_reject, err_flush, top_sync_modes, top_multi_ctx,
+top_async_tags, top_buffer_reuse, top_slot_reuse, err_watchdog and reset_mid
+passed on the split at commit c55fdb3 (``make test-NAME``). SCHED_BEFORE
+The proof files of the scheduler now read ``lv_sched_table.v`` and
+``lv_sched_ed.v`` beside ``lv_sched.v``. FORMAL_RESULT Two mutant rows name
+lines that moved: row 21 now names ``lv_sched_table.v`` and row 30
+``lv_sched_desc.v``, with their text unchanged. The unit netlist of
+``lv_sched`` at the split gave +286.6 ps with 44,324 cells (``make
+synth-unit-lv_sched``) and was proved equal to its RTL (section 7).
+
 6 Layout
 ========
 
@@ -590,6 +654,54 @@ access to the macro pins on M4, which the layout settings do not yet solve,
 and the other blocks with register-file macros are expected to fail the same
 way (not run). The two
 runs took 49 minutes of wall time in all, on one core each.
+
+7 Equivalence
+=============
+
+``make equiv-NAME`` proves the netlist of ``make synth-unit-NAME`` equal to
+the RTL of the unit with the equivalence checker, with the RAM macros as
+black boxes compared at their pins (``tools/lv_equiv.sh``). Only a proof
+counts as a pass, and a run that ends without an answer is listed as not
+proved. The units were proved one at a time, each on its own netlist. The
+results are given in the table below.
+
+.. table:: Equivalence of unit netlists with their RTL
+
+   ============== ============ ========= ============ ==========================
+   Unit           Parameters   Cells     Result       Make target, commit
+   ============== ============ ========= ============ ==========================
+   EQUIV_ROWS
+   ============== ============ ========= ============ ==========================
+
+The netlist of ``lv_sched`` is that of the scheduler split of section 5.7.
+No routed netlist was proved, because no layout reached a clean route
+(section 6), and the units not in the table were not run.
+
+8 Netlist Simulation
+====================
+
+The synthesized edge netlist is simulated with the ASAP7 cell models and the
+macro models of ``syn/models``, without timing. ``make gls-edge`` runs one
+top-level stream test on it (``GLS_TEST``, by default ``edge_i_cabac``, three
+CABAC I pictures), with the testbench and expected pictures of the RTL test.
+``make gls-reset`` starts the netlist with every register unknown, holds
+reset for 16 cycles with idle inputs, and checks the 13 control outputs
+(every valid, ready and last of both interfaces, ``m_axi_awlock`` and
+``irq``) at the end of reset and in each of the 32 cycles after it. Both run
+outside CI on the netlist of ``make synth-edge``. The results are given in the
+table below.
+
+.. table:: Netlist simulation of the edge build (netlist of make synth-edge, e674a23)
+
+   ============== ================================================================
+   Target         Result
+   ============== ================================================================
+   GLS_ROWS
+   ============== ================================================================
+
+The data outputs are not reset, so 177 of their 313 bits are still unknown
+after reset, as they are in the RTL. No P picture was simulated on the
+netlist.
 
 7 Not Run
 =========
