@@ -25,11 +25,14 @@ export ADDITIONAL_LIBS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY     = fake.*
 
 # The register-file macros have their signal pins on M4 at one long edge, one
-# every third track, beside the macro's own M4 power rails. With the halo of
-# 2 um and the pins turned any way the router left hundreds of violations at
-# these pins. Each macro is now turned so that its pins face the middle of
-# the core and put on the track grid, with 4 um of halo and 3 um in front of
-# the pins kept free of cells (macro_place.tcl).
+# every third track, and 0.096 um M4 power rails that end 0.024 um behind the
+# pins, in line with about a quarter of them. Router shapes on such a pin that
+# reach past its inner edge break the wide-metal and end-to-end spacing, and
+# with the macros placed as the placer left them the router left 546 to 738
+# violations at these pins. macro_place.tcl turns each macro's pins to the
+# middle of the core, puts them on M4 tracks with an M5 track along their
+# outer edge, so that vias and wires stay inside the pin on the rail side,
+# and keeps 3 um in front of the pins free of cells. The halo is 4 um.
 export MACRO_PLACE_HALO    = 4 4
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 
