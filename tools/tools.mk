@@ -27,4 +27,9 @@ SYNTH_THREADS ?= 4
 # Layout under the stock flow, with the router in place of openroad. Long
 # steps end early, with a whole design, at the layout's deadline (seconds
 # since 1970), and the router then exits with 5.
-LAYOUT_FLOW  ?= OPENROAD_EXE=$(shell command -v laypnr) PNR_DEADLINE=$(LAYOUT_DEADLINE)
+# The detailed route ends after PNR_ROUTE_TIME seconds, with the violations
+# left, so that the final report still runs within the layout's time.
+PNR_ROUTE_TIME ?= 1800
+LAYOUT_FLOW  ?= OPENROAD_EXE=$(shell command -v laypnr) PNR_DEADLINE=$(LAYOUT_DEADLINE) \
+                DETAILED_ROUTE_ARGS="-droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 \
+                -droute_time_limit $(PNR_ROUTE_TIME)"
