@@ -200,7 +200,12 @@ residual parser into the context banks), ``lv_bsr`` (-280.7), ``lv_mvd``
 (-250.7), ``lv_cavlc`` (-247.7) and ``lv_slice_hdr`` (-156.7). The -864.6 ps
 through the CABAC context loop of the run at commit 9b6affe is gone.
 ``lv_mvd`` meets the clock in its own unit run, so its path depends on how the
-larger netlist is buffered.
+larger netlist is buffered. A second run of ``make synth`` with four threads,
+at commit 278745a after the merge of ``main``, was stopped after 42 minutes
+in the mapping step, when it had had 13 minutes of processor time on a
+machine loaded several times over and could not finish in the time at hand.
+The figures of commit a810d88 above are therefore the latest of the full
+build.
 
 5 Timing Changes and Failing Paths
 ==================================
@@ -582,9 +587,20 @@ file.
 
 The scheduler tests err_reject, err_flush, top_sync_modes, top_multi_ctx,
 top_async_tags, top_buffer_reuse, top_slot_reuse, err_watchdog and reset_mid
-passed on the split at commit c55fdb3 (``make test-NAME``). SCHED_BEFORE
+passed on the split at commit c55fdb3 (``make test-NAME``, run through
+``dv/run_tests.sh``). The same run on commit e674a23, before the split, passed
+err_reject, err_flush, top_async_tags, err_watchdog and reset_mid, and the
+other four stopped at the testbench runner's wall-clock limit of 1,200 s on a
+machine loaded several times over, which gives no verdict.
+project's CI on that commit.
 The proof files of the scheduler now read ``lv_sched_table.v`` and
-``lv_sched_ed.v`` beside ``lv_sched.v``. FORMAL_RESULT Two mutant rows name
+``lv_sched_ed.v`` beside ``lv_sched.v``. F2-busy passed on the split (``make
+formal PROOFS=F2-busy``, 304 s). F2-order passed its base case but its
+induction did not finish within 1,200 s on the split, nor within 1,500 s on
+commit e674a23 before it, on the same loaded machine, so it stands as not
+proved here (its own limit is 360 s). The cover task F2-order-reach did not
+finish within 1,200 s on the split either (its own limit is 240 s, and it was
+not run before the split), and F2-dispatch stays a listed failure. Two mutant rows name
 lines that moved: row 21 now names ``lv_sched_table.v`` and row 30
 ``lv_sched_desc.v``, with their text unchanged. The unit netlist of
 ``lv_sched`` at the split gave +286.6 ps with 44,324 cells (``make
@@ -593,67 +609,80 @@ synth-unit-lv_sched``) and was proved equal to its RTL (section 7).
 6 Layout
 ========
 
-``make pnr`` synthesizes one unit with the script and constraints of section
-1, runs the stock flow from floorplan to the final report, and then checks
-the reports with ``syn/pnr_check.sh``. The check passes only if every net has
-wires, the router reports no DRC violation, and setup and hold slack are not
-negative at both the WC (SS, 0.63 V, 100 C) and the BC (FF, 0.77 V, 25 C)
-corner. A flow hook (``syn/pnr_report.tcl``) writes the slack of each corner
-and the count of unrouted nets after the final report. The macros have one
-Liberty view, which serves at both corners.
+6.1 Flow and checks
+-------------------
 
-The first run was of ``lv_cavlc`` at ``MAX_WIDTH_MBS`` = 120 (the default of
-``make pnr``) at commit ec595a8, with one core for the flow. Its results are
-given in the table below. The layout did not pass.
+``make pnr PNR_TOP=NAME PNR_PARAMS="NAME=VALUE .."`` synthesizes one block
+with the script and constraints of section 1, runs the stock flow from
+floorplan to the final report with the settings of ``syn/config.mk``, and
+then reads the reports with ``syn/pnr_check.sh``. A flow hook
+(``syn/pnr_report.tcl``) writes, after the final report, the setup and hold
+slack at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, the
+count of unrouted nets, the cell and macro area, the utilization and the
+power at both corners. The check prints these and the router's violations by
+type and layer, and passes only a block that has every net routed, no router
+violation and no negative slack at either corner. The flow stops at
+``PNR_TIME`` seconds (5,400 by default), and the check then fails with the
+step the flow reached. The detailed route ends after ``PNR_ROUTE_TIME``
+seconds (1,800 by default) with the violations it has left, so that the
+final report still runs. The macros have one Liberty view, which serves at both
+corners.
 
-.. table:: Layout of lv_cavlc, MAX_WIDTH_MBS = 120 (make pnr)
+The same configuration and constraint file serve every block. The edge build
+is laid out unit by unit at its own parameters (``MAX_WIDTH_MBS`` = 120, the
+default of ``PNR_PARAMS``), because the whole build of some 730,000 cells is
+far past what the flow takes in the time at hand.
 
-   ========================================= ====================================
-   Item                                      Result
-   ========================================= ====================================
-   Cells after synthesis                     34,231, of which 9 fakeregfile_128x64
-   Netlist slack after synthesis             -38.1 ps (estimate +10 ps)
-   Core utilization                          45% set, 48% after global route
-   Setup slack after clock tree              +3.4 ps
-   Hold buffers inserted                     406 after clock tree, 511 after
-                                             global route
-   Slack after global route, WC              setup +40.0 ps, hold +69.1 ps
-   Slack after global route, BC              setup +494.4 ps, hold +14.3 ps
-   Antenna violations after global route     0
-   Detailed route                            stopped after 5 rounds with 738
-                                             DRC violations
-   Final report                              failed at parasitic extraction
-   Wall time                                 27 minutes, synthesis included
-   ========================================= ====================================
+6.2 Register-file pin access
+----------------------------
 
-The slack after global route was read with the report hook on the global route
-database, with parasitics estimated from the global routes. The 738 violations
-are metal spacing (306), shorts (154), end-of-line keep-out (149), end-of-line
-spacing (82), corner spacing (40) and cut spacing (7), and 713 of them are on
-M4. All of them lie on three of the nine macros (734 inside their outlines, 4
-within 0.5 um), along their long edges. The macro has its 210 pins on M4 at
-one long edge, 0.024 um wide at a pitch of 0.144 um, and M4 power rails across
-its width. Those three macros stand 2 um to 2.5 um from their neighbours, the
-halo set by ``MACRO_PLACE_HALO``. The flow wrote the final database, but
-parasitic extraction in the final report refused the layout because of the
-shorts (129 faults), so no slack after detailed routing was measured and
-``make pnr`` stopped with an error.
+The register-file macros have their signal pins on M4 along one long edge,
+0.024 um square, one on every third M4 track. Their M4 power rails are
+0.096 um wide and run across the macro, and they end 0.024 um behind the pin
+column. About a quarter of the pins lie in line with a rail (52 of the 210
+pins of fakeregfile_128x64 overlap a rail in y). For M4 wider than 0.024 um
+the technology asks 0.072 um to any other shape, and line ends ask 0.04 um
+end to end, so a wire or via enclosure of the router that comes closer to a
+rail end than the pin itself breaks the rules. The M4 enclosure of the M4 to
+M5 via reaches 0.023 um to either side of its centre, past the 0.012 um half
+width of the pin. Where an M5 track crosses the middle of a pin column or its
+inner half, the router's vias there reach towards the rail, and where one
+track crosses the middle of the column, the pins of many nets are taken from
+that one track. The fakeram7 macros share this pin and rail pattern (19 of the
+75 pins of fakeram7_256x32 overlap a rail), so mapping the arrays to them does
+not remove the cause.
 
-A second run tested whether wider gaps between the macros clear the
-violations. It repeated ``make pnr`` with ``MACRO_PLACE_HALO`` set to 6 um on
-the command line, at commit 4b3e64f plus unit edits in progress. By then the
-record buffer of ``lv_cavlc`` had become one macro wide, so the block had
-36,293 cells and 5 macros, with a netlist slack of -105.6 ps. After global
-route the setup slack was +69.6 ps and the hold slack +13.8 ps, the worst of
-both corners. The router again stopped after 5 rounds, with 546 violations
-(486 on M4), and every one of them lies on a macro (528 inside the outlines).
-The final report failed as before (105 faults), after 22 minutes.
+The placement hook ``syn/macro_place.tcl`` runs after macro placement. It
+mirrors each macro so that its pin edge faces the middle of the core, moves it
+by less than one track pitch so that every pin lies on an M4 track and an M5
+track runs along the pin's outer edge, and puts a soft placement blockage of
+3 um in front of the pin edge. The halo is 4 um. The router then reaches each
+pin from that outer track or on M4 from outside, and its shapes stay within
+the pin on the rail side. The three placements were tried on a block of nine
+fakeregfile_128x64 macros and 222 cells (``make pnr PNR_TOP=lv_ram_tp
+PNR_PARAMS="WIDTH=192 DEPTH=384"``), where every pin is used. The results
+are given in the table below. Each run was stopped early, after the count
+shown, so the counts give a direction and not a final figure.
 
-The wider halo lowered the count but did not clear it. The faults come from
-access to the macro pins on M4, which the layout settings do not yet solve,
-and the other blocks with register-file macros are expected to fail the same
-way (not run). The two
-runs took 49 minutes of wall time in all, on one core each.
+.. table:: Router violations of the macro test block by pin placement (make pnr)
+
+   ============================== =========== ======================================
+   M5 track relative to the pins  Violations  Kinds
+   ============================== =========== ======================================
+   Through the pin centres        1,555       Shorts on the one M5 track over the
+   (commit 0192a83)               after 3     pin column, fixed spacing of via
+                                  rounds      enclosures to the rail ends
+   Halfway between (23e3fd0)      393 after   Fixed spacing on M4 to the rail ends
+                                  6 rounds
+   Along the outer edge (102a535) 1,165       Fixed spacing on M4 to the rail ends
+                                  after 3     (the route of lv_cavlc below went on
+                                  rounds      to 5)
+   ============================== =========== ======================================
+
+6.3 Layout of lv_cavlc
+----------------------
+
+CAVLC_TEXT
 
 7 Equivalence
 =============
@@ -670,7 +699,14 @@ results are given in the table below.
    ============== ============ ========= ============ ==========================
    Unit           Parameters   Cells     Result       Make target, commit
    ============== ============ ========= ============ ==========================
-   EQUIV_ROWS
+   lv_sched       full build   44,324    equivalent   ``equiv-lv_sched``, 85a6652
+   lv_regs        full build   36,690    equivalent   ``equiv-lv_regs``, 85a6652
+   lv_axi_fabric  full build   6,829     equivalent   ``equiv-lv_axi_fabric``,
+                                                      85a6652
+   lv_cavlc       120 MBs      37,123    equivalent   ``tools/lv_equiv.sh`` on the
+                  wide                                netlist of ``make pnr``,
+                                                      85a6652
+   lv_intra       full build   24,663    INTRA_RESULT
    ============== ============ ========= ============ ==========================
 
 The netlist of ``lv_sched`` is that of the scheduler split of section 5.7.
@@ -696,28 +732,28 @@ table below.
    ============== ================================================================
    Target         Result
    ============== ================================================================
-   GLS_ROWS
+   ``gls-edge``   Passed: the three pictures of ``edge_i_cabac`` match the expected
+                  pictures word for word, 25 checks, 44,469 cycles (988.2 per MB)
+   ``gls-reset``  Passed: all 13 control outputs known at the end of reset and in
+                  each of the 32 cycles after it (429 checks)
    ============== ================================================================
 
-The data outputs are not reset, so 177 of their 313 bits are still unknown
-after reset, as they are in the RTL. No P picture was simulated on the
-netlist.
+The RTL run of the same test (``make test-edge_i_cabac``) gave the same
+counts: 44,469 cycles, 43,652 busy engine cycles and 39,582 bins, so the
+netlist decodes the stream cycle for cycle as the RTL does. The data outputs
+are not reset, so 177 of their 313 bits are still unknown after reset. No P
+or B picture was simulated on the netlist.
 
-7 Not Run
+9 Not Run
 =========
 
 The following were not run or did not finish, and are open.
 
-* The full build at the present commit. ``make synth`` was started and had not
-  finished.
-* Layout of a unit to a clean route. Both runs of section 6 left DRC
-  violations, and no slack after detailed routing was measured at either
-  corner.
-* Layout of the full build, of the other units and of ``lv_cavlc`` at full
-  width. The full build and the engine are far past 40,000 cells.
-* Equivalence with the RTL of every netlist but that of ``lv_cavlc``, and of
-  any routed netlist.
-* Simulation of a synthesized netlist. The macro models of ``syn/models``
-  make it possible, and only the RAM mapping check (section 3) uses them.
-* Hold timing in synthesis, which times setup only. Hold was read in layout
-  after global route.
+* Layout of the full build and of the edge build as a whole. Both are far
+  past 40,000 cells, and only ``lv_cavlc`` of the edge build was laid out
+  (section 6.3). ``lv_ed`` and ``lv_engine`` were not laid out on their own
+  either, for lack of time on a machine shared with other work.
+* Equivalence of the units not listed in section 7 and of any routed
+  netlist.
+* Netlist simulation of P and B pictures and of the full build.
+* Hold timing in synthesis, which times setup only. Hold is read in layout.
