@@ -29,9 +29,6 @@ cd "$work"
 gatesyn ref --top "$top" "${boxes[@]}" -D LV_RAM_MACROS=1 "${params[@]+"${params[@]}"}" \
     -F "$file_list" "${models[@]}" -o in/ref.v --findings in/findings.txt > ref.log 2>&1
 
-# The stages name the macros too, so the hints get their boxes
-cp in/ref.v.boxes in/st/boxes.v
-
 cat > job.yaml <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
