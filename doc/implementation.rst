@@ -130,9 +130,9 @@ TNS is the sum of the negative netlist slacks.
    lv_writeback     79,331    16,997    13,915    9      +22.3     +42       0            39369c7
    lv_l2            106,404   18,055    113,634   288    +65.9     +81       0            39369c7
    lv_rc_decomp     86,466    16,034    13,639    5      +67.7     +5        0            39369c7
-   lv_sched         44,570    8,580     9,733     19     +3.8      +17       0            96d19c7
+   lv_sched         44,324    8,580     9,724     19     +286.6    +109      0            85a6652
    lv_regs          36,690    8,277     5,163     0      +67.5     +7        0            96d19c7
-   lv_axi_fabric    6,731     1,478     998       0      +131.2    +81       0            64ae75c
+   lv_axi_fabric    6,829     1,488     1,006     0      +50.3     +4        0            85a6652
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
 Twelve of the seventeen units meet the clock in the netlist timing. The worst
@@ -682,8 +682,24 @@ shown, so the counts give a direction and not a final figure.
 6.3 Layout of lv_cavlc
 ----------------------
 
-CAVLC_TEXT
+Two earlier runs of ``make pnr`` on ``lv_cavlc``, with the macros as the
+placer left them and a halo of 2 um (commit ec595a8) or 6 um (4b3e64f plus
+unit edits), ended with 738 and 546 router violations, all of them at
+register-file pins, and their final reports failed at parasitic extraction on
+the shorts among them. With the pin placement of section 6.2, ``lv_cavlc``
+was laid out at ``MAX_WIDTH_MBS`` = 120 (the edge build's width) by ``make
+pnr`` with four cores for the flow, on a machine loaded several times over.
+Its results are given in the table below.
 
+.. table:: Layout of lv_cavlc, MAX_WIDTH_MBS = 120 (make pnr)
+
+   ========================================= =====================================
+   Item                                      Result
+   ========================================= =====================================
+   CAVLC_ROWS
+   ========================================= =====================================
+
+CAVLC_AFTER
 7 Equivalence
 =============
 
@@ -706,11 +722,16 @@ results are given in the table below.
    lv_cavlc       120 MBs      37,123    equivalent   ``tools/lv_equiv.sh`` on the
                   wide                                netlist of ``make pnr``,
                                                       85a6652
-   lv_intra       full build   24,663    INTRA_RESULT
+   lv_intra       full build   24,663    not proved:  ``equiv-lv_intra``, 85a6652
+                                         no answer
+                                         in 1,800 s
    ============== ============ ========= ============ ==========================
 
 The netlist of ``lv_sched`` is that of the scheduler split of section 5.7.
-No routed netlist was proved, because no layout reached a clean route
+The checker could not read the synthesis stages as hints, because they name
+the macros, whose boxes it does not take there, so every proof ran without
+hints. ``lv_intra`` ran out of the 1,800 s budget twice that way. No routed
+netlist was proved, because no layout reached a clean route
 (section 6), and the units not in the table were not run.
 
 8 Netlist Simulation
