@@ -696,10 +696,27 @@ Its results are given in the table below.
    ========================================= =====================================
    Item                                      Result
    ========================================= =====================================
-   CAVLC_ROWS
+   Commit                                    102a535 (RTL of 85a6652)
+   Cells after synthesis                     37,123, of which 5 fakeregfile_128x64
+   Netlist slack after synthesis             -128.9 ps
+   Core utilization                          45% set, 48% after global route
+   Hold buffers inserted                     546 after clock tree, 483 after
+                                             global route
+   Slack after clock tree, WC                setup +3.5 ps
+   Slack after global route, WC              setup +68.4 ps, hold +15.7 ps
+   Router violations                         686 after the first round, 5 after
+                                             the exact solver in round 6, then
+                                             between 2 and 23 in later rounds
+   Wall time to the detailed route           19 minutes, synthesis included
    ========================================= =====================================
 
-CAVLC_AFTER
+The router left no shorts and no violation at a register-file pin after
+its sixth round. The few that remained were metal spacing on M5 on the
+tracks along the pin columns, where the router joins pins of neighbouring
+nets, and one net of five pins that its exact solver kept working on. The
+route had not closed when the run reached its time limit, so the final report
+did not run and no slack after detailed routing was measured in this run.
+
 7 Equivalence
 =============
 
