@@ -706,16 +706,17 @@ Its results are given in the table below.
    Slack after global route, WC              setup +68.4 ps, hold +15.7 ps
    Router violations                         686 after the first round, 5 after
                                              the exact solver in round 6, then
-                                             between 2 and 23 in later rounds
+                                             between 2 and 25 in later rounds
    Wall time to the detailed route           19 minutes, synthesis included
    ========================================= =====================================
 
-The router left no shorts and no violation at a register-file pin after
-its sixth round. The few that remained were metal spacing on M5 on the
-tracks along the pin columns, where the router joins pins of neighbouring
-nets, and one net of five pins that its exact solver kept working on. The
-route had not closed when the run reached its time limit, so the final report
-did not run and no slack after detailed routing was measured in this run.
+From the sixth round on the router left between 2 and 25 violations and no
+short, all at or beside the register-file pin columns: fixed spacing on M4
+between a pin's wire and the rail end behind it, metal spacing on M5 on the
+track along the pins, and same-net spacing, while its exact solver kept
+working on one net of five pins. The route had not closed when the run
+reached its time limit, so the final report did not run and no slack after
+detailed routing was measured in this run.
 
 7 Equivalence
 =============
