@@ -656,9 +656,11 @@ The placement hook ``syn/macro_place.tcl`` runs after macro placement. It
 mirrors each macro so that its pin edge faces the middle of the core, moves it
 by less than one track pitch so that every pin lies on an M4 track and an M5
 track runs along the pin's outer edge, and puts a soft placement blockage of
-3 um in front of the pin edge. The halo is 4 um. The router then reaches each
-pin from that outer track or on M4 from outside, and its shapes stay within
-the pin on the rail side. The three placements were tried on a block of nine
+3 um in front of the pin edge. The halo is 4 um. The aim is that the router
+reaches each pin from that outer track or on M4 from outside, with its shapes
+within the pin on the rail side. On ``lv_cavlc`` this took the violations from
+546 and 738 down to between 2 and 25 (section 6.3), but not to zero, and no
+setting tried reached a clean route. The three placements were tried on a block of nine
 fakeregfile_128x64 macros and 222 cells (``make pnr PNR_TOP=lv_ram_tp
 PNR_PARAMS="WIDTH=192 DEPTH=384"``), where every pin is used. The results
 are given in the table below. Each run was stopped early, after the count

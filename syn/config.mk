@@ -32,7 +32,9 @@ export GDS_ALLOW_EMPTY     = fake.*
 # violations at these pins. macro_place.tcl turns each macro's pins to the
 # middle of the core, puts them on M4 tracks with an M5 track along their
 # outer edge, so that vias and wires stay inside the pin on the rail side,
-# and keeps 3 um in front of the pins free of cells. The halo is 4 um.
+# and keeps 3 um in front of the pins free of cells. The halo is 4 um. With
+# it lv_cavlc routed to between 2 and 25 violations, none a short, which is
+# not yet clean.
 export MACRO_PLACE_HALO    = 4 4
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 
