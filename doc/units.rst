@@ -628,7 +628,10 @@ beat, row k of the beat in bytes 10k to 10k + 9 of each list's data. A row of
 beat, row k in bytes 16k to 16k + 15. Wider rows are sent one a beat. The
 last beat of a window carries the rows that remain, and ``rw_rows`` gives
 the count of every beat. The same rule holds for both lists of a beat, which
-have one window size.
+have one window size. The inter prediction unit takes beats of one to three
+rows by this rule. The window assembly of the reference fetch sends one row
+a beat in this release, which the rule allows for every window, so narrow
+partitions do not yet gain from it.
 
 .. table:: Reference window signals
 
@@ -657,8 +660,9 @@ have one window size.
 
 The inter prediction unit accepts one beat a cycle, filters the two lists in
 two filter lanes and sends the MB's 24 prediction beats once ``rw_mb_last``
-has been taken. A partition therefore takes h + 5 + h/2 + 1 cycles whether it
-uses one list or two.
+has been taken. A partition therefore takes one cycle a beat whether it uses
+one list or two, plus one cycle for each beat of three CbCr rows of an 8-wide
+partition that is not the first beat of its window.
 
 The fields of a list that ``job_pred`` does not name are zero. A direct
 partition or sub-MB is sent as the 16x16, 8x8 or 4x4 partitions that its
@@ -667,28 +671,58 @@ derived motion allows (section 3.11), each with its own lists.
 3.9.1 Reference fetch lanes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reference fetch has one lane per list. A lane walks the tiles of its
-list's windows, checks them against its half of the L1 (128 tiles of 64
-bytes), issues misses and assembles window rows. Both lanes share the tile
-read port, which takes misses from the two lanes in turn, and a fill queue of
-64 entries, which bounds the misses outstanding of the engine at 64. A
-partition's windows enter both lanes at once when it uses both lists, through
-an input queue of four windows per lane, so one lane's tag check can wait
-without holding the other's. The window geometry takes one window a cycle.
-The lanes keep up to 64 windows each between the tag check and the window
-rows, so the tag check runs ahead of interpolation by the miss latency rather
-than by a count of MBs. A tile used by both lists is held in both halves.
+The reference fetch has one lane per list and one L1 that both lanes share.
+A lane walks the tiles of its list's windows, checks each against the L1,
+queues the line that holds it and assembles window rows from the lines in
+request order. A partition's windows enter both lanes at once when it uses
+both lists, through an input queue of four windows per lane. The window
+geometry takes one window a cycle. Windows are numbered as they enter, and a
+lane starts a window only when the other lane has no older window left in
+its input queue, its walk or its tag check. The lanes keep up to 64 windows each between the tag
+check and the window rows, and up to 128 queued line reads each, so the tag
+check runs ahead of interpolation by the miss latency rather than by a count
+of MBs.
 
-The L1 half is direct mapped. A miss into a slot whose tile still has queued
-reads is issued at once when the slot has no other such miss and one of the
-lane's 32 holding entries is free. Fills return in miss order, so the lane
-tells the older tile's fill from the deferred one. A deferred fill is written
-to the L1 directly if the older tile's reads are done when it arrives.
-Otherwise it waits in its holding entry (two 32-word RAMs, one per beat) until
-the last of those reads, and is then written in the first cycle without a
-fill beat. The reads of the older tile, which are ahead in the queue, never
-wait for the deferred fill. Any other miss into a slot with queued reads
-waits for them.
+The L1 holds 256 tiles of 64 bytes, four ways of 64 sets. Its organization
+is given below.
+
+.. table:: Reference L1
+
+   ============== ==============================================================
+   Item           Value
+   ============== ==============================================================
+   Set            Tile row bits 2:0 XOR {entry bit 1, plane, 0}, then tile
+                  column bits 2:0 XOR {entry bit 0, tile row bit 3, plane}
+   Tag            Entry, plane, tile column bits 8:3, tile row bits 10:3
+                  (19 bits)
+   Line name      {way, set}, 8 bits, also the read ID of its miss
+   Line state     Valid, fill outstanding, queued reads (9 bits)
+   Data           One RAM pair per way (rows 0 and 1, rows 2 and 3), 64 words
+                  of 256 bits each
+   Misses         At most REF_MISSES (section 4.1) outstanding per engine
+   Tiles held     Tag checks wait while 224 or more lines have queued reads
+   Invalidation   Every line at each picture start
+   ============== ==============================================================
+
+Each lane checks one tile a cycle. A hit queues the line's name. A miss
+takes a victim among the ways of its set that no queued read holds,
+preferring an invalid one and otherwise starting from a way that advances
+with every miss. It writes the tag, marks the line valid with its fill
+outstanding, queues the line's name and issues the read with that name as
+its ID. One miss is taken a cycle, the lanes in turn. A way that the other
+lane hits in the same cycle is no victim. When every way of the set is
+held, the tag check waits. The wait always ends, because of the window order
+between the lanes: the reads that hold the set belong to windows that both
+lanes have checked, whose rows can all be sent, or to the window being
+checked, whose tiles of one plane fall in different sets, so they hold at
+most one way.
+
+No fill ever has to wait for older reads, because a line is taken only when
+no queued read holds it. Fills may therefore return in any order and are
+written to their line as they arrive, the first beat to rows 0 and 1 and the
+beat with ``m_ref_rlast`` to rows 2 and 3. The read at the head of a lane's
+queue waits while its line's fill is outstanding. Two lanes read in the same
+cycle unless their lines are in the same way.
 
 The engine's ``cur_mb_addr`` is the address of the MB of the last tile
 request that passed the tag check in either lane, and is zero from the start
@@ -775,7 +809,7 @@ The compressor sits inside the write-back unit of every engine. When the
 picture was started with CTRL_RC_EN set (and the build has an L2), the
 write-back unit hands it every tile beat it takes, and a beat is taken only
 when both can accept it. The compressor codes the two rows of a beat in one
-cycle with two row coders of four pipeline stages, so it accepts a tile beat
+cycle with two row coders of five pipeline stages, so it accepts a tile beat
 every cycle (32 samples a cycle) while it has buffer room. It writes through
 its own write port ``m_rc_*`` (fabric slot WID_RC0 plus the engine index),
 one burst per segment and one single-beat burst per segment's size headers.
@@ -864,17 +898,19 @@ covers 200 cycles of write latency at the tile rate.
 
 The write-back unit (``lv_writeback``) holds the picture state, the buffer
 layout and the compressor, and three units of its own, listed below. The tile
-stream enters through a register slice, and the layout is computed from the
-registered picture size, so no path of the write-back unit starts at a port.
+and motion record streams enter through register slices, and the layout is
+computed from the registered picture size, so no path of the write-back unit
+starts at a port, and the ready of either stream is a flop.
 
 .. table:: Units of the write-back unit
 
    ================== ==========================================================
    Unit               Function
    ================== ==========================================================
-   ``lv_wb_source``   Tile input register, choice between tile beats, motion
-                      record beats and the abort fill, record order, and the
-                      tile beats handed to the compressor
+   ``lv_wb_source``   Tile and motion record input registers, choice between
+                      tile beats, motion record beats and the abort fill,
+                      record order, and the tile beats handed to the
+                      compressor
    ``lv_wb_burst``    Addresses of the beats (one input stage and two address
                       stages), the bounds check, bursts of up to eight beats
                       within a 256-byte block, the write port, and the units
@@ -960,6 +996,13 @@ to 63, both with the read's ID in ``m_ref_rid`` and the second with
 edge build the port reaches the fabric through ``lv_ref_order``, which keeps
 the IDs of the reads in flight in issue order, issues every read on one local
 ID and gives each answer its ID back.
+
+REF_MISSES (``LV_REF_MISSES``) is 112. It follows from Little's law: a
+bi-predicted MB of the IBBP streams misses on about 17 tiles, and a miss
+took up to 588 cycles to its fill with the L2 and recompression on (the
+fetch probe of ``make perf`` on perf_ibbp_cabac), so 17 x 588 / 96 = 104
+misses must be outstanding for 96 cycles per MB. The figure is rounded up to
+a multiple of 16, and it is never below 64.
 
 .. table:: Reference tile fields
 
@@ -1358,10 +1401,15 @@ a left neighbour. The checker of ``lv_deblock`` asserts the slot rules.
 
 ``lv_deblock_out`` runs one job at a time. A job reads the block rows of one
 slot in pairs of words, luma rows -1 to 2 and chroma rows -1 and 0 as tiles and
-luma row 3 and chroma row 1 into the line buffer, and takes about 22 cycles
-without back-pressure. The two halves of its line register are alternate tile
-buffers, so one block row is read while the tile before it is sent. The bottom job reads the line buffer column by column
-after the last MB of a picture. Its ports are given in the table below.
+luma row 3 and chroma row 1 into the line buffer. Without back-pressure it
+takes its 12 tile beats and four cycles more (the first reads and the line
+write). The two halves of its tile register are alternate tile
+buffers, so one block row is read while the tile before it is sent. The line
+rows go to a line word register of their own, so they are read while the last
+tiles leave. The job writes the line word in the cycle after its last tile
+beat, and the next job can start in that cycle. The bottom job reads the line
+buffer column by column after the last MB of a picture. Its ports are given in
+the table below.
 
 .. table:: lv_deblock_out ports
 
@@ -1372,7 +1420,7 @@ after the last MB of a picture. Its ports are given in the table below.
    job_slot       in    2    Slot of the finished MB
    job_x, job_y   in    9    MB column and row
    bottom_start   in    1    Start the bottom job
-   busy           out   1    A job runs
+   busy           out   1    A job runs and is not writing its line word
    busy_slot      out   2    Slot of the running job
    busy_x         out   9    Column of the running job
    store_*        --    --   Output side of the store

@@ -104,14 +104,14 @@ module lv_engine #(
     input  wire                     m_ref_arready,
     output wire [   `LV_ADDR_W-1:0] m_ref_araddr,
     output wire [`LV_MEM_LEN_W-1:0] m_ref_arlen,
-    output wire [`LV_MEM_LID_W-1:0] m_ref_arid,
+    output wire [ `LV_REF_ID_W-1:0] m_ref_arid,
     output wire [     `LV_RT_W-1:0] m_ref_artile,
     input  wire                     m_ref_rvalid,
     output wire                     m_ref_rready,
     input  wire                     m_ref_rlast,
     input  wire [   `LV_MEM_DW-1:0] m_ref_rdata,
     input  wire [   `LV_RESP_W-1:0] m_ref_rresp,
-    input  wire [`LV_MEM_LID_W-1:0] m_ref_rid,
+    input  wire [ `LV_REF_ID_W-1:0] m_ref_rid,
 
     // Write-back port
     output wire                     m_wb_awvalid,
@@ -605,11 +605,15 @@ module lv_engine #(
     wire [ `LV_PRED_BLK_W-1:0] pred_blk;
     wire                       pred_mb_last;
 
+    // The window assembly sends one row a beat
+    localparam [1:0] RW_ROWS = 2'd1;
+
     lv_inter u_inter (
         .clk         (clk),
         .rst_n       (unit_rst_n),
         .rw_valid    (rw_valid),
         .rw_ready    (rw_ready),
+        .rw_rows     (RW_ROWS),
         .rw_pred     (rw_pred),
         .rw_data0    (rw_data0),
         .rw_data1    (rw_data1),

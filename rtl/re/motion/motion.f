@@ -3,6 +3,7 @@
 lv_inter_luma.v
 lv_inter_chroma.v
 lv_inter_weight.v
+lv_inter_rows.v
 lv_inter.v
 lv_mvd_pred.v
 lv_mvd_out.v
@@ -16,8 +17,10 @@ lv_mvd_part.v
 lv_mvd_emit.v
 lv_mvd.v
 lv_ref_asm.v
+lv_ref_l1.v
 lv_ref_lane.v
 lv_ref_fetch.v
+lv_ref_order.v
 lv_rec_check.v
 lv_rec_hdr.v
 lv_rec_buf.v
