@@ -710,15 +710,19 @@ Its results are given in the table below.
                                              the exact solver in round 6, then
                                              between 2 and 25 in later rounds
    Wall time to the detailed route           19 minutes, synthesis included
+   End                                       time limit in round 22 of the
+                                             detailed route, 2 violations
    ========================================= =====================================
 
 From the sixth round on the router left between 2 and 25 violations and no
 short, all at or beside the register-file pin columns: fixed spacing on M4
 between a pin's wire and the rail end behind it, metal spacing on M5 on the
 track along the pins, and same-net spacing, while its exact solver kept
-working on one net of five pins. The route had not closed when the run
-reached its time limit, so the final report did not run and no slack after
-detailed routing was measured in this run.
+working on one net of five pins. The run reached its time limit of 6,000 s
+(``PNR_TIME``) in round 22 of the detailed route, with 2 violations (same-net
+spacing on M5) in the router's last report, and ``syn/pnr_check.sh`` failed
+it with that step. The final report did not run, so no slack after detailed
+routing was measured in this run.
 
 7 Equivalence
 =============
