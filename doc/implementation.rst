@@ -17,9 +17,12 @@ The full build is synthesized whole by ``make synth`` and the edge build by
 ``make synth-edge``. Each unit of the full build is synthesized on its own by
 ``make synth-unit-NAME`` (all of them by ``make synth-units``), at the
 full-build parameter values. Layout runs the
-stock OpenROAD-flow-scripts flow on one unit at a time (``make pnr``) with the
-settings of ``syn/config.mk``. The tools that run each step are listed in
-``tools/README.rst``.
+stock OpenROAD-flow-scripts flow on one unit at a time (``make pnr
+PNR_TOP=NAME``, with parameters in ``PNR_PARAMS``) with the settings of
+``syn/config.mk`` and the same constraint file. A netlist is proved equal to
+its RTL by ``make equiv-NAME``, and the synthesized edge netlist is simulated
+by ``make gls-edge`` and ``make gls-reset`` (section 8). The tools that run
+each step are listed in ``tools/README.rst``.
 
 Synthesis times the netlist with ideal clocks and wires estimated from the
 area, before any buffering or sizing by placement. Its slack is therefore
@@ -127,9 +130,9 @@ TNS is the sum of the negative netlist slacks.
    lv_writeback     79,331    16,997    13,915    9      +22.3     +42       0            39369c7
    lv_l2            106,404   18,055    113,634   288    +65.9     +81       0            39369c7
    lv_rc_decomp     86,466    16,034    13,639    5      +67.7     +5        0            39369c7
-   lv_sched         44,570    8,580     9,733     19     +3.8      +17       0            96d19c7
+   lv_sched         44,324    8,580     9,724     19     +286.6    +109      0            85a6652
    lv_regs          36,690    8,277     5,163     0      +67.5     +7        0            96d19c7
-   lv_axi_fabric    6,731     1,478     998       0      +131.2    +81       0            64ae75c
+   lv_axi_fabric    6,829     1,488     1,006     0      +50.3     +4        0            85a6652
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
 Twelve of the seventeen units meet the clock in the netlist timing. The worst
@@ -139,28 +142,53 @@ parser of ``lv_cabac`` was split into modules at commit 08559ba (section 5.1).
 Their figures at each step are given there.
 
 The edge build (``lv_vdec_edge``) was synthesized by ``make synth-edge`` with
-two threads at commit a810d88, after the timing changes of section 5. Its
-results are given in the table below, beside the earlier run at commit a8cd06d.
+four threads at commit e674a23, and earlier with two threads at commits
+a810d88 and a8cd06d. The results are given in the table below.
 
 .. table:: Edge build at the slow corner, 2350 ps (make synth-edge)
 
-   ========================= ========================= =========================
-   Item                      Commit a810d88            Commit a8cd06d
-   ========================= ========================= =========================
-   Cells                     727,162                   774,522
-   Registers                 145,078                   141,982
-   Area                      134,768 um2               133,429 um2
-   Netlist slack             -335.4 ps                 -1894.6 ps
-   Estimate after layout     +11 ps                    -1248 ps
-   ========================= ========================= =========================
+   ===================== ================ ================ ================
+   Item                  Commit e674a23   Commit a810d88   Commit a8cd06d
+   ===================== ================ ================ ================
+   Cells                 726,703          727,162          774,522
+   Registers             145,078          145,078          141,982
+   Area                  134,691 um2      134,768 um2      133,429 um2
+   Netlist slack         -521.7 ps        -335.4 ps        -1894.6 ps
+   TNS                   -133,010 ps      not kept         not kept
+   Estimate after layout +10 ps           +11 ps           -1248 ps
+   ===================== ================ ================ ================
 
-At commit a810d88 the failing endpoints lie in ``lv_ref_fetch`` (-335.4 ps),
+The run at commit e674a23 lists its 300 worst endpoints, all of them inside
+two units, ``lv_ed`` and ``lv_engine``. No path between units is among them,
+so no register was added at a unit boundary of ``lv_vdec_core``. The table
+below gives the worst slack and the count of the 300 endpoints by the unit
+that holds the endpoint. The worst path starts in the CAVLC residual
+decoder's slot register and ends at the window registers of the bitstream
+reader, within ``lv_ed``. The CABAC path runs from the arithmetic decoder's
+offset into the MB parser, and the ``lv_writeback`` paths lie in the tile
+compressor's coders.
+
+.. table:: Failing endpoints of the edge build by unit (make synth-edge, e674a23)
+
+   ===================== =========== ========== ============
+   Endpoint unit         Worst (ps)  Endpoints  Owner
+   ===================== =========== ========== ============
+   lv_bsr                -521.7      12         entropy
+   lv_intra              -248.7      38         pixel
+   lv_writeback          -232.3      210        pixel
+   lv_cabac              -225.2      8          entropy
+   lv_slice_hdr          -201.6      12         entropy
+   lv_cavlc              -200.0      18         entropy
+   lv_rec_rd             -167.1      2          motion
+   lv_ref_fetch          -141.4      1          fetch
+   ===================== =========== ========== ============
+
+At commit a810d88 the failing endpoints lay in ``lv_ref_fetch`` (-335.4 ps),
 ``lv_cavlc`` (-292.1), ``lv_slice_hdr`` (-230.5), ``lv_writeback`` (-225.6),
 ``lv_cabac`` (-223.8), ``lv_rec_rd`` (-217.0) and ``lv_intra`` (-187.5).
-``lv_ref_fetch``, ``lv_writeback`` and ``lv_intra`` meet the clock in their
-own unit runs, so these paths depend on how the larger netlist is buffered.
-The run at commit 18645aa, before these changes, gave -400.7 ps with the worst
-path in the CABAC context banks.
+Several of these units meet the clock in their own unit runs, so these paths
+depend on how the larger netlist is buffered. The run at commit 18645aa gave
+-400.7 ps with the worst path in the CABAC context banks.
 
 The full build was synthesized whole by ``make synth`` with four threads at
 commit a810d88. It has 1,940,845 cells (372,267 registers) and 509,208 um2,
@@ -172,7 +200,12 @@ residual parser into the context banks), ``lv_bsr`` (-280.7), ``lv_mvd``
 (-250.7), ``lv_cavlc`` (-247.7) and ``lv_slice_hdr`` (-156.7). The -864.6 ps
 through the CABAC context loop of the run at commit 9b6affe is gone.
 ``lv_mvd`` meets the clock in its own unit run, so its path depends on how the
-larger netlist is buffered.
+larger netlist is buffered. A second run of ``make synth`` with four threads,
+at commit 278745a after the merge of ``main``, was stopped after 42 minutes
+in the mapping step, when it had had 13 minutes of processor time on a
+machine loaded several times over and could not finish in the time at hand.
+The figures of commit a810d88 above are therefore the latest of the full
+build.
 
 5 Timing Changes and Failing Paths
 ==================================
@@ -526,86 +559,246 @@ returned to its previous form and its failing path of section 5.4 remains.
 ``lv_engine``, which holds ``lv_mvd`` and ``lv_rec_rd``, and the full build
 were not synthesized again.
 
+5.7 Scheduler modules
+---------------------
+
+The scheduler was split into modules below the 600 lines of logic of the
+style rules, with its ports and behaviour unchanged. ``lv_sched`` keeps the
+dispatch to the engines, whose registers the F2 proofs and the bound
+checkers read, and the admission flags that the dispatch reads. The
+decoder dispatch moved into ``lv_sched_ed``, and the admission unit, the
+status writer, the result table and the rest of the picture table into
+``lv_sched_table``. The descriptor capture, the field checks and the size
+unit moved out of ``lv_sched_admit`` into ``lv_sched_desc``. The table below
+gives the lines of logic (lines that are neither blank nor comments) of each
+file.
+
+.. table:: Scheduler files, lines of logic
+
+   =================== ======== =======
+   File                Before   After
+   =================== ======== =======
+   lv_sched            871      592
+   lv_sched_admit      672      561
+   lv_sched_table      --       473
+   lv_sched_desc       --       188
+   lv_sched_ed         --       105
+   =================== ======== =======
+
+The scheduler tests err_reject, err_flush, top_sync_modes, top_multi_ctx,
+top_async_tags, top_buffer_reuse, top_slot_reuse, err_watchdog and reset_mid
+passed on the split at commit c55fdb3 (``make test-NAME``, run through
+``dv/run_tests.sh``). The same run on commit e674a23, before the split, passed
+err_reject, err_flush, top_async_tags, err_watchdog and reset_mid, and the
+other four stopped at the testbench runner's wall-clock limit of 1,200 s on a
+machine loaded several times over, which gives no verdict.
+project's CI on that commit.
+The proof files of the scheduler now read ``lv_sched_table.v`` and
+``lv_sched_ed.v`` beside ``lv_sched.v``. F2-busy passed on the split (``make
+formal PROOFS=F2-busy``, 304 s). F2-order passed its base case but its
+induction did not finish within 1,200 s on the split, nor within 1,500 s on
+commit e674a23 before it, on the same loaded machine, so it stands as not
+proved here (its own limit is 360 s). The cover task F2-order-reach did not
+finish within 1,200 s on the split either (its own limit is 240 s, and it was
+not run before the split), and F2-dispatch stays a listed failure. Two mutant rows name
+lines that moved: row 21 now names ``lv_sched_table.v`` and row 30
+``lv_sched_desc.v``, with their text unchanged. The unit netlist of
+``lv_sched`` at the split gave +286.6 ps with 44,324 cells (``make
+synth-unit-lv_sched``) and was proved equal to its RTL (section 7).
+
 6 Layout
 ========
 
-``make pnr`` synthesizes one unit with the script and constraints of section
-1, runs the stock flow from floorplan to the final report, and then checks
-the reports with ``syn/pnr_check.sh``. The check passes only if every net has
-wires, the router reports no DRC violation, and setup and hold slack are not
-negative at both the WC (SS, 0.63 V, 100 C) and the BC (FF, 0.77 V, 25 C)
-corner. A flow hook (``syn/pnr_report.tcl``) writes the slack of each corner
-and the count of unrouted nets after the final report. The macros have one
-Liberty view, which serves at both corners.
+6.1 Flow and checks
+-------------------
 
-The first run was of ``lv_cavlc`` at ``MAX_WIDTH_MBS`` = 120 (the default of
-``make pnr``) at commit ec595a8, with one core for the flow. Its results are
-given in the table below. The layout did not pass.
+``make pnr PNR_TOP=NAME PNR_PARAMS="NAME=VALUE .."`` synthesizes one block
+with the script and constraints of section 1, runs the stock flow from
+floorplan to the final report with the settings of ``syn/config.mk``, and
+then reads the reports with ``syn/pnr_check.sh``. A flow hook
+(``syn/pnr_report.tcl``) writes, after the final report, the setup and hold
+slack at the WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) corners, the
+count of unrouted nets, the cell and macro area, the utilization and the
+power at both corners. The check prints these and the router's violations by
+type and layer, and passes only a block that has every net routed, no router
+violation and no negative slack at either corner. The flow stops at
+``PNR_TIME`` seconds (5,400 by default), and the check then fails with the
+step the flow reached. The detailed route ends after ``PNR_ROUTE_TIME``
+seconds (1,800 by default) with the violations it has left, so that the
+final report still runs. The macros have one Liberty view, which serves at both
+corners.
+
+The same configuration and constraint file serve every block. The edge build
+is laid out unit by unit at its own parameters (``MAX_WIDTH_MBS`` = 120, the
+default of ``PNR_PARAMS``), because the whole build of some 730,000 cells is
+far past what the flow takes in the time at hand.
+
+6.2 Register-file pin access
+----------------------------
+
+The register-file macros have their signal pins on M4 along one long edge,
+0.024 um square, one on every third M4 track. Their M4 power rails are
+0.096 um wide and run across the macro, and they end 0.024 um behind the pin
+column. About a quarter of the pins lie in line with a rail (52 of the 210
+pins of fakeregfile_128x64 overlap a rail in y). For M4 wider than 0.024 um
+the technology asks 0.072 um to any other shape, and line ends ask 0.04 um
+end to end, so a wire or via enclosure of the router that comes closer to a
+rail end than the pin itself breaks the rules. The M4 enclosure of the M4 to
+M5 via reaches 0.023 um to either side of its centre, past the 0.012 um half
+width of the pin. Where an M5 track crosses the middle of a pin column or its
+inner half, the router's vias there reach towards the rail, and where one
+track crosses the middle of the column, the pins of many nets are taken from
+that one track. The fakeram7 macros share this pin and rail pattern (19 of the
+75 pins of fakeram7_256x32 overlap a rail), so mapping the arrays to them does
+not remove the cause.
+
+The placement hook ``syn/macro_place.tcl`` runs after macro placement. It
+mirrors each macro so that its pin edge faces the middle of the core, moves it
+by less than one track pitch so that every pin lies on an M4 track and an M5
+track runs along the pin's outer edge, and puts a soft placement blockage of
+3 um in front of the pin edge. The halo is 4 um. The aim is that the router
+reaches each pin from that outer track or on M4 from outside, with its shapes
+within the pin on the rail side. On ``lv_cavlc`` this took the violations from
+546 and 738 down to between 2 and 25 (section 6.3), but not to zero, and no
+setting tried reached a clean route. The three placements were tried on a block of nine
+fakeregfile_128x64 macros and 222 cells (``make pnr PNR_TOP=lv_ram_tp
+PNR_PARAMS="WIDTH=192 DEPTH=384"``), where every pin is used. The results
+are given in the table below. Each run was stopped early, after the count
+shown, so the counts give a direction and not a final figure.
+
+.. table:: Router violations of the macro test block by pin placement (make pnr)
+
+   ============================== =========== ======================================
+   M5 track relative to the pins  Violations  Kinds
+   ============================== =========== ======================================
+   Through the pin centres        1,555       Shorts on the one M5 track over the
+   (commit 0192a83)               after 3     pin column, fixed spacing of via
+                                  rounds      enclosures to the rail ends
+   Halfway between (23e3fd0)      393 after   Fixed spacing on M4 to the rail ends
+                                  6 rounds
+   Along the outer edge (102a535) 1,165       Fixed spacing on M4 to the rail ends
+                                  after 3     (the route of lv_cavlc below went on
+                                  rounds      to 5)
+   ============================== =========== ======================================
+
+6.3 Layout of lv_cavlc
+----------------------
+
+Two earlier runs of ``make pnr`` on ``lv_cavlc``, with the macros as the
+placer left them and a halo of 2 um (commit ec595a8) or 6 um (4b3e64f plus
+unit edits), ended with 738 and 546 router violations, all of them at
+register-file pins, and their final reports failed at parasitic extraction on
+the shorts among them. With the pin placement of section 6.2, ``lv_cavlc``
+was laid out at ``MAX_WIDTH_MBS`` = 120 (the edge build's width) by ``make
+pnr`` with four cores for the flow, on a machine loaded several times over.
+Its results are given in the table below.
 
 .. table:: Layout of lv_cavlc, MAX_WIDTH_MBS = 120 (make pnr)
 
-   ========================================= ====================================
+   ========================================= =====================================
    Item                                      Result
-   ========================================= ====================================
-   Cells after synthesis                     34,231, of which 9 fakeregfile_128x64
-   Netlist slack after synthesis             -38.1 ps (estimate +10 ps)
+   ========================================= =====================================
+   Commit                                    102a535 (RTL of 85a6652)
+   Cells after synthesis                     37,123, of which 5 fakeregfile_128x64
+   Netlist slack after synthesis             -128.9 ps
    Core utilization                          45% set, 48% after global route
-   Setup slack after clock tree              +3.4 ps
-   Hold buffers inserted                     406 after clock tree, 511 after
+   Hold buffers inserted                     546 after clock tree, 483 after
                                              global route
-   Slack after global route, WC              setup +40.0 ps, hold +69.1 ps
-   Slack after global route, BC              setup +494.4 ps, hold +14.3 ps
-   Antenna violations after global route     0
-   Detailed route                            stopped after 5 rounds with 738
-                                             DRC violations
-   Final report                              failed at parasitic extraction
-   Wall time                                 27 minutes, synthesis included
-   ========================================= ====================================
+   Slack after clock tree, WC                setup +3.5 ps
+   Slack after global route, WC              setup +68.4 ps, hold +15.7 ps
+   Router violations                         686 after the first round, 5 after
+                                             the exact solver in round 6, then
+                                             between 2 and 25 in later rounds
+   Wall time to the detailed route           19 minutes, synthesis included
+   End                                       time limit in round 22 of the
+                                             detailed route, 2 violations
+   ========================================= =====================================
 
-The slack after global route was read with the report hook on the global route
-database, with parasitics estimated from the global routes. The 738 violations
-are metal spacing (306), shorts (154), end-of-line keep-out (149), end-of-line
-spacing (82), corner spacing (40) and cut spacing (7), and 713 of them are on
-M4. All of them lie on three of the nine macros (734 inside their outlines, 4
-within 0.5 um), along their long edges. The macro has its 210 pins on M4 at
-one long edge, 0.024 um wide at a pitch of 0.144 um, and M4 power rails across
-its width. Those three macros stand 2 um to 2.5 um from their neighbours, the
-halo set by ``MACRO_PLACE_HALO``. The flow wrote the final database, but
-parasitic extraction in the final report refused the layout because of the
-shorts (129 faults), so no slack after detailed routing was measured and
-``make pnr`` stopped with an error.
+From the sixth round on the router left between 2 and 25 violations and no
+short, all at or beside the register-file pin columns: fixed spacing on M4
+between a pin's wire and the rail end behind it, metal spacing on M5 on the
+track along the pins, and same-net spacing, while its exact solver kept
+working on one net of five pins. The run reached its time limit of 6,000 s
+(``PNR_TIME``) in round 22 of the detailed route, with 2 violations (same-net
+spacing on M5) in the router's last report, and ``syn/pnr_check.sh`` failed
+it with that step. The final report did not run, so no slack after detailed
+routing was measured in this run.
 
-A second run tested whether wider gaps between the macros clear the
-violations. It repeated ``make pnr`` with ``MACRO_PLACE_HALO`` set to 6 um on
-the command line, at commit 4b3e64f plus unit edits in progress. By then the
-record buffer of ``lv_cavlc`` had become one macro wide, so the block had
-36,293 cells and 5 macros, with a netlist slack of -105.6 ps. After global
-route the setup slack was +69.6 ps and the hold slack +13.8 ps, the worst of
-both corners. The router again stopped after 5 rounds, with 546 violations
-(486 on M4), and every one of them lies on a macro (528 inside the outlines).
-The final report failed as before (105 faults), after 22 minutes.
+7 Equivalence
+=============
 
-The wider halo lowered the count but did not clear it. The faults come from
-access to the macro pins on M4, which the layout settings do not yet solve,
-and the other blocks with register-file macros are expected to fail the same
-way (not run). The two
-runs took 49 minutes of wall time in all, on one core each.
+``make equiv-NAME`` proves the netlist of ``make synth-unit-NAME`` equal to
+the RTL of the unit with the equivalence checker, with the RAM macros as
+black boxes compared at their pins (``tools/lv_equiv.sh``). Only a proof
+counts as a pass, and a run that ends without an answer is listed as not
+proved. The units were proved one at a time, each on its own netlist. The
+results are given in the table below.
 
-7 Not Run
+.. table:: Equivalence of unit netlists with their RTL
+
+   ============== ============ ========= ============ ==========================
+   Unit           Parameters   Cells     Result       Make target, commit
+   ============== ============ ========= ============ ==========================
+   lv_sched       full build   44,324    equivalent   ``equiv-lv_sched``, 85a6652
+   lv_regs        full build   36,690    equivalent   ``equiv-lv_regs``, 85a6652
+   lv_axi_fabric  full build   6,829     equivalent   ``equiv-lv_axi_fabric``,
+                                                      85a6652
+   lv_cavlc       120 MBs      37,123    equivalent   ``tools/lv_equiv.sh`` on the
+                  wide                                netlist of ``make pnr``,
+                                                      85a6652
+   lv_intra       full build   24,663    not proved:  ``equiv-lv_intra``, 85a6652
+                                         no answer
+                                         in 1,800 s
+   ============== ============ ========= ============ ==========================
+
+The netlist of ``lv_sched`` is that of the scheduler split of section 5.7.
+The checker could not read the synthesis stages as hints, because they name
+the macros, whose boxes it does not take there, so every proof ran without
+hints. ``lv_intra`` ran out of the 1,800 s budget twice that way. No routed
+netlist was proved, because no layout reached a clean route
+(section 6), and the units not in the table were not run.
+
+8 Netlist Simulation
+====================
+
+The synthesized edge netlist is simulated with the ASAP7 cell models and the
+macro models of ``syn/models``, without timing. ``make gls-edge`` runs one
+top-level stream test on it (``GLS_TEST``, by default ``edge_i_cabac``, three
+CABAC I pictures), with the testbench and expected pictures of the RTL test.
+``make gls-reset`` starts the netlist with every register unknown, holds
+reset for 16 cycles with idle inputs, and checks the 13 control outputs
+(every valid, ready and last of both interfaces, ``m_axi_awlock`` and
+``irq``) at the end of reset and in each of the 32 cycles after it. Both run
+outside CI on the netlist of ``make synth-edge``. The results are given in the
+table below.
+
+.. table:: Netlist simulation of the edge build (netlist of make synth-edge, e674a23)
+
+   ============== ================================================================
+   Target         Result
+   ============== ================================================================
+   ``gls-edge``   Passed: the three pictures of ``edge_i_cabac`` match the expected
+                  pictures word for word, 25 checks, 44,469 cycles (988.2 per MB)
+   ``gls-reset``  Passed: all 13 control outputs known at the end of reset and in
+                  each of the 32 cycles after it (429 checks)
+   ============== ================================================================
+
+The RTL run of the same test (``make test-edge_i_cabac``) gave the same
+counts: 44,469 cycles, 43,652 busy engine cycles and 39,582 bins, so the
+netlist decodes the stream cycle for cycle as the RTL does. The data outputs
+are not reset, so 177 of their 313 bits are still unknown after reset. No P
+or B picture was simulated on the netlist.
+
+9 Not Run
 =========
 
 The following were not run or did not finish, and are open.
 
-* The full build at the present commit. ``make synth`` was started and had not
-  finished.
-* Layout of a unit to a clean route. Both runs of section 6 left DRC
-  violations, and no slack after detailed routing was measured at either
-  corner.
-* Layout of the full build, of the other units and of ``lv_cavlc`` at full
-  width. The full build and the engine are far past 40,000 cells.
-* Equivalence with the RTL of every netlist but that of ``lv_cavlc``, and of
-  any routed netlist.
-* Simulation of a synthesized netlist. The macro models of ``syn/models``
-  make it possible, and only the RAM mapping check (section 3) uses them.
-* Hold timing in synthesis, which times setup only. Hold was read in layout
-  after global route.
+* Layout of the full build and of the edge build as a whole. Both are far
+  past 40,000 cells, and only ``lv_cavlc`` of the edge build was laid out
+  (section 6.3). ``lv_ed`` and ``lv_engine`` were not laid out on their own
+  either, for lack of time on a machine shared with other work.
+* Equivalence of the units not listed in section 7 and of any routed
+  netlist.
+* Netlist simulation of P and B pictures and of the full build.
+* Hold timing in synthesis, which times setup only. Hold is read in layout.

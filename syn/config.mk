@@ -23,7 +23,20 @@ RAM_MACROS                 = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128
 export ADDITIONAL_LEFS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY     = fake.*
-export MACRO_PLACE_HALO    = 2 2
+
+# The register-file macros have their signal pins on M4 at one long edge, one
+# every third track, and 0.096 um M4 power rails that end 0.024 um behind the
+# pins, in line with about a quarter of them. Router shapes on such a pin that
+# reach past its inner edge break the wide-metal and end-to-end spacing, and
+# with the macros placed as the placer left them the router left 546 to 738
+# violations at these pins. macro_place.tcl turns each macro's pins to the
+# middle of the core, puts them on M4 tracks with an M5 track along their
+# outer edge, so that vias and wires stay inside the pin on the rail side,
+# and keeps 3 um in front of the pins free of cells. The halo is 4 um. With
+# it lv_cavlc routed to between 2 and 25 violations, none a short, which is
+# not yet clean.
+export MACRO_PLACE_HALO    = 4 4
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 
 # ----------------------------------------------------------------------------
 # Corners
