@@ -11,3 +11,4 @@ lv_formal_motion_chk.sv
 lv_formal_pixel_chk.sv
 lv_formal_top_chk.sv
 lv_mvd_pw_chk.sv
+lv_assume_prop.sv
