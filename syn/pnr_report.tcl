@@ -2,10 +2,11 @@
 # pnr_report.tcl : slack, area, power and unrouted nets after routing
 # ============================================================================
 # Runs as the flow's hook after the final report, with parasitics of the
-# final routes loaded.
+# final routes loaded. The flow sources hooks inside a procedure, so the
+# report file is a global.
 
-set report_file $::env(REPORTS_DIR)/lv_signoff.rpt
-file delete -force $report_file
+set ::report_file $::env(REPORTS_DIR)/lv_signoff.rpt
+file delete -force $::report_file
 
 proc report_line {text} {
     set fh [open $::report_file a]
@@ -18,8 +19,8 @@ proc report_line {text} {
 # ----------------------------------------------------------------------------
 foreach corner {WC BC} {
     report_line "corner $corner"
-    report_checks -path_delay max -scenes $corner -format slack_only -digits 1 >> $report_file
-    report_checks -path_delay min -scenes $corner -format slack_only -digits 1 >> $report_file
+    report_checks -path_delay max -scenes $corner -format slack_only -digits 1 >> $::report_file
+    report_checks -path_delay min -scenes $corner -format slack_only -digits 1 >> $::report_file
 }
 
 # ----------------------------------------------------------------------------
@@ -73,5 +74,5 @@ report_line [format "utilization %.1f" [expr {100.0 * ($cell_area + $macro_area)
 # ----------------------------------------------------------------------------
 foreach corner {WC BC} {
     report_line "power $corner"
-    report_power -corner $corner >> $report_file
+    report_power -corner $corner >> $::report_file
 }
