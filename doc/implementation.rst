@@ -724,6 +724,15 @@ spacing on M5) in the router's last report, and ``syn/pnr_check.sh`` failed
 it with that step. The final report did not run, so no slack after detailed
 routing was measured in this run.
 
+A second run at commit b6023f3 repeated the layout with the detailed route
+limited to 1,500 s (``PNR_ROUTE_TIME``), so that the final report would run.
+The route ended at that limit with 6 violations on M5 and V4 at the pin
+columns (cut spacing, end-of-line keep-out and end-of-line spacing). The final
+report then stopped in the report hook, which wrote to a variable that the
+flow's procedure scope hides (fixed at commit 720c7ba, not run again), so
+again no slack after detailed routing, area after routing or power was
+measured. Both runs are the two attempts at this layout, and neither passed.
+
 7 Equivalence
 =============
 
