@@ -91,6 +91,16 @@ interface specification.
      - Partition jobs of both lists on four reference pictures in the tiled raw layout, tiles served in order after 200 cycles with 80% ready on both channels. Every window row of each list used is compared with windows cut from the pictures by the inter testbench's model, with its flags, and every tile read with its m_ref_artile name, arlen and the fence rule on a fenced entry, named in either list, whose partner progress climbs one tile row every 64 cycles from the start of the random group. The lane checkers and the SVA twin of F1a are bound. Timed groups of bi-predicted 16x16 and 8x8 MBs give cycles per MB once the first 16 MBs are out, and the most misses outstanding is reported (Lobby-VDEC Performance, section 3.5).
      - make test-ref_fetch
      - Passes on two seeds
+   * - ref_fetch (held_set and fence groups)
+     - lv_ref_fetch
+     - Two untimed groups after the random group. In held_set every bi-predicted 16x16 window of entries 0 to 2 is aimed at tile columns c and c + 8 and tile rows r and r + 16, which share every L1 set bit, while window rows are taken only in the last 324 of every 1,024 cycles, so queued reads hold every way of those sets and the tag check must wait. Fills of the group are answered youngest first. In fence a new picture starts, its partner publishes from row 0 one tile row every 160 cycles, and both lists read only the fenced entry one to six tile rows below their MB, with fills answered in random order. Every window row is compared with the model, every read of the fenced entry with the fence rule at acceptance (Lobby-VDEC Interface Specification, section 8.2), and each group must reach its state: a tag check waiting on a held set, fills out of order, and reads that waited on the fence and were issued while the partner had not finished.
+     - make test-ref_fetch
+     - Passes on seeds 1 and 2. Seed 1 spends 20,957 lane cycles on a held set and 1,604 fills out of order in held_set, and 2,469 cycles on the fence with 639 fenced reads below full progress in fence. The held-set wait is seen on the lanes' wait signal, which the testbench reads for coverage only
+   * - ref_fetch_reverse, ref_fetch_random
+     - lv_ref_fetch
+     - The ref_fetch testbench and stimulus, with every group's fills answered youngest due read first, or any due read at random (``+fill_order``). Every window row of every group is compared with the model, and every group must see fills out of order.
+     - make test-ref_fetch_reverse, make test-ref_fetch_random
+     - Both pass on seed 1, with 13,090 fills out of order in reverse and 11,136 in random order, and some in every group
    * - mc
      - lv_ref_fetch, lv_inter
      - Both units together, fed partition jobs and partition weight transfers, with reference tiles served from a memory model of five pictures at a latency of 0, 20 or 200 cycles and 80% or full ready. Every prediction beat is compared with the testbench's own model of the standard's interpolation and weighting (``dv/tb/mc/mc_model.py``), which agrees with the inter testbench's model on every fraction and size. Groups cover every block size at all 64 eighth-sample fraction pairs, uni and bi-prediction, default, explicit (logWD 0 to 7, negative weights and offsets) and implicit weights, vectors to the 16-bit limits and a fenced entry whose partner progress climbs one tile row every 40 cycles. One reference buffer is rewritten between two pictures, so tiles kept from the first are stale, and in the last group six tiles of one reference are answered with an error response and garbage data, which must be predicted as zero samples and raise axi_error. Every tile read is checked against its m_ref_artile name, the picture bounds and the fence rule. Cycles per partition are reported for each group.
@@ -121,6 +131,11 @@ interface specification.
      - The rc testbench's picture and damaged image from its generator, read tile by tile in a shuffled order through an L2 model of 40-cycle latency and 70% ready: compressed with damage against the format model's segment decoder (27 bad tiles, counted on decomp_error), raw through an entry without a compressed copy, and raw with CTRL_RC_EN clear. Every L2 read must stay in its 256-byte block and in the buffer. The SVA twin of F4 runs 400 random tiles through four row coders and decoders
      - make test-rc_decomp
      - Passes. 4.12 cycles a tile with every channel ready and 10-cycle latency, including the pipeline's start and end
+   * - rc_decomp (read, cache and ID phases)
+     - lv_rc_decomp
+     - Every L2 read is compared with the reads that the format model (``dv/tb/rc_decomp/gen_decomp.py``) gives for the tiles asked for: tile data on local ID 1 from the sector of the tile's first byte to that of its last, in request order, none for a tile behind a rejected header, raw tiles on local ID 3, and header reads on local ID 0 only of the header sectors of tiles asked for. After a picture start, twelve header sectors of the damaged image are read in shuffled order and must be read once each, a second pass must read none, and one more row must read its two. Compressed, gray and raw tiles of two entries are then read with a distinct ID for every read in flight and matched by ID in any order. Last, the cache is filled with the same twelve sectors, a second picture with new headers is written to the buffer, and after the next picture start its tiles must decode to the second picture with the twelve sectors read again.
+     - make test-rc_decomp
+     - Passes on seeds 1 to 3. The decompressor answers in request order, so the by-ID phase sees no answer out of order. The stages are specified in request order (Lobby-VDEC Unit Interfaces, section 4.7), so the phase checks the IDs but cannot reorder the answers
    * - rc_row_enc
      - lv_rc_row_enc
      - 4,000 rows on two seeds, flat, ramps, small and full noise and alternating 0 and 255, with random gaps between rows. Each row's ``k`` and length in bits must follow the row code rule, the shortest ``k`` and the smallest on a tie (Lobby-VDEC Interface Specification, section 6.1), one output must leave per row in order, and none may leave in the 40 cycles after reset before the first row.
@@ -142,6 +157,69 @@ interface specification.
      - make test-l2
      - Passes: every phase's fabric bursts, hit and fill counts match the model, 48 fills outstanding are reached and never passed, and the RWS table and lift hold. The port checker ``lv_l2_chk`` is bound here and, through the top-level checker list, in every full-build top-level test. It holds requests and responses stable, returns one beat for every requested beat of each engine port in acceptance order with ``rlast`` on the last, answers every read within 200,000 cycles, keeps at most 38 reads per engine port (the 32-entry queue, and six beats in the read register, the bank's read stages and the six-beat output FIFO), at most 48 fills and 112 reads on the fabric port, accepts no read on a port held by RWS, and holds the invalidation request until its one-cycle ready. The l2 testbench reaches 36 reads on one port
 
+The cases of the reference path were each checked against a deliberate test
+bug applied to a copy of the tree by ``dv/mutants/refpath/run_faults.py``,
+which runs the row's test on its first seed. The bugs are listed in
+``dv/mutants/refpath/faults.tsv``. Those on the decompressor and the L2 are
+wrappers around a renamed copy of the unit, and those of the reference fetch
+change a copy of its testbench, because that testbench reads signals inside
+the unit. A build error or a time-out would not count as a catch. The
+outcomes are given below.
+
+.. list-table:: Reference path test bugs (deliberate, run_faults.py)
+   :header-rows: 1
+   :widths: 14 18 44 24
+
+   * - Bug
+     - Test
+     - Change
+     - First failure
+   * - order_id
+     - ref_fetch_reverse
+     - Every fill carries the ID of the oldest read in flight
+     - L1 checker ``a_fill_pending``
+   * - held_way
+     - ref_fetch
+     - In held_set, a fill goes to another way of its set whose own fill is outstanding
+     - L1 checker ``a_fill_pending``
+   * - fence_ahead
+     - ref_fetch
+     - The fetch sees the partner's progress two rows ahead
+     - Read of fenced tile row 21 at progress 20
+   * - keep_headers
+     - rc_decomp
+     - Only the first picture start reaches the decompressor
+     - Wrong tile data after the second start
+   * - drop_tags
+     - rc_decomp
+     - A write of unused entry 15 every 64 cycles drops the header tags
+     - header_hit: 18 header reads, where the model expects 0
+   * - no_error
+     - rc_decomp
+     - ``decomp_error`` never pulses
+     - 0 bad tiles flagged, 27 expected
+   * - slot_shift
+     - rc_decomp
+     - Tile data reads go one 256-byte block up
+     - Tile data read one block above the model's
+   * - id_swap
+     - rc_decomp
+     - Bit 0 of every answer's ID is inverted
+     - Answer with another ID
+   * - bank_low
+     - l2
+     - The bank is address bits 10:8 alone
+     - spread_7680: 6 fabric reads outstanding, 48 expected
+   * - port_serial
+     - l2
+     - A port takes no read while its read of the phase's missed blocks is unanswered
+     - hit_behind_miss: 1 hit, 1 burst and 1 answer at the first fill
+
+The fence_ahead and held_way bugs change the testbench rather than the fetch,
+so they show that the checks fail when the fetch reads above the published
+row or when a fill lands in another held way, and not that a particular fault
+of the fetch's RTL is caught.
+
 3 Top-level stream tests
 ========================
 
@@ -161,6 +239,11 @@ The first group uses I and P pictures only. The later groups add B pictures,
    :header-rows: 1
    :widths: 16 56 14 14
 
+   * - l2 (spread_7680 and hit_behind_miss phases)
+     - lv_l2
+     - spread_7680 reads the raw tile of column 5 in 48 successive tile rows of a 7,680-wide picture (pitch 30,720 bytes) at a 3,000-cycle latency. The blocks share address bits 10:8, and only the XOR with bits 13:11 spreads them over the eight banks, so all 48 miss entries must be outstanding at once, where one bank would hold six. hit_behind_miss queues a miss, a hit and a miss on port 0 and a hit on port 1 at a 2,000-cycle latency. When the first fill returns, both hits must have been counted on ``perf_hits``, both misses issued and the port 1 hit answered. The fabric bursts and the answers, with their local IDs, are compared as in the other phases.
+     - make test-l2
+     - Passes
    * - Test
      - Streams and setup
      - Run by
@@ -653,12 +736,12 @@ The harnesses are given in the table below.
      - Environment
    * - ``lv_ref_lane_formal``
      - ``lv_ref_lane``
-     - Window assembler, L1 tag and data RAMs (free read data), and the hit, slot room and queue room decisions
-     - Windows as the fetch's address stage forms them, a picture start only with the lane idle, partner progress that does not fall while the fence is active
+     - Window assembler, the ready of the window queue to it, and the shared L1, whose answers (check_go, check_id), tile reads and the other lane's oldest window are free inputs
+     - Windows as the fetch's address stage forms them, a picture start only with the lane's input queue, walk and tag check empty, partner progress that does not fall while the fence is active
    * - ``lv_ref_fetch_formal``
-     - ``lv_ref_fetch`` with ``lv_buf_layout``
-     - Both lanes, the fill and window order queues' readies
-     - Any jobs, a picture start only with the job register and both stages empty, lane misses as the lane proof gives them
+     - ``lv_ref_fetch`` with ``lv_buf_layout``, and in F1-issue and F1-fetch-reach ``lv_ref_l1``
+     - Both lanes, the window order queue's ready, and the L1 (free outputs) in F1-layout, F1-window and F1-base. In F1-issue the L1's hit, hit way, victim way, free-way flag and held-line room are free, and its data RAMs give free read data
+     - Any jobs, a picture start only with the job register, both stages and both lanes' tag checks empty and no miss queued, lane tag checks as the lane proof gives them
    * - ``lv_writeback_formal``
      - ``lv_writeback`` with ``lv_wb_source``, ``lv_wb_burst``, ``lv_wb_progress`` and ``lv_buf_layout``, compressed copy off
      - Compressor (free outputs)
@@ -703,6 +786,13 @@ listed failures), and its time limits bound a run at about 13 minutes. Times
 vary by a factor of about two with the load, and the limits of F2-order,
 F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
 
+The F1 tasks were run again after the lanes moved to the shared L1, with
+``make formal`` at commit f78f9a5 and a load average of about 5, so their
+times are lower than the load above would give. F1-lane runs at depth 6
+rather than 2, so that its base case reaches a fenced tag check from reset
+(F1-lane-reach, step 6) and a broken fence compare gives a counterexample
+trace instead of only a failed induction step.
+
 .. list-table:: Proof results
    :header-rows: 1
    :widths: 12 48 20 10 10
@@ -713,29 +803,29 @@ F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
      - Time
      - Result
    * - F1-lane
-     - Every tile leaving the lane's tag check, hit or miss, and every miss on its read port lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
-     - k-induction, depth 2, bitwuzla
-     - 61 s
+     - Every tile the lane presents to the L1's tag check, and so every tile leaving it, hit or miss, lies in its entry's buffer at the tile row and column it is tagged with (base, plus 4,096 for CbCr, plus 256 per tile row and 64 per tile column), inside the 4 by 3 MB picture, and needs partner progress above the luma row r, or above 2c+1 for CbCr row c, while the entry is fenced and the fence is active
+     - k-induction, depth 6, bitwuzla
+     - 34 s
      - Proved
    * - F1-layout
      - The fetch's layout gives one pitch unit and a CbCr offset of 4,096 bytes from the first window of a picture on, and the harness's watched base matches the engine's table
      - k-induction, depth 3, yices
-     - 7 s
+     - 3 s
      - Proved
    * - F1-window
      - Every window handed to a lane has its first tile row no later than its last, its last row and column inside the picture, and a row offset of the CbCr offset plus 256 per tile row
      - k-induction, depth 3, yices
-     - 8 s
+     - 3 s
      - Proved
    * - F1-base
      - Every window of the watched entry carries that entry's base
      - k-induction, depth 1, bitwuzla
-     - 15 s
+     - 4 s
      - Proved
    * - F1-issue
-     - Every tile read leaving the fetch meets the rule of F1-lane
+     - The L1 lets a tag check go, hit or miss, only while its lane presents it, and every tile read leaving the fetch through the L1's miss queue meets the rule of F1-lane
      - k-induction, depth 3, yices
-     - 8 s
+     - 17 s
      - Proved
    * - F1-progress
      - The write-back's progress never exceeds the leading tile rows whose raw luma, raw CbCr and motion writes have all been acknowledged, from the addresses of the acknowledged bursts
@@ -824,12 +914,14 @@ F3-regs, F7-fence0 and the cover task of F2-order leave room for that.
      - Listed failure, counterexample at step 67 (section 7.4)
 
 The cover tasks F1-lane-reach, F1-fetch-reach, F2-order-reach, F3-reach,
-F3-status-reach and F3-ring-reach reach a fenced CbCr miss of the watched
-entry (step 5), a CbCr window of list 1 on the watched entry (step 14), a
+F3-status-reach and F3-ring-reach reach a fenced CbCr tile of the watched
+entry leaving the tag check after the fence held the walk (step 6), a CbCr
+window of list 1 on the watched entry and a fenced CbCr miss of the watched
+entry on the fetch's read port (steps 13 and 3), a
 fence against the other engine's picture for the watched pair (step 27), a
 fill burst and a motion section burst (steps 16 and 14), a status entry in
 the last slot of a ring of more than one entry (step 6) and a record burst
-(step 5). They took 15, 10, 95, 35, 3 and 5 s in the run above.
+(step 5). They took 3, 8, 95, 35, 3 and 5 s in the runs above.
 F3-regs-reach reaches the core and a context enabled (step 14), F7-fence-reach
 a fenced start of engine 1 whose partner then finishes (step 44, 127 s, in
 ``make formal-long``), and F3-comp-reach a segment write and a header write
@@ -838,7 +930,14 @@ a fenced start of engine 1 whose partner then finishes (step 44, 127 s, in
 
 The induction proofs were checked against deliberate faults applied to copies
 of the RTL, never to the tree: a CbCr fence that needs progress above 2c
-instead of 2c+1 fails F1-lane, and a write-back bound check without its end
+instead of 2c+1 fails F1-lane with a base case counterexample at step 5
+(19 s), an L1 that lets a check go without its lane presenting it fails
+F1-issue (``f1_go``), and an L1 that queues a miss with the other lane's
+tile fails F1-issue (``i_ar_entry``, base case step 2). The 2c fault passes
+the ref_fetch testbench and the SVA twin there, probably because a CbCr
+window follows the luma window of the same partition, whose rows already
+need more progress. A lane with no fence check at all fails the twin
+``a_f1_fence`` in that testbench. A write-back bound check without its end
 comparison fails F3-bounds, a status position masked with the ring size
 instead of the size minus one fails F3-status, record bursts not cut at
 their 256-byte block fail F3-ring, and a context ring register write
@@ -875,12 +974,12 @@ Each assumption of a harness and what discharges it is listed below.
    * - The lane's pitch input is one unit
      - F1-lane
      - F1-layout (from the first window of a picture on)
-   * - A lane's misses meet the tile rule
+   * - A tile that a lane presents to the L1's tag check meets the tile rule
      - F1-issue
      - F1-lane
-   * - A picture starts only with the lane's input queue, walk, tag check and miss queue empty and no window offered, and with the fetch's job register and stages empty
+   * - A picture starts only with the lane's input queue, walk and tag check empty and no window offered, and with the fetch's job register and stages empty and no miss in the L1's miss queue
      - F1-lane, F1-window, F1-base, F1-issue
-     - Engine sequencer, not proved, because it needs the whole motion path in one harness. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, except that ``a_f1_start_idle`` does not yet check the input queue, and ``a_start_fetch_idle`` at the engine (no job offered to the fetch and its reads idle at a start)
+     - Engine sequencer, not proved, because it needs the whole motion path in one harness. SVA ``a_f1_start_idle`` and ``a_f1_geo_idle`` in every unit and top-level test, and ``a_start_fetch_idle`` at the engine (no job offered to the fetch and its reads idle at a start)
    * - Partner progress does not fall while the fence-active flag is set
      - F1-lane, F1-issue
      - F7-fence0 for the scheduler: engine 1's start is taken while engine 0's flag is set only in the cycle that clears it. F7-fence1 fails for engine 1's flag after engine 1 finished first (section 7.4), so the assumption holds only while the fenced engine runs a picture. That an engine's progress falls only at its own start is read from ``lv_wb_progress``, whose progress register is reset only by a start, and is not proved. SVA ``a_f7_start_unfenced0`` and ``a_f7_start_unfenced1`` at the scheduler and ``a_f1_progress_grows`` in every test
