@@ -135,6 +135,39 @@ TNS is the sum of the negative netlist slacks.
    lv_axi_fabric    6,829     1,488     1,006     0      +50.3     +4        0            85a6652
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
+.. table:: Unit runs after the reference path, residual and clock changes
+
+   ================ ========= ========= =========================================
+   Unit             Slack     Commit    Worst path or change
+                    (ps)
+   ================ ========= ========= =========================================
+   lv_ed            -168.7    814010d   CAVLC 8x8 interleave, ``head_pos_reg``
+                                        to ``hold_data_reg`` (-122.5 at 253d2b6)
+   lv_cabac         -9.0      814010d   ``resid_read0_reg`` to
+                                        ``rec_append_data_reg``
+   lv_cavlc         -63.9     814010d   port ``bw_bits`` to ``err_found_reg``
+                                        (-3.6 at 1f5b1e1, the logic as before)
+   lv_rec_rd        -16.3     b5cfaac   ``rec_index_reg`` through the walk and
+                                        job push to ``u_mbpos.expected_y``
+   lv_mvd           +74.0     eea2aaf   picture start registered at the boundary
+   lv_iqit          +12.3     b5cfaac   residual walker without the chroma DC
+                                        bubble
+   lv_ref_fetch     +48.6     bc971cf   shared L1, tag write of a granted miss
+   lv_inter         +191.8    9debe97   one to three window rows a beat, 103,190
+                                        cells
+   lv_writeback     +101.6    200402d   registered motion record input, a coder
+                                        stage after the choice of k
+   lv_l2            +0.2      fba08a1   bank hash and fill mask
+   lv_rc_decomp     +32.2     fba08a1   header cache of 16 entries
+   ================ ========= ========= =========================================
+
+The runs above were made on the commits named, in the units' own branches
+before they were merged, on a machine with a load average of 80 to 120. The
+same logic moved by up to 180 ps between runs of the entropy units. The merged
+tree, and ``lv_engine`` whole, were not synthesized again, and the drain
+counter added to ``lv_ref_fetch`` at its merge (commit 668ec36) has not been
+timed.
+
 Twelve of the seventeen units meet the clock in the netlist timing. The worst
 paths of ``lv_engine`` are those of ``lv_mvd`` (section 5.4). The three
 entropy decoder units were changed for timing at commit ba45c08, and the MB
