@@ -148,27 +148,27 @@ data by ID, misses sized by Little's law).
      - The run-ahead was not fed. Records were fetched two MBs ahead and each MB's information was broadcast to every stage's queue, so the tag check led interpolation by about 2 MBs (190 cycles) against a miss of 300 to 600 cycles.
      - Major
      - The motion path leads the pixel path by L = ceil(latency / 96) + 2 MBs (about 8), through queues of L MBs or records read twice, motion ahead.
-     - Planned: the lead in MBs and cycles per MB on the IBBP streams in ``make perf``.
+     - The queues from the record reader and MV unit to the pixel stages hold eight MBs in RAM FIFOs (unit interfaces, section 3.1.1), and ``make perf`` prints the lead of the tag check over the MB leaving intra prediction. On perf_ibbp_cabac the mean lead stayed at 3.4 to 3.75 MBs (peak 11) against L = 8, because the tag check is held by the reference read port, not by the queues (README, known issues). Not shown: a lead of L MBs.
    * - 24
      - Out-of-order fills broke the holding rule. Tile A in slot s with a queued read missed its header (600 cycles), and tile B, mapped to s as a deferred miss, filled at 250. A's late fill overwrote B, and B's reads returned A's pixels unflagged. Holding early fills instead filled the store and deadlocked behind A.
      - Critical
      - Each miss reserves its way and holding entry at issue and carries them as its read ID. A deferred fill writes only after the older fill has landed and its reads are done.
-     - Planned: reversed fill order in the ref_fetch testbench and in the protocol model, and frame-exact streams with a memory model that reorders across IDs.
+     - The L1 reserves a line at each miss and names it as the read ID, so no fill is ever deferred (unit interfaces, section 3.9.1). ref_fetch_reverse and ref_fetch_random (make test-ref_fetch_reverse, make test-ref_fetch_random) answer every fill youngest first or at random and compare every window row with the model. The held_set group of ref_fetch makes tag checks wait on a set whose ways are all held. The protocol model lv_l1fill (make model) finds no error with fills in any order, and a copy that writes a deferred fill on arrival fails. Every top-level stream test runs with the memory model reordering across IDs. Not shown: out-of-order answers from the decompressor, which still answers in request order.
    * - 25
      - Little's law held at the fetch only. A B MB has about 17 misses of 450 to 628 cycles, the decompressor's 64-beat store admitted 21 to 32 tiles in request order, every data read used one local ID and the L2 port queue held 32, so a B MB still took 160 to 240 cycles.
      - Major
      - One figure N, the misses outstanding per RE, is carried end to end: N IDs, storage for N tiles, and header misses parked by ID.
-     - Planned: per-stage occupancy and miss-to-fill latency in the fetch probe of ``make perf``.
+     - Partly fixed. The fetch keeps REF_MISSES (112) misses outstanding, sized by Little's law from the measured fill latency (unit interfaces, section 4.1). The decompressor reads a cached header line once (header cache of 16 entries) and fills a compressed segment's used sectors in one L2 miss, but it still holds about 32 tiles and answers in request order on three local IDs, and the L2 returns in order. The fetch probe of ``make perf`` gives the miss-to-fill latency and the read port waits. Not shown: N IDs end to end.
    * - 26
      - At 7,680 wide every tile of a column, in every row, plane and reference, mapped to one L2 bank (bits 10:8 with a 30,720-byte pitch and 4,096-aligned sections). Six miss entries per bank against about 16 needed held an engine near 250 cycles per MB.
      - Major
      - The bank is address bits 10:8 XOR bits 13:11, and the miss entries are pooled or sized from a 7,680-wide measurement.
-     - Planned: ``make perf`` on the 7,680-wide IBBP stream, and bank spread in the l2 testbench.
+     - The bank is address bits 10:8 XOR bits 13:11 (unit interfaces, section 4.3). The spread_7680 phase of the l2 testbench (make test-l2) needs one tile column over 48 tile rows of a 7,680-wide picture to hold all 48 miss entries at once, which one bank alone cannot. The miss entries stay six per bank, neither pooled nor sized from a 7,680-wide run, and perf_ibbp_wide is in ``make perf`` but was not run.
    * - 27
      - The direct-mapped L1 halves could not hold the lead: about 120 tiles were held at a 6-MB lead, and half of the new misses landed on held slots and stalled the walk.
      - Major
      - One four-way array shared by both lists, with victims only among ways without queued reads, and the lead limited by the tiles held.
-     - Planned: the slot-wait column of the fetch probe near zero on the IBBP stream.
+     - One four-way L1 of 256 tiles serves both lists (unit interfaces, section 3.9.1). The held-set wait of the fetch probe fell from 11.0 to 0.9 and 1.1 cycles per MB on perf_ibbp_cabac (make perf at bc971cf).
 
 2 Severity
 ==========
