@@ -2,7 +2,17 @@
 // tb_perf.sv : top-level testbench with RE stage probes
 // ============================================================================
 module tb_perf;
+`ifdef LV_TB_EDGE
+`define LV_PERF_CORE u_top.u_dut.u_core
     tb_top u_top ();
+`elsif LV_PERF_ONE_RE
+    // One engine behind the four entropy decoders, for the two-engine gain
+`define LV_PERF_CORE u_top.g_core.u_dut
+    tb_top #(.NUM_RE(1)) u_top ();
+`else
+`define LV_PERF_CORE u_top.g_full.u_dut.u_core
+    tb_top u_top ();
+`endif
 
     // One probe per engine on the handshakes between its stages
 `define LV_PERF_PROBE(G, P)                                                                        \
@@ -50,14 +60,10 @@ module tb_perf;
         .mb_fire      (P.rec_valid && P.rec_ready && P.rec_mb_last)                                \
     );
 
-`ifdef LV_PERF_ONE_RE
-    // One engine behind the four entropy decoders, for the two-engine gain
-    defparam u_top.u_dut.u_core.NUM_RE = 1;
-`endif
 
-    `LV_PERF_PROBE(0, u_top.u_dut.u_core.g_re[0].u_engine)
+    `LV_PERF_PROBE(0, `LV_PERF_CORE.g_re[0].u_engine)
 `ifndef LV_PERF_ONE_RE
-    `LV_PERF_PROBE(1, u_top.u_dut.u_core.g_re[1].u_engine)
+    `LV_PERF_PROBE(1, `LV_PERF_CORE.g_re[1].u_engine)
 `endif
 
     // Own cycles of intra prediction, apart from its waits
@@ -73,9 +79,9 @@ module tb_perf;
         .pred_wait(P.u_intra.s_pred_ready && !P.u_intra.s_pred_valid)                              \
     );
 
-    `LV_PERF_INTRA(0, u_top.u_dut.u_core.g_re[0].u_engine)
+    `LV_PERF_INTRA(0, `LV_PERF_CORE.g_re[0].u_engine)
 `ifndef LV_PERF_ONE_RE
-    `LV_PERF_INTRA(1, u_top.u_dut.u_core.g_re[1].u_engine)
+    `LV_PERF_INTRA(1, `LV_PERF_CORE.g_re[1].u_engine)
 `endif
 
     // Tag check waits and misses outstanding of each fetch lane
@@ -100,11 +106,11 @@ module tb_perf;
         .read_wait  (P.lane_stall_read[L])                                                         \
     );
 
-    `LV_PERF_FETCH(0, 0, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch)
-    `LV_PERF_FETCH(0, 1, u_top.u_dut.u_core.g_re[0].u_engine.u_ref_fetch)
+    `LV_PERF_FETCH(0, 0, `LV_PERF_CORE.g_re[0].u_engine.u_ref_fetch)
+    `LV_PERF_FETCH(0, 1, `LV_PERF_CORE.g_re[0].u_engine.u_ref_fetch)
 `ifndef LV_PERF_ONE_RE
-    `LV_PERF_FETCH(1, 0, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch)
-    `LV_PERF_FETCH(1, 1, u_top.u_dut.u_core.g_re[1].u_engine.u_ref_fetch)
+    `LV_PERF_FETCH(1, 0, `LV_PERF_CORE.g_re[1].u_engine.u_ref_fetch)
+    `LV_PERF_FETCH(1, 1, `LV_PERF_CORE.g_re[1].u_engine.u_ref_fetch)
 `endif
 
     // Lead of the tag check over the MB leaving intra prediction, in MBs,
@@ -124,20 +130,20 @@ module tb_perf;
     final $display("PERF_LEAD engine=%0d mbs=%0.2f", G,                                            \
                    lead_cycles``G ? real'(lead_sum``G) / lead_cycles``G : 0.0);
 
-    `LV_PERF_LEAD(0, u_top.u_dut.u_core.g_re[0].u_engine)
+    `LV_PERF_LEAD(0, `LV_PERF_CORE.g_re[0].u_engine)
 `ifndef LV_PERF_ONE_RE
-    `LV_PERF_LEAD(1, u_top.u_dut.u_core.g_re[1].u_engine)
+    `LV_PERF_LEAD(1, `LV_PERF_CORE.g_re[1].u_engine)
 `endif
 
     // Stall counters of the register block, read at the end of the run
     final begin
         $display("PERF_STALLS rec=%0d fence=%0d rws=%0d write=%0d read=%0d busy=%0d",
-                 u_top.u_dut.u_core.u_regs.u_perf.stall_rec_reg,
-                 u_top.u_dut.u_core.u_regs.u_perf.stall_fence_reg,
-                 u_top.u_dut.u_core.u_regs.u_perf.stall_rws_reg,
-                 u_top.u_dut.u_core.u_regs.u_perf.stall_write_reg,
-                 u_top.u_dut.u_core.u_regs.u_perf.stall_read_reg,
-                 u_top.u_dut.u_core.u_regs.u_perf.re_busy_reg);
+                 `LV_PERF_CORE.u_regs.u_perf.stall_rec_reg,
+                 `LV_PERF_CORE.u_regs.u_perf.stall_fence_reg,
+                 `LV_PERF_CORE.u_regs.u_perf.stall_rws_reg,
+                 `LV_PERF_CORE.u_regs.u_perf.stall_write_reg,
+                 `LV_PERF_CORE.u_regs.u_perf.stall_read_reg,
+                 `LV_PERF_CORE.u_regs.u_perf.re_busy_reg);
     end
 
 endmodule
