@@ -46,6 +46,10 @@ The stream cases are listed below. They are encoded from ffmpeg's
    perf_ibbp_     320x240 9        26   CABAC  IBBP, B pyramid, 8x8 transforms,
    cabac                                       weighted P and B, three
                                                references
+   perf_ibbp_     320x240 30       26   CABAC  As perf_ibbp_cabac
+   long
+   perf_ibbp_     7680x64 6        26   CABAC  As perf_ibbp_cabac (not yet run)
+   wide
    ============== ======= ======== ==== ====== ==============================
 
 2 Summary
@@ -53,47 +57,47 @@ The stream cases are listed below. They are encoded from ffmpeg's
 
 The measured figures are listed below with the target of the interface
 specification (Lobby-VDEC Interface Specification, section 10). The targets
-are not changed by these results.
+are not changed by these results. The rows of the 30-picture stream were
+measured by one run of ``bash dv/perf/run_perf.sh perf_ibbp_long
+perf_ibbp_long@one perf_ibbp_long@edge`` on commit 62f23fb, after the shared
+reference L1, the decompressor's header cache and segment fills, the L2 bank
+hash and the queues for an eight-MB lead.
 
 .. table:: Measured figures against the targets
 
-   ===================================== ======== ====== ====== =========
-   Figure                                Measured Target Met    Measured
-                                                                by
-   ===================================== ======== ====== ====== =========
-   RE cycles per MB, IBBP, two REs,      174.2    96     No     make perf
-   all waits, L2 and recompression on
-   RE cycles per MB, IBBP, two REs,      206.2    96     No     make perf
-   all waits, bypassed
-   RE cycles per MB, IBBP, one RE,       159.8    96     No     make perf
-   all waits, L2 and recompression on
-   RE cycles per MB, IBBP, one RE,       192.1    96     No     make perf
-   all waits, bypassed
-   Two REs against one, IBBP, L2 and     1.65     1.8    No     make perf
+   ===================================== ======== ====== ====== ===========
+   Figure                                Measured Target Met    Commit
+   ===================================== ======== ====== ====== ===========
+   RE cycles per MB, 30-picture IBBP,    154.6    96     No     62f23fb
+   two REs, all waits, L2 and
    recompression on
-   Two REs against one, IBBP, bypassed   1.70     1.8    No     make perf
-   CABAC bins per ED cycle, QP 18        1.022    0.9    Yes    make perf
-   CABAC bins per ED cycle, QP 26        0.975    0.9    Yes    make perf
-   ===================================== ======== ====== ====== =========
+   RE cycles per MB, 30-picture IBBP,    146.4    96     No     62f23fb
+   one RE
+   Two REs against one, elapsed cycles   1.87     1.8    Yes    62f23fb
+   of the 30 pictures
+   RE cycles per MB, 30-picture IBBP,    87.2     96     Yes    62f23fb
+   edge build
+   Lead of the tag check, mean MBs,      3.43,    8      No     62f23fb
+   engines 0 and 1                       3.53
+   RE cycles per MB, 9-picture IBBP,     180.1    96     No     fba08a1
+   two REs
+   Reference bytes per pixel, on         0.44     0.75   Yes    fba08a1
+   against bypassed, P and IBBP CABAC
+   CABAC bins per ED cycle, QP 18        1.022    0.9    Yes    6888b5a
+   ===================================== ======== ====== ====== ===========
 
-With two REs the engine target is missed by 78 cycles per MB with the L2 and
-recompression on. The rise from the 132.2 cycles per MB of an earlier run to
-177.9 came with the decompressor in the memory path (section 3.7). It adds
-latency and a cycle per raw tile in front of the L2, so every reference miss
-now takes 450 to 600 cycles from the fetch to its fill, and the reference
-fetch waits at its read port for 94 cycles per MB on the list 0 lane. With
-the decompressor taken out of a copy of the tree the same stream runs at 125.2.
-The decompressor and the L2 were changed after these runs (commits f6562c0
-to 39369c7), so that an L2 miss fills only the sectors the read needs. On
-commit b2489a5, just before the reference fetch change, the IBBP run gives
-221.0 busy cycles per MB with the L2 and recompression on, and on commit
-1fc4f94, with it, 208.9. Its reference bytes halve (645,920 against
-1,299,712), but its L2 fills rise from 5,121 to 14,516 and a miss now takes
-578 to 628 cycles to its fill.
-The four EDs are not the limit: they spend 82.8 cycles per MB each, so
-together they deliver one MB every 20.7 cycles against the 48 that two
-engines at 96 need (section 4). The B pictures are the limit, at 172.2
-counted cycles per MB against 86.8 for I and 115.8 for P.
+On the 30-picture stream the B pictures are the limit, at 164.9 counted
+cycles per MB against 85.3 for I and 103.8 for P. Each lane of the reference
+fetch waits at its read port for 87.3 (list 0) and 61.9 (list 1) cycles per
+MB, a read then waits 110.8 and 85.5 cycles per MB for its fill, and a miss
+takes 462 and 450 cycles to its fill. The fetch keeps up to 112 misses
+outstanding, but the decompressor holds about 32 tiles and answers in request
+order, so the tag check leads intra prediction by only 3.4 to 3.5 MBs. The
+edge build, whose reference reads go to the memory model directly, fills a
+miss in 312 to 340 cycles, leads by 5.4 MBs and meets the budget. The four
+EDs spend 63.2 cycles per MB each, so together they deliver one MB every 15.8
+cycles. The figures of sections 3 and 4 below predate these changes and keep
+the commits they name.
 
 3 Reconstruction Engine
 =======================

@@ -43,52 +43,53 @@ review findings and the tests that cover them.
 | I and P pictures, CABAC and CAVLC, 4x4 and 8x8 transforms, intra 4x4/8x8/16x16, scaling lists | Frame-exact against ffmpeg at 200-cycle latency and 80% ready | `make test` (top_i_*, top_p_*, top_slices, top_qp18, top_qp_range, top_odd_size, top_one_mb_wide, top_max_width, edge_*) |
 | B pictures: every B MB type, spatial and temporal direct, B pyramids, long-term references, 8x8 transforms and scaling lists in B | Frame-exact against ffmpeg on two engines, CABAC and CAVLC, full and edge builds | top_bframes, top_b_* |
 | Weighted prediction: explicit in P and B slices, implicit in B slices | Frame-exact against ffmpeg; explicit B weights come from the project's own slice writer | top_p_weightp, top_b_weightb, top_b_explicit, top_b_explicit_ref, top_b_long_term |
-| Reference fetch and inter prediction, one lane per list | Sample for sample against an independent model at every fraction and block size | test-inter, test-ref_fetch, test-mc |
-| Shared L2, recompression and decompression, on by default in the full build | Every full-build stream test runs with both on and matches ffmpeg; the units match the format and L2 models; the compressed-copy decision made at admission holds while CTRL_RC_EN changes | test-l2, test-l2_uncached, test-rc, test-rc_decomp, top_rc, top_rc_toggle, err_garbage_ref, top_reset_l2 |
-| Reference-window synchronization | Eligible pairs throttled, dependent and asynchronous pairs never blocked, thresholds 0 and maximum | top_rws_dependent, top_rws_thresh, test-l2 |
-| Full build (4 entropy decoders, 2 engines, 32 contexts) and edge build (1, 1, 16, 128-bit, no L2) | Both lint and decode | `make lint`, top_multi_ctx, edge_*, top_b_edge |
-| Scheduler: rejection, status ring, flush, sync and async dispatch, fences, buffer reuse hold, watchdog and abort fill | Status entries match the scheduling reference model | err_*, top_sync_modes, top_multi_ctx |
-| Frame-parallel cases of the design review and the protocol models | Pass on two engines | top_ring_order, top_abort_drain, top_same_output_pair, top_buffer_reuse, top_slot_reuse, top_async_tags, top_sync_pairs, top_held_writer_fence, top_hold_progress |
-| Fences on reference and co-located reads | A memory monitor fails any read of a watched word whose write is acknowledged only later | top_far_mv, top_p_far_mv, top_b_colfence, top_missing_fence, top_trunc_mid_mb |
-| Errors and resets: truncated, corrupt and lost slices, lost end-of-picture records, AXI errors, damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status; intact pictures match ffmpeg | err_*, reset_*, random_state |
-| Seeded corruption campaign, I, P and IBBP streams | All 2,000 corruptions run: every picture returned a status, no hang, no write outside the pictures in flight, every picture from the next intact IDR matched ffmpeg | `make campaign`, err_campaign_sample in `make test` |
+| Reference fetch: one four-way L1 of 256 tiles shared by both lists, each miss naming its reserved line as its read ID, so fills land in any order; 112 misses outstanding | Window rows match an independent model with fills answered in order, youngest first and at random, with sets whose ways are all held, and under a fence; the fence rule is proved on the new lane and L1 | test-ref_fetch, test-ref_fetch_reverse, test-ref_fetch_random, test-mc, `make formal` (F1), `make model` (lv_l1fill) |
+| Inter prediction of one to three window rows a beat | Sample for sample against an independent model at every fraction, partition size and weight mode, within 48 cycles for a bi-predicted 16x16 MB, 96 for B_8x8 at every sub-partition size and 192 for a level-limited pair; the reference fetch still sends one row a beat (known issue 2) | test-inter |
+| Shared L2 with the bank hash, decompressor with a header cache and segment fills, recompression, on by default in the full build | Every full-build stream test runs with both on and matches ffmpeg; the units match the format and L2 models, including header-cache hits and misses, a reused buffer read afresh, bad headers and bank spread at 7,680 wide | test-l2, test-l2_uncached, test-rc, test-rc_decomp, top_rc, top_rc_toggle, err_garbage_ref, top_reset_l2 |
+| Reference-window synchronization | Eligible pairs throttled and compared with ffmpeg, dependent and asynchronous pairs never blocked, thresholds 0 and maximum | top_rws_dependent, top_rws_thresh, test-l2 |
+| Full build (4 entropy decoders, 2 engines, 32 contexts) and edge build (1, 1, 16, 128-bit, no L2) | Both lint and decode; one-engine full builds also under Verilator and from a random start state | `make lint`, top_multi_ctx, edge_*, top_b_edge, top_one_re_* |
+| Scheduler: rejection, status ring, flush, sync and async dispatch, fences, buffer reuse hold, watchdog and abort fill | Status entries match the scheduling reference model | err_*, top_sync_modes, top_multi_ctx, err_flush_admit |
+| Frame-parallel cases of the design review and the protocol models | Pass on two engines | top_ring_order, top_abort_drain, top_abort_order, top_same_output_pair, top_buffer_reuse, top_slot_reuse, top_async_tags, top_sync_pairs, top_held_writer_fence, top_hold_progress |
+| Fences on reference and co-located reads | A memory monitor fails any read of a watched word whose write is acknowledged only later; top_missing_fence requires each synchronous pair to read its damaged partner while it is written | top_far_mv, top_p_far_mv, top_b_colfence, top_missing_fence, top_trunc_mid_mb |
+| Errors and resets: truncated, corrupt and lost slices, lost end-of-picture records, AXI errors on every requester, damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status; intact pictures match ffmpeg | err_*, reset_*, random_state |
+| Seeded corruption campaign, I, P and IBBP streams | All 2,000 corruptions ran on an earlier RTL (known issue 11); the monitors now check each engine's writes against its own pictures and each compressed copy against its raw planes | `make campaign`, err_campaign_sample in `make test` |
 | Hostile context beside an intact one (design-review finding 4) | The hostile pictures hold both engines for their budget while the intact EDs wait on full rings, and the intact pictures match ffmpeg without a watchdog flag | err_hostile_hold |
-| Bound checkers | Bound in every top-level test; the L2 port checker in the l2 tests and the campaign | `make test` |
-| Formal proofs | Fence rule of the reference fetch, wait order, write bounds of write-back (abort fill included), status entries and record rings, by induction | `make formal` (in CI) |
+| Bound checkers | Bound in every top-level test, the L2 port checker and the proofs' assumption checks included | `make test` |
+| Formal proofs | Fence rule of the reference fetch on the shared L1, wait order, fence flag of engine 0, write bounds of write-back (abort fill included), status entries, record rings and ring registers, the Golomb-Rice step of the round trip | `make formal` (in CI), `make formal-long` |
 | Entropy units | Model encoders written from the standard, record for record | test-cabac, test-cavlc |
 | Deblocking, DistScaleFactor table | Independent models | test-deblock, test-mvd_dsf |
-| Protocol models (progress, fences, holds, invalidation, RWS; L2 pipeline) | No error at the sizes stated in the specification, section 8.8 | `make model` |
+| Protocol models (progress, fences, holds, invalidation, RWS; L2 pipeline; L1 fills in any order) | No error at the sizes stated in the specification, section 8.8, and the test plan | `make model` |
+| Netlist simulation of the edge build | The three CABAC I pictures of edge_i_cabac decode cycle for cycle as in the RTL, and every control output is known after reset from an unknown start | `make gls-edge`, `make gls-reset` |
 
 ## Measured results
 
-| Figure | Measured | Target | Make target |
-|---|---|---|---|
-| CABAC bins per cycle, whole entropy decoder, I pictures at QP 18 | 1.022 | 0.9 | `make perf` |
-| RE cycles per MB, IBBP CABAC, two REs, all waits, L2 and recompression on | 208.9 | 96 | `make perf` |
-| The same before the L2 read only the sectors a read needs (see known issue 1) | 174.2 | 96 | `make perf` |
-| The same with L2 and recompression bypassed, before that change | 206.2 | 96 | `make perf` |
-| The same on one RE with L2 and recompression on, before that change | 159.8 | 96 | `make perf` |
-| Two REs against one, IBBP, before that change | 1.65 | 1.8 | `make perf` |
-| Reference read bytes, L2 and recompression on against both bypassed, 80x48 IPPPP | 0.661 | at most 0.75 | `make test-top_ref_bandwidth` |
-| Corruptions run, pictures with a status, hangs, writes outside the pictures in flight | 2,000 of 2,000, 13,262 of 13,262, 0, 0 | 2,000, all, 0, 0 | `make campaign` |
-| Pictures matching ffmpeg from the next intact IDR on | 2,370 of 2,370 | 99% | `make campaign` |
-| RTL lines and branches covered | 99.0% and 97.5% | 90% each | `make coverage` |
-| Test-plan cover points hit | 9 of 25 | 25 | `make coverage` |
-| Mutants (deliberate test bugs), 56 rows | 50 killed, 3 proved equivalent, 2 waived, 1 known issue | every row killed or proved equivalent, at most 2 waived | `make mutants` |
-| Proofs | 16 passed, 3 listed failures undecided | all proved | `make formal` |
+Each figure names the commit of the tree it was measured on and the make
+target that measured it. The engine figures come from one run of
+`make perf`'s long IBBP cases on the commit named.
 
-The IBBP stream is libx264 High Profile at 320x240 with CABAC, 8x8 transforms,
-a B pyramid and weighted prediction, at a 200-cycle read latency and 80% ready
-(`doc/performance.rst` gives the commits). The rows marked "before that
-change" were measured on the RTL of commit 18645aa with the present reference
-fetch, and were not measured again after the L2 sector fills. The
-campaign ran on one model of the RTL at commit 18645aa and was not run again
-after the later RTL changes, except for the 20 corruptions of
-err_campaign_sample in `make test`.
-Synthesis and layout figures are in `doc/implementation.rst`, performance
-details in `doc/performance.rst`, formal results in `doc/verification.rst`.
-The coverage, mutant and proof figures come from the last CI run on a clean
-clone.
+| Figure | Measured | Target | Commit, make target |
+|---|---|---|---|
+| CABAC bins per cycle, whole entropy decoder, I pictures at QP 18 | 1.022 | 0.9 | 6888b5a, `make perf` (perf_bins_qp18) |
+| RE cycles per MB, IBBP CABAC, 30 pictures, two REs, all waits, L2 and recompression on | 154.6 | 96 | 62f23fb, `make perf` (perf_ibbp_long) |
+| The same on one RE | 146.4 | 96 | 62f23fb, `make perf` (perf_ibbp_long@one) |
+| Two REs against one, elapsed cycles of the 30 pictures | 1.87 | 1.8 | 62f23fb, `make perf` |
+| The same stream on the edge build (one RE, no L2) | 87.2 | 96 | 62f23fb, `make perf` (perf_ibbp_long@edge) |
+| Lead of the tag check over intra prediction, mean in MBs | 3.43 and 3.53 | L = 8 | 62f23fb, `make perf` |
+| RE cycles per MB, IBBP CABAC, 9 pictures, two REs | 180.1 (209.1 before) | 96 | fba08a1, `make perf` (perf_ibbp_cabac) |
+| Reference read bytes per pixel, L2 and recompression on against both bypassed, P and IBBP CABAC | 0.892 against 2.044 (0.44) | at most 0.75 | fba08a1, `make perf` (run_bandwidth.sh) |
+| Cycles of lv_inter: bi-predicted 16x16 MB; B_8x8 of 8x8, 8x4, 4x8, 4x4; worst level-limited pair | 31.3; 37.3, 49.3, 57.3, 65.3; 110 | 48; 96; 192 | 9debe97, `make test-inter` |
+| Reference fetch, bi-predicted 16x16 group | 40.6 | 48 | bc971cf, `make test-ref_fetch` |
+| Corruptions run, pictures with a status, hangs, writes outside the pictures in flight | 2,000 of 2,000, 13,262 of 13,262, 0, 0 | 2,000, all, 0, 0 | 18645aa, `make campaign` |
+| Pictures matching ffmpeg from the next intact IDR on | 2,370 of 2,370 | 99% | 18645aa, `make campaign` |
+| Campaign seeds 0 to 31 with the per-engine write and compressed-copy monitors | 215 of 215 statuses, 0 hangs, 0 writes outside, 0 bad copies, 35 of 35 matching after IDR | as above | 45a6c8e, `make campaign` (first 32 seeds) |
+| RTL lines and branches covered, test-plan cover points hit | @COV@ | 90% each, 25 | @CC@, `make coverage` |
+| Mutants (deliberate test bugs) | @MUT@ | every row killed or proved equivalent, at most 2 waived | @CC@, `make mutants` |
+| Proofs | @FORMAL@ | all proved | @CC@, `make formal` |
+
+The IBBP streams are libx264 High Profile at 320x240 with CABAC, 8x8
+transforms, a B pyramid and weighted prediction, at a 200-cycle read latency
+and 80% ready (`doc/performance.rst`). Synthesis and layout figures are in
+`doc/implementation.rst`, formal results in `doc/verification.rst`.
 
 ## Running
 
@@ -109,7 +110,10 @@ outside CI.
 | `make perf` | Performance streams and report, and the reference bandwidth comparison |
 | `make campaign` | Seeded corruption campaign with its report |
 | `make synth`, `make synth-units`, `make synth-edge` | Synthesis of the full build, unit by unit at full-build parameters, or of the edge build |
-| `make pnr` | Layout of lv_cavlc at 120 MBs wide through the stock OpenROAD-flow-scripts flow |
+| `make formal-long` | Proofs that take longer than CI allows; a listed failure is printed as a known issue |
+| `make equiv-NAME` | Equivalence of one unit's netlist with its RTL |
+| `make gls-edge`, `make gls-reset` | The synthesized edge netlist on one stream test, and its control outputs after reset from an unknown start |
+| `make pnr` | Layout of one unit (`PNR_TOP`, by default lv_cavlc at 120 MBs wide, `PNR_PARAMS`) through the stock OpenROAD-flow-scripts flow, one config and constraint file for every unit |
 
 A test passes when the simulator exits 0 and reports `TEST PASSED checks=N`
 with N above zero. A test that fails on a known design gap carries a
@@ -130,23 +134,24 @@ each step, and their versions, are listed in `tools/README.rst`.
 
 ## Known issues
 
-Each line gives the issue and its reason or measured figure.
+Each line gives the issue and its measured figure or reason.
 
-1. Engine rate: 208.9 cycles per MB on the IBBP stream with two REs and the L2 and recompression on, against 96 (`make perf`). Before the L2 read only the sectors a read needs, the same stream ran at 174.2 (206.2 bypassed, 159.8 on one RE). The sector fills halved the reference bytes but raised the L2 fills from 5,121 to 14,516, because the next tiles of a compressed segment miss again, and a miss now takes 578 to 628 cycles to its fill, more than 64 misses outstanding can cover. Reading each compressed segment's used sectors at once, from the sizes in its header row, is the fix not yet made. A bi-predicted 16x16 MB takes 49.2 cycles in the reference fetch against 48 (`make test-ref_fetch`), and lv_inter takes more than 96 cycles for B_8x8 MBs of 8x4, 4x8 and 4x4 sub-partitions, because each sub-partition is filtered as its own window a row a cycle (`make test-inter`).
-2. Two REs reach 1.65 times one RE on the IBBP stream against 1.8 (`make perf`, before the L2 sector fills; not measured since).
-3. A fully coded MB reaches lv_iqit as 50 coefficient beats against its 48-cycle budget, because each chroma DC block takes a beat of its own in the record reader's coefficient stream, and lv_iqit adds a cycle after the chroma DC beats and one at each MB handover (about 52 in all).
-4. Entropy supply: four EDs on CABAC I pictures at QP 26 deliver an MB every 53.2 cycles against the 48 that two engines at 96 need, limited by one regular bin a cycle (207.5 bins an MB need 51.9 cycles on four EDs) (`make perf`). On the IBBP stream they deliver one every 20.7 cycles.
-5. Clock, units: at the slow corner at 2,350 ps, lv_ed (-275.4 ps), lv_cabac (-67.6), lv_cavlc (-3.6) and lv_rec_rd (-248.5, unchanged, because its timing rework broke top_abort_drain and was taken back) miss (`make synth-unit-NAME`). lv_sched (+3.8), lv_regs (+67.5), lv_mvd (+71.1), lv_l2 (+65.9), lv_rc_decomp (+67.7), lv_writeback (+22.3), lv_ref_fetch (+56.6), lv_deblock (+228.8), lv_intra (+11.4) and lv_iqit (+44.0) meet it, and lv_inter and lv_axi_fabric met it before and are unchanged. lv_engine was not run. Results of the same logic vary by 20 to 250 ps from run to run in the entropy units (`doc/implementation.rst`).
-6. Clock, whole builds: the edge build misses by -335.4 ps of netlist slack, while the synthesis estimate after layout meets the clock by 11 ps (727,162 cells, `make synth-edge` at a810d88), with failing paths inside lv_ref_fetch, lv_cavlc, lv_slice_hdr, lv_writeback, lv_cabac, lv_rec_rd and lv_intra, several of which meet the clock in their own unit runs. The full build misses by -360.4 ps of netlist slack, with the estimate after layout meeting the clock by 37 ps (1,940,845 cells, `make synth` at a810d88), with failing paths in lv_cabac, lv_bsr, lv_mvd, lv_cavlc and lv_slice_hdr. The -864.6 ps through the CABAC context loop of the earlier full-build run is gone.
-7. Layout: `make pnr` (lv_cavlc at 120 MBs wide) was not run again and still ends with router DRC violations at the register-file macro pins, so no slack after detailed routing exists.
-8. Formal (`make formal`): three proofs are listed failures, each undecided within its limit: F1-progress (write-back publishes progress only over acknowledged rows; its SVA twin passes in the top-level tests), F2-dispatch (the 44-cycle dispatch bound; its twin passes in the top-level tests) and F4 (tile round trip; its twin passes on 400 random tiles in rc_decomp). The compressor's own compressed-copy writes have no bound proof. The proofs assume that an engine starts a picture with the fetch idle, that the partner's progress does not fall while a fence is active, that admission never reuses a tag in flight and that ring registers stay fixed while in use; these are checked in simulation only.
-9. Coverage (`make coverage`): 9 of the 25 test-plan cover points are hit. Six are not written because their events show on no port, five are written in part and five are not hit, all listed in `dv/coverage/known_misses`. The tests rc, rc_row_limit and rc_decomp end in their cycle watchdog under Verilator and l2 fails an assertion there, while all pass under the simulator (cause not found, and a register that relies on its start value would explain the first three). top_one_re_l2 and top_one_re_bypass do not build under Verilator (a defparam on NUM_RE). These stay out of the coverage figures.
-10. Corruption campaign: it ran on the RTL of commit 18645aa, and the timing, L2, decompressor, reference fetch and record reader changes since were not put through it again (only err_campaign_sample). The write monitor checks each write against every picture in flight, not the writing picture, because the memory port's IDs name the engine. Pictures are compared, not the compressed copy. The campaign model is built with Verilator, because the simulator's compiled mode stepped down to its slower form on this testbench.
-11. The default watchdog limit (8,192 cycles per MB, interface specification, section 9.3) is derived from the standard's bin and bit limits per MB and passes I pictures at QP 1 to 10 (`make test-top_wd_low_qp`), but the rule does not bound very short slices with large headers.
-12. Record reader after an abort: a record stored before the abort went on to push its job after the engine's flush, so the next picture on that engine counted one motion record too many and could publish progress ahead of its acknowledged rows. This was found by reading after a timing rework exposed it, and is fixed; no test on the present RTL reaches that order, and the abort tests pass.
-13. lv_rc_decomp decides whether to read a reference's compressed copy from the live CTRL_RC_EN rather than the buffer's compressed bit, which is safe only because the raw copy is always written.
-14. Files past the 600-line split guideline: lv_cabac_mb_next (1,121 lines of logic), lv_cabac_mb (708), lv_cavlc (863), lv_cabac_resid (802), lv_ed (645), lv_slice_hdr (647), lv_sched (871, whose proof reads it alone), lv_sched_admit (672) and lv_rec_rd (724). lv_engine and lv_vdec_core are past it with instance wiring. lv_cabac_mb_next repeats runs of the residual parser's code.
-15. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; top_rws_thresh checks the pictures after its DPB change as written, not against ffmpeg; co-located pictures in the B tests keep one list setup across their slices, because ffmpeg takes temporal direct lists from the co-located picture's last slice; top_rc_toggle compares pictures, not which buffers got a compressed copy; top_missing_fence shows that a fence wait took place, not which pair waited; lv_l2_chk is bound in the l2, l2_uncached and rc_comp_idle tests and the campaign, not in every top-level test.
-16. When every way of an L2 set half is held, a read is passed to the fabric only at the head of its queue, which costs latency. No test measures how often this happens.
-17. Deblocking under heavy tile back-pressure runs at 132.1 cycles per MB against 124.8 before its block store moved into RAM arrays (`make test-deblock`), because each output job reads its slot before sending. That no block array gets two reads or two writes in a cycle rests on the slot role order and is checked by assertions in simulation only.
-18. Mutant row 9 (lv_cabac_mb_next) survives its test and is believed equivalent, but no proof has been run (`make mutants`, listed).
+1. Engine rate: 154.6 cycles per MB on the 30-picture IBBP stream with two REs and the L2 and recompression on, and 146.4 on one RE, against 96 (`make perf` at 62f23fb; 208.9 before this round). The edge build, whose reference reads go to the fabric directly, meets it at 87.2. In the full build each lane of the reference fetch waits at its read port for 87.3 and 61.9 cycles per MB, a miss takes 450 to 462 cycles to its fill, and the lead of the tag check stays at 3.4 to 3.5 MBs against 8. The fetch keeps 112 misses outstanding, but the decompressor still stores about 32 tiles, answers in request order on three local IDs and parks no header miss by ID, and the L2 returns data in request order per port. Carrying the miss IDs end to end, with storage for every outstanding miss in the decompressor, is not built.
+2. Narrow partitions: lv_inter takes one to three window rows a beat within its budgets, but the window assembly of the reference fetch still sends one row a beat, so a B_8x8 MB of 4x4 sub-partitions still takes about 193 cycles in the engine. At one tile read a cycle per lane, such an MB needs about 100 tile reads against 96, so the fetch needs two tile reads a cycle per lane or tile reuse between sub-partitions.
+3. Residual: a fully coded MB takes 50 to 51 cycles in lv_iqit against 48 (top_qp18 at dab55c4), because the two chroma DC blocks still take a beat each in the record reader's coefficient stream. The record reader delivers such an MB in about 81 cycles, about 3 cycles per 4x4 block, which sets the pace at the top level.
+4. Entropy supply: four EDs on CABAC I pictures at QP 26 delivered an MB every 53.2 cycles against 48, limited by one regular bin a cycle (`make perf`, not measured again). The CABAC MB parser now spends one bin-less cycle on each non-skipped inter MB to start its partition walk from registers; perf_bins_qp18 has I MBs only and does not show it.
+5. Clock, units (`make synth-unit-NAME`, each on its branch commit before the merge, `doc/implementation.rst`, section 4): lv_ed -168.7 ps (best -122.5), lv_cavlc -63.9 (best -3.6), lv_rec_rd -16.3 and lv_cabac -9.0 miss 2,350 ps; lv_l2 meets it by 0.2 ps. The merged tree and lv_engine were not synthesized again, and the same logic moved by up to 180 ps between runs on the loaded machine.
+6. Clock, whole builds: the edge build misses by -521.7 ps of netlist slack at e674a23 (before this round of timing changes), with the worst path from the CAVLC residual decoder into the bitstream reader, and failing endpoints in lv_bsr, lv_intra, lv_writeback, lv_cabac, lv_slice_hdr, lv_cavlc, lv_rec_rd and lv_ref_fetch (`make synth-edge`). The full build was last synthesized at a810d88 (-360.4 ps, `make synth`); a run on the new tree was stopped after 42 minutes.
+7. Layout (`make pnr`, lv_cavlc at 120 MBs wide): turning the register-file pins to the core on M4 tracks with an M5 track on their outer edge took the router's violations at the macro pins from 546 to 738 down to 2 (stopped at its time limit in round 22) and 6, never to zero, because about a quarter of the pins sit 0.024 um from the ends of the macros' own M4 power rails. No layout has a slack after detailed routing, and lv_ed, lv_engine and the whole builds were not laid out.
+8. Equivalence: lv_sched, lv_regs, lv_axi_fabric and lv_cavlc are proved equal to their RTL; lv_intra gave no answer within 1,800 s twice; the other units and every routed netlist were not run (`make equiv-NAME`). Netlist simulation covers I pictures of the edge build only.
+9. Formal (`make formal`, `make formal-long`): F1-progress, F2-dispatch and the tile round trip F4 remain undecided (F4 is split into one-row tasks, of which only the Golomb-Rice step is proved). The compressor's compressed-copy writes are bounded only to depth 22. F7-fence1 has a counterexample: when the fenced engine finishes before its partner, its fence-active flag is not cleared at the partner's completion as the interface specification, section 8.3, states, but at its own next start, which replaces the flag; no read is at risk, and the simulation twin holds the rule only while that engine runs. Tag reuse at admission and a fetch idle at picture start are checked in simulation only.
+10. Coverage (`make coverage`): @COVMISS@
+11. Corruption campaign: the 2,000 corruptions were not run again on this RTL (only err_campaign_sample and seeds 0 to 31); the new write and compressed-copy monitors have not been shown to fail on a planted fault.
+12. lv_rc_decomp decides whether to read a reference's compressed copy from the live CTRL_RC_EN rather than the buffer's compressed bit, which is safe only because the raw copy is always written. The change broke the rc testbench, which expects a raw read while the bit is clear, and was taken back.
+13. Files past the 600-line split guideline: lv_cabac_mb_next (1,118 lines of logic), lv_cabac_mb (701), lv_rec_emit (605), lv_ed (604) and lv_rec_rd (603). lv_engine and lv_vdec_core are past it with instance wiring. Splitting the two CABAC MB parser files needs its state packed into a bus, and two mutant rows are found in them by line number.
+14. The L2 keeps six miss entries per bank, neither pooled nor sized from a 7,680-wide run, and the performance run on the 7,680-wide IBBP stream (perf_ibbp_wide) has not been made. The L2 model's bank and set mapping does not follow the bank hash, which the testbench phases that evict nothing do not notice.
+15. When every way of an L2 set half is held, a read is passed to the fabric only at the head of its queue, which costs latency. No test measures how often this happens.
+16. Deblocking under heavy tile back-pressure runs at 128.6 cycles per MB against 124.8 before its block store moved into RAM arrays (`make test-deblock` at 056ad90), because one output job runs at a time and its first store reads cannot overlap the job before.
+17. Mutant row 9 (lv_cabac_mb_next) survives its test and is believed equivalent, but no proof has been run (`make mutants`, listed).
+18. A picture whose record writes all fail ends RESULT_TIMEOUT only after the whole RE budget (err_axi_each), because the exhaustion rule of the interface specification, section 9.4, covers read errors only.
+19. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; co-located pictures in the B tests keep one list setup across their slices, because ffmpeg takes temporal direct lists from the co-located picture's last slice; top_wd_short_slices has at most 65 header bytes per MB, so longer headers are not tested; a CbCr fence fault that lets a read through one row early passes the ref_fetch testbench and is caught only by the F1-lane proof.
