@@ -115,8 +115,20 @@ module lv_regs_prop #(
             wire [ADDR_W-1:0] base = ring_base[g*ADDR_W+:ADDR_W];
             wire [       4:0] log2 = ring_size_log2[g*5+:5];
 
+            // Clocked copies stand in for $stable, which Verilator misjudges
+            // on these slices
+            reg [ADDR_W-1:0] base_q;
+            reg [       4:0] log2_q;
+            reg              held_q;
+
+            always @(posedge clk) begin
+                base_q <= base;
+                log2_q <= log2;
+                held_q <= rst_n && (ctrl_enable || !sched_idle);
+            end
+
             a_ring_held: assert property (@(posedge clk) disable iff (!rst_n)
-                ctrl_enable || !sched_idle |=> $stable(base) && $stable(log2));
+                held_q |-> (base == base_q) && (log2 == log2_q));
 
             a_ring_legal: assert property (@(posedge clk) disable iff (!rst_n)
                 ctrl_enable |-> log2 >= 5'd12 && log2 <= `LV_RING_MAX_LOG2 &&
@@ -129,10 +141,23 @@ module lv_regs_prop #(
             wire [    IW-1:0] desc_size = ctx_desc_size[g*IW+:IW];
             wire [    IW-1:0] stat_size = ctx_stat_size[g*IW+:IW];
 
+            reg [ADDR_W-1:0] desc_base_q;
+            reg [ADDR_W-1:0] stat_base_q;
+            reg [    IW-1:0] desc_size_q;
+            reg [    IW-1:0] stat_size_q;
+            reg              ctx_held_q;
+
+            always @(posedge clk) begin
+                desc_base_q <= desc_base;
+                stat_base_q <= stat_base;
+                desc_size_q <= desc_size;
+                stat_size_q <= stat_size;
+                ctx_held_q  <= rst_n && (ctx_enable[g] || ctx_active[g]);
+            end
+
             a_ctx_ring_held: assert property (@(posedge clk) disable iff (!rst_n)
-                ctx_enable[g] || ctx_active[g] |=>
-                    $stable(desc_base) && $stable(stat_base) && $stable(desc_size) &&
-                    $stable(stat_size));
+                ctx_held_q |-> (desc_base == desc_base_q) && (stat_base == stat_base_q) &&
+                    (desc_size == desc_size_q) && (stat_size == stat_size_q));
 
             a_ctx_ring_legal: assert property (@(posedge clk) disable iff (!rst_n)
                 ctx_enable[g] |-> size_ok(desc_size) && size_ok(stat_size) &&

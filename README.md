@@ -82,9 +82,9 @@ target that measured it. The engine figures come from one run of
 | Corruptions run, pictures with a status, hangs, writes outside the pictures in flight | 2,000 of 2,000, 13,262 of 13,262, 0, 0 | 2,000, all, 0, 0 | 18645aa, `make campaign` |
 | Pictures matching ffmpeg from the next intact IDR on | 2,370 of 2,370 | 99% | 18645aa, `make campaign` |
 | Campaign seeds 0 to 31 with the per-engine write and compressed-copy monitors | 215 of 215 statuses, 0 hangs, 0 writes outside, 0 bad copies, 35 of 35 matching after IDR | as above | 45a6c8e, `make campaign` (first 32 seeds) |
-| RTL lines and branches covered, test-plan cover points hit | @COV@ | 90% each, 25 | @CC@, `make coverage` |
-| Mutants (deliberate test bugs) | @MUT@ | every row killed or proved equivalent, at most 2 waived | @CC@, `make mutants` |
-| Proofs | @FORMAL@ | all proved | @CC@, `make formal` |
+| RTL lines and branches covered, test-plan cover points hit | 99.0% and 97.5% of lines and branches at 5f12a26; not measured on this tree in full (known issue 10) | 90% each, 25 | 5f12a26, `make coverage` |
+| Mutants (deliberate test bugs), 68 rows | Rows 1 to 35 and 62 to 75 run on this tree: all killed but rows 5 and 20 (waived) and 9, 67 and 75 (listed); rows 37 to 61 not run on it | every row killed or proved equivalent, at most 2 waived | e483819, `make mutants` |
+| Proofs | 20 proved and 3 listed undecided (9b93e15); the seven fence tasks proved again on the shared L1 (f78f9a5) | all proved | `make formal` |
 
 The IBBP streams are libx264 High Profile at 320x240 with CABAC, 8x8
 transforms, a B pyramid and weighted prediction, at a 200-cycle read latency
@@ -94,9 +94,10 @@ and 80% ready (`doc/performance.rst`). Synthesis and layout figures are in
 ## Running
 
 CI runs `make lint test elab coverage mutants formal` through `.ci/run`, which
-installs what it uses; coverage runs beside the other stages (27 minutes on a
-clean clone of an 8-core machine under light other load). The other targets run
-outside CI.
+installs what it uses; coverage runs beside the other stages (29 minutes on a
+clean clone of an 8-core machine at 5f12a26; the suite has grown since, and the
+check run of this tree was stopped after lint and test passed, known issue 10).
+The other targets run outside CI.
 
 | Target | What it does |
 |---|---|
@@ -145,7 +146,7 @@ Each line gives the issue and its measured figure or reason.
 7. Layout (`make pnr`, lv_cavlc at 120 MBs wide): turning the register-file pins to the core on M4 tracks with an M5 track on their outer edge took the router's violations at the macro pins from 546 to 738 down to 2 (stopped at its time limit in round 22) and 6, never to zero, because about a quarter of the pins sit 0.024 um from the ends of the macros' own M4 power rails. No layout has a slack after detailed routing, and lv_ed, lv_engine and the whole builds were not laid out.
 8. Equivalence: lv_sched, lv_regs, lv_axi_fabric and lv_cavlc are proved equal to their RTL; lv_intra gave no answer within 1,800 s twice; the other units and every routed netlist were not run (`make equiv-NAME`). Netlist simulation covers I pictures of the edge build only.
 9. Formal (`make formal`, `make formal-long`): F1-progress, F2-dispatch and the tile round trip F4 remain undecided (F4 is split into one-row tasks, of which only the Golomb-Rice step is proved). The compressor's compressed-copy writes are bounded only to depth 22. F7-fence1 has a counterexample: when the fenced engine finishes before its partner, its fence-active flag is not cleared at the partner's completion as the interface specification, section 8.3, states, but at its own next start, which replaces the flag; no read is at risk, and the simulation twin holds the rule only while that engine runs. Tag reuse at admission and a fetch idle at picture start are checked in simulation only.
-10. Coverage (`make coverage`): @COVMISS@
+10. Coverage (`make coverage`): not measured on this tree in full. The check run on a clean clone at e483819 failed because the ring-hold assertions of the proofs' assumption checks used `$stable`, which Verilator misjudged on those slices in every top-level test while the simulator passed them; they now compare clocked copies. A subset run at 45a6c8e hit 7 of the 25 cover points, and together with the last full run about 15 have been hit, but no single run has measured that. Still missed, each with its reason in `dv/coverage/known_misses`: sync_alone and buffer_hold (no signal that the specification names), fence_wait by plane, l2_merge, tags_full, rws_lift on a record wait, the W1C collision of reg_collisions, ERRF_RING_LEN and ERRF_WR_BOUNDS (unreachable from the ports), and the fenced start at completion of fence_same_cycle (unreachable by the interface specification, section 8.3).
 11. Corruption campaign: the 2,000 corruptions were not run again on this RTL (only err_campaign_sample and seeds 0 to 31); the new write and compressed-copy monitors have not been shown to fail on a planted fault.
 12. lv_rc_decomp decides whether to read a reference's compressed copy from the live CTRL_RC_EN rather than the buffer's compressed bit, which is safe only because the raw copy is always written. The change broke the rc testbench, which expects a raw read while the bit is clear, and was taken back.
 13. Files past the 600-line split guideline: lv_cabac_mb_next (1,118 lines of logic), lv_cabac_mb (701), lv_rec_emit (605), lv_ed (604) and lv_rec_rd (603). lv_engine and lv_vdec_core are past it with instance wiring. Splitting the two CABAC MB parser files needs its state packed into a bus, and two mutant rows are found in them by line number.
