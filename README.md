@@ -83,7 +83,7 @@ target that measured it. The engine figures come from one run of
 | Pictures matching ffmpeg from the next intact IDR on | 2,370 of 2,370 | 99% | 18645aa, `make campaign` |
 | Campaign seeds 0 to 31 with the per-engine write and compressed-copy monitors | 215 of 215 statuses, 0 hangs, 0 writes outside, 0 bad copies, 35 of 35 matching after IDR | as above | 45a6c8e, `make campaign` (first 32 seeds) |
 | RTL lines and branches covered, test-plan cover points hit | 99.0% and 97.5% of lines and branches at 5f12a26; not measured on this tree in full (known issue 10) | 90% each, 25 | 5f12a26, `make coverage` |
-| Mutants (deliberate test bugs), 68 rows | Rows 1 to 35 and 62 to 75 run on this tree: all killed but rows 5 and 20 (waived) and 9, 67 and 75 (listed); rows 37 to 61 not run on it | every row killed or proved equivalent, at most 2 waived | e483819, `make mutants` |
+| Mutants (deliberate test bugs), 68 rows | 60 killed, 3 proved equivalent by eqy, 2 waived (rows 5 and 20), 3 listed survivors (rows 9, 67 and 75) | every row killed or proved equivalent, at most 2 waived | e483819, `make mutants` in three parts |
 | Proofs | 20 proved and 3 listed undecided (9b93e15); the seven fence tasks proved again on the shared L1 (f78f9a5) | all proved | `make formal` |
 
 The IBBP streams are libx264 High Profile at 320x240 with CABAC, 8x8
