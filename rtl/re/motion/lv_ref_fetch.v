@@ -625,7 +625,7 @@ module lv_ref_fetch (
         end
     end
 
-    assign axi_idle = (issued_reg == {`LV_REF_MISS_W{1'b0}});
+    assign axi_idle = (issued_reg == {`LV_REF_MISS_W{1'b0}}) && !m_ref_arvalid;
     assign fill_write   = m_ref_rvalid;
     assign fill_data    = fill_error ? 256'd0 : m_ref_rdata;
 
