@@ -46,8 +46,9 @@ Two builds are made from one design. The table below lists what differs.
    Maximum height, MBs             270          68
    =============================== ============ ============
 
-In the edge build the register fields that control the L2, recompression and
-RWS read as zero and ignore writes, no compressed copy is ever written, and
+In the edge build CTRL_L2_EN, CTRL_RC_EN, CTRL_RWS_EN and CC_RWS_EN read as
+zero and ignore writes, R_RWS_THRESH has no effect, no compressed copy is ever
+written, and
 both dispatch modes behave alike because there is one RE. The picture buffer
 layout is the same in both builds.
 
@@ -125,7 +126,9 @@ or reset domain, and the AXI interconnect and memory on the other side of
 A reset returns every register to its reset value and abandons every
 operation in flight: pictures being decoded, descriptor fetches, status writes
 and every outstanding AXI transaction. Both sides of ``m_axi`` are reset together, so no response to an
-abandoned transaction arrives afterwards. No status entry is written for an
+abandoned transaction arrives afterwards. The AXI4-Lite master on ``s_axil``
+is reset with ``rst_n`` as well, and an access in flight when ``rst_n`` falls
+is abandoned. No status entry is written for an
 abandoned picture. The buffer table is cleared, so every buffer slot is
 invalid after reset. Memory contents are not touched.
 
@@ -425,7 +428,8 @@ modulo 2^16. The index registers obey the rules below.
 - RC_DESC_CONS advances by one when a descriptor has been read in full, or
   when a queued descriptor is flushed. Software may then reuse the entry.
 - RC_STAT_WR advances by one when a status entry write has received its
-  response, and R_CTX_PENDING bit ``c`` is set in the same cycle.
+  response, and R_CTX_PENDING bit ``c`` is set in the same cycle. The delay
+  after the B handshake is free.
 - A write of RC_STAT_RD is accepted when the new value is not behind the
   current one and not ahead of RC_STAT_WR. Otherwise it is ignored and
   CS_CFG_ERROR is set.
@@ -597,10 +601,10 @@ Y, inter Y), each in zigzag order. Every entry must be 1 to 255.
 --------------------
 
 The block checks every descriptor in the order of the table below and rejects
-it with the reason of the first check that fails. The two reference checks
-are made entry by entry, in DPB entry order, REJ_REF_SELF before
-REJ_REF_INVALID for each used entry. A rejected descriptor
-causes no memory access beyond its own read and its status write. Its output
+it with the reason of the first check that fails. REJ_REF_SELF is given
+when any used entry names the output slot, and REJ_REF_INVALID only when none
+does. A rejected descriptor causes no memory access beyond its own read and
+its status write. Its output
 slot (D_OUT_SLOT bits 4:0) is marked invalid, except for REJ_MAGIC and
 REJ_AXI, which change no slot. The buffer table is described in section 4.6.
 
@@ -613,25 +617,25 @@ REJ_AXI, which change no slot. The buffer table is described in section 4.6.
                            (GERR_DESC_AXI is set too)
    REJ_MAGIC          1    D_MAGIC differs from DESC_MAGIC_VALUE
    REJ_GEOMETRY       2    Width or height is zero or above R_MAX_SIZE
-   REJ_UNSUPPORTED    3    DF_FRAME_MBS_ONLY is 0, DS_CHROMA_FMT is not 1, or a
-                           bit depth is not 0
-   REJ_FIELD_RANGE    4    DS_NAL_TYPE not 1 or 5, DS_LOG2_FN or DS_LOG2_POC
-                           above 12, DS_POC_TYPE 3, DP_INIT_QP above 51, a
-                           chroma QP offset outside -12 to 12, DF_WBIPRED 3,
-                           D_FRAME_NUM not below 2^(DS_LOG2_FN+4), DF_IDR set
-                           with DS_NAL_TYPE 1 or clear with 5, an IDR with
-                           D_FRAME_NUM not 0 or with DS_NAL_REF_IDC 0,
-                           DF_REFERENCE set with DS_NAL_REF_IDC 0 or clear with
-                           a nonzero one, a used DPB entry with DE_MARK 3, or a
-                           scaling entry of 0 with DF_SCALING
+   REJ_UNSUPPORTED    3    DF_FRAME_MBS_ONLY is 0, DS_CHROMA_FMT is not 1, a
+                           bit depth is not 0, or DS_NAL_TYPE is not 1 or 5
+   REJ_FIELD_RANGE    4    DS_LOG2_FN or DS_LOG2_POC above 12, DS_POC_TYPE 3,
+                           DP_INIT_QP above 51, a chroma QP offset outside -12
+                           to 12, DF_WBIPRED 3, D_FRAME_NUM not below
+                           2^(DS_LOG2_FN+4), DF_IDR set with DS_NAL_TYPE 1 or
+                           clear with 5, an IDR with D_FRAME_NUM not 0 or with
+                           DS_NAL_REF_IDC 0, DF_REFERENCE set with
+                           DS_NAL_REF_IDC 0 or clear with a nonzero one, a used
+                           DPB entry with DE_MARK 3, or a scaling entry of 0
+                           with DF_SCALING
+   REJ_DPB_COUNT      9    D_NUM_DPB above 16
    REJ_OUT_SLOT       5    D_OUT_SLOT above 31
    REJ_OUT_ALIGN      6    The output base is not 4,096-byte aligned, or base
                            plus buffer size (section 5.1) exceeds 2^40
-   REJ_DPB_COUNT      9    D_NUM_DPB above 16
+   REJ_BITSTREAM      10   D_BS_LEN is zero, or address plus length exceeds 2^40
    REJ_REF_SELF       8    A used DPB entry names the output slot
    REJ_REF_INVALID    7    A used DPB entry names an invalid slot, or a slot
                            whose buffer size differs from this picture's
-   REJ_BITSTREAM      10   D_BS_LEN is zero, or address plus length exceeds 2^40
    REJ_CONCEAL_REF    11   DC_REF is not DC_NONE and is not below D_NUM_DPB, or
                            names an unused entry
    ================== ==== =====================================================
@@ -906,7 +910,8 @@ tiles 0 to j-1 of its segment. Slot bytes after the last tile are not written.
 Each tile has a 4-byte size header (CMP_HDR_BYTES) at header section base +
 t * Q + 4x. Byte ``r`` holds the length in bits of row ``r`` of a coded tile.
 A raw tile has all four bytes zero. A coded tile's row lengths are each 26 to
-128, so no coded header byte is zero.
+128, so no coded header byte is zero. Bytes of a header row past 4W are
+padding, which the block may write.
 
 6.4 Bounds
 ----------
@@ -1232,8 +1237,9 @@ The end-of-picture record holds EOP_TAG (50:47), the decode tag, EOP_MB_COUNT
 7.8 Entropy decoder checks
 --------------------------
 
-The ED reads the bitstream buffer as an Annex B byte stream and reads no byte
-outside the D_BS_LEN bytes that start at the bitstream address. It decodes NAL
+The ED reads the bitstream buffer as an Annex B byte stream and reads no
+32-byte block that holds none of the D_BS_LEN bytes that start at the bitstream
+address. It decodes NAL
 units of types 1 and 5 only. Other NAL units are skipped, and slices with a
 nonzero redundant_pic_cnt are skipped without error. The slice header parser
 checks every field and discards a slice that fails, with ERRF_SLICE_HDR unless
@@ -1248,7 +1254,7 @@ stated otherwise. The checks are listed below.
    first_mb_in_slice                  Below W*H, and above the last MB decoded
                                       (else ERRF_MB_ORDER)
    slice_type                         0 to 9, not SP or SI, I for an IDR picture
-   pic_parameter_set_id               Equal to DP_PPS_ID (else ERRF_PPS_ID)
+   pic_parameter_set_id               Equal to DP_PPS_ID (else ERRF_PPS_ID as well)
    frame_num                          Equal to D_FRAME_NUM
    idr_pic_id                         0 to 65,535
    pic_order_cnt_lsb                  Below 2^(DS_LOG2_POC+4). POC fields are
@@ -1512,8 +1518,11 @@ reference with a zero vector through the inter path. When DC_REF is DC_NONE,
 it is predicted intra 16x16 DC with no residual. Concealed MBs write zero
 motion as intra MBs do, carry QP 26 and have deblocking disabled on their
 own edges (disable_deblocking_filter_idc 1), so a neighbour that filters a
-shared edge averages its own QP with 26. The concealment reference is fenced like any
-other DPB entry. Every MB of a picture is decoded or concealed, so progress
+shared edge averages its own QP with 26. A concealed MB is predicted from no
+neighbour, so DC_NONE fills it with 128. For the boundary strength of a shared
+edge it counts as intra when DC_REF is DC_NONE, and otherwise as an inter MB
+without coefficients that uses DC_REF with a zero vector. The concealment
+reference is fenced like any other DPB entry. Every MB of a picture is decoded or concealed, so progress
 always reaches the end of the picture.
 
 9.3 Watchdog
@@ -1563,8 +1572,10 @@ outstanding AXI response. Its write-back unit then writes every tile, segment,
 size header and motion record of the picture not yet written, with an intra
 fill of value 128: raw tiles of 128, compressed tiles stored raw with zero
 headers, and intra motion records. Only then does the RE publish full progress
-and report RESULT_TIMEOUT with ERRF_WD_RE. Filled MBs count as concealed. No
-abort drops an AXI transaction in flight.
+and report RESULT_TIMEOUT with ERRF_WD_RE. Filled MBs count as concealed. Tiles
+written before the fill hold their decoded samples, which may lack the
+filtering of edges shared with MBs that the abort left undecoded. No abort
+drops an AXI transaction in flight.
 
 After an RE abort, the record reader goes on reading and discarding the
 picture's records up to and including its end-of-picture record, publishing
