@@ -100,6 +100,8 @@ CASES = {
     "max_width":    ("testsrc2", 7680,   32, 2, 30, 1, BASE_IP, "md5"),
     "ref3_small":   ("testsrc2",   32,   32, 20, 30, 1, REF3_IP, "yuv"),
     "ref1_small":   ("testsrc",    32,   32, 8, 30, 0, REF1_IP, "yuv"),
+    "intra_2x2":    ("testsrc2",   32,   32, 8, 26, 1, INTRA, "yuv"),
+    "intra_1x1":    ("mandelbrot", 16,   16, 6, 26, 0, INTRA, "yuv"),
     "b_spatial_cabac":  ("noise",     80, 48, 7, 26, 1, BFEAT + ["-direct-pred", "spatial"],
                          "yuv"),
     "b_temporal_cabac": ("testsrc",   80, 48, 7, 26, 1, BFEAT + ["-direct-pred", "temporal"],
