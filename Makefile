@@ -149,11 +149,18 @@ EDGE_PARAMS_lv_axi_fabric := AXI_DW=128
 EDGE_PARAMS_lv_writeback  := HAS_RC=0
 $(foreach u,lv_cabac lv_cavlc lv_intra lv_deblock lv_mvd,$(eval EDGE_PARAMS_$(u) := MAX_WIDTH_MBS=120))
 
+# Hold slack at the ports of a netlist, fast corner, ideal clocks
+# (TOP, NETLIST, LOG). A missing PORT_HOLD line fails the target.
+STA         ?= sta
+PORT_HOLD    = HOLD_TOP=$(1) HOLD_NETLIST=$(2) HOLD_SDC=$(SDC) $(STA) -no_splash -exit syn/port_hold.tcl \
+               > $(3) 2>&1 || { tail -5 $(3); exit 1; }; grep '^PORT_HOLD' $(3)
+
 synth: synth-ram
 	mkdir -p $(BUILD)/synth
 	$(SYNTH) lv_vdec_full $(RTL_FULL) $(SDC) $(BUILD)/synth $(SYNTH_THREADS) \
 	    > $(BUILD)/synth/lv_vdec_full.log 2>&1 || { tail -20 $(BUILD)/synth/lv_vdec_full.log; exit 1; }
 	grep -A1 '^SUMMARY' $(BUILD)/synth/lv_vdec_full.log
+	$(call PORT_HOLD,lv_vdec_full,$(BUILD)/synth/lv_vdec_full.v,$(BUILD)/synth/lv_vdec_full_hold.log)
 
 # The edge build, whole, in a folder of its own
 synth-edge: synth-ram
@@ -161,6 +168,7 @@ synth-edge: synth-ram
 	$(SYNTH) lv_vdec_edge $(RTL_EDGE) $(SDC) $(BUILD)/synth/edge $(SYNTH_THREADS) \
 	    > $(BUILD)/synth/edge/lv_vdec_edge.log 2>&1 || { tail -20 $(BUILD)/synth/edge/lv_vdec_edge.log; exit 1; }
 	grep -A1 '^SUMMARY' $(BUILD)/synth/edge/lv_vdec_edge.log
+	$(call PORT_HOLD,lv_vdec_edge,$(BUILD)/synth/edge/lv_vdec_edge.v,$(BUILD)/synth/edge/lv_vdec_edge_hold.log)
 
 # The RAM wrappers with macros, against a plain array in the simulator
 synth-ram:
@@ -179,6 +187,7 @@ synth-unit-%:
 	$(SYNTH) $* $(RTL_FULL) $(SDC) $(BUILD)/synth/$* $(UNIT_THREADS) \
 	    > $(BUILD)/synth/$*/$*.log 2>&1 || { tail -20 $(BUILD)/synth/$*/$*.log; exit 1; }
 	grep -A1 '^SUMMARY' $(BUILD)/synth/$*/$*.log
+	$(call PORT_HOLD,$*,$(BUILD)/synth/$*/$*.v,$(BUILD)/synth/$*/$*_hold.log)
 
 # One unit at its edge-build parameters (make -j2 synth-edge-units)
 .PHONY: synth-edge-units
@@ -189,6 +198,7 @@ synth-edge-unit-%:
 	$(SYNTH) $* $(RTL_FULL) $(SDC) $(BUILD)/synth/edge_units/$* $(UNIT_THREADS) $(EDGE_PARAMS_$*) \
 	    > $(BUILD)/synth/edge_units/$*/$*.log 2>&1 || { tail -20 $(BUILD)/synth/edge_units/$*/$*.log; exit 1; }
 	grep -A1 '^SUMMARY' $(BUILD)/synth/edge_units/$*/$*.log
+	$(call PORT_HOLD,$*,$(BUILD)/synth/edge_units/$*/$*.v,$(BUILD)/synth/edge_units/$*/$*_hold.log)
 
 # ----------------------------------------------------------------------------
 # Equivalence of a unit's netlist with its RTL (outside CI)
