@@ -38,8 +38,13 @@ proc side_figures {side endpoints} {
     set worst_slack [format %.1f [get_property [lindex $worst 0] slack]]
     set timed [llength [find_timing_paths -path_delay min {*}$endpoints \
         -group_path_count 10000000 -endpoint_path_count 1]]
-    set failing [llength [find_timing_paths -path_delay min {*}$endpoints \
-        -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0]]
+    set failing 0
+    foreach path_end [find_timing_paths -path_delay min {*}$endpoints \
+            -group_path_count 10000000 -endpoint_path_count 1 -slack_max 0] {
+        if {[get_property $path_end slack] < 0} {
+            incr failing
+        }
+    }
     return "${side}_worst_ps=$worst_slack ${side}_endpoints=$timed ${side}_failing=$failing"
 }
 
