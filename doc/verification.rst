@@ -2253,8 +2253,8 @@ The files below have the most missed lines. Per-file figures are written to
 ----------------------------
 
 The misses of the target are listed in ``dv/coverage/known_misses``, each
-with its reason, and ``make coverage`` prints them on every run, with the one
-test that fails under Verilator only. They are summarised below.
+with its reason, and ``make coverage`` prints them on every run. They are
+summarised below.
 
 .. list-table:: Known misses (make coverage)
    :header-rows: 1
@@ -2266,5 +2266,3 @@ test that fails under Verilator only. They are summarised below.
      - Cannot arise, because the engine drops every record of an MB at or beyond W*H and every MB below it writes inside its output buffer (interface specification, sections 5.1 and 9.1). None of the 136 status entries of err_hostile, err_corrupt and err_campaign_sample carried it in the simulator of ``make test``. The part at ``lv_writeback`` is hit by writeback_bounds
    * - rws_lift: a lift on a fence
      - A fence cannot arise inside an RWS-eligible pair (interface specification, section 8.6)
-   * - top_b_explicit, left out of the figures
-     - At seed 1 on the RTL of 15ea457, ``a_fence_clear_done0`` of ``lv_sched_chk`` fires once under Verilator, near the first completion on engine 1, and stops the run. Run on with the stop ignored, every picture matched ffmpeg and every status the model, and the test passes in the simulator of ``make test``. Whether the scheduler or the check's two-cycle window is wrong is open

@@ -163,12 +163,19 @@ module lv_sched_chk #(
     // A partner's completion clears the flag, or a start replaces it
     generate
         if (NUM_RE > 1) begin : g_fence_clear
+            // The busy flag falls in the cycle after the completion, so a start
+            // without fences taken in the completion's own cycle has already
+            // replaced the flag and needs no clear. A fenced start there still
+            // does, because the finished picture must fence nothing.
+            wire [1:0] start_unfenced = {2{!re_start_fence_active}} &
+                                        re_start_valid[1:0] & re_start_ready[1:0];
+
             a_fence_clear_done0: assert property (@(posedge clk) disable iff (!rst_n)
-                $fell(re_busy_reg[1]) |-> ##[0:2] (re_fence_clear[0] ||
-                    (re_start_valid[0] && re_start_ready[0])));
+                ($fell(re_busy_reg[1]) && !$past(start_unfenced[0])) |->
+                    ##[0:2] (re_fence_clear[0] || (re_start_valid[0] && re_start_ready[0])));
             a_fence_clear_done1: assert property (@(posedge clk) disable iff (!rst_n)
-                $fell(re_busy_reg[0]) |-> ##[0:2] (re_fence_clear[1] ||
-                    (re_start_valid[1] && re_start_ready[1])));
+                ($fell(re_busy_reg[0]) && !$past(start_unfenced[1])) |->
+                    ##[0:2] (re_fence_clear[1] || (re_start_valid[1] && re_start_ready[1])));
         end
     endgenerate
 
