@@ -140,9 +140,6 @@ module lv_wb_progress_formal (
         end
     end
 
-    wire [4:0] motion_row_start = width_reg[4:0] * motion_lead;
-    wire [4:0] motion_in_row = motion_units_reg - motion_row_start;
-
     always @(*) begin
         if (counted) begin
             assume (count_units != 3'd0 && count_kind != 2'd3);
@@ -155,10 +152,9 @@ module lv_wb_progress_formal (
                 assume (chroma_units_reg[count_row] + {1'b0, count_units} <= width_reg);
             end
             if (count_kind == KIND_MOTION) begin
-                // A burst of 256 bytes holds two 128-byte records at most,
-                // and of one MB row only
+                // A burst of 256 bytes holds two 128-byte records at most.
+                // Both may close an MB row when the picture is one MB wide.
                 assume (count_units <= 3'd2);
-                assume ({4'd0, motion_in_row} + {6'd0, count_units} <= {4'd0, width_reg});
                 assume (motion_units_reg + {2'd0, count_units} <= width_reg * height_reg);
             end
         end
@@ -179,6 +175,8 @@ module lv_wb_progress_formal (
     always @(*) begin
         if (rst_n && age_reg >= 2'd2) begin
             c_two_rows: cover (progress == 11'd2);
+            c_two_motion_rows: cover (counted && count_kind == KIND_MOTION && count_units == 3'd2 &&
+                                      width_reg == 9'd1 && motion_units_reg == 5'd0);
         end
     end
 `endif

@@ -101,19 +101,25 @@ module lv_wb_progress_hold_formal (
     // its MB row or of the picture
     // ------------------------------------------------------------------------
     // Only this keeps the motion row count from wrapping. Luma and CbCr
-    // counts are any. A motion burst holds two records at most (F1-acct).
+    // counts are any. A motion burst holds two records at most (F1-acct),
+    // which close two MB rows at once in a picture one MB wide.
     reg  [ `LV_MBX_W-1:0] mb_col_reg;
     reg  [ `LV_MBY_W-1:0] mb_row_reg;
     wire [   `LV_MBX_W:0] mb_col_next = {1'b0, mb_col_reg} + {7'd0, count_units};
     wire                  count_motion = count_valid && count_kind == KIND_MOTION;
+    wire                  two_rows = (mb_col_next == {width_reg, 1'b0});
+    wire                  one_row = (mb_col_next >= {1'b0, width_reg}) && !two_rows;
 
     always @(posedge clk) begin
         if (!rst_n || start) begin
             mb_col_reg <= {`LV_MBX_W{1'b0}};
             mb_row_reg <= {`LV_MBY_W{1'b0}};
         end else if (count_motion) begin
-            if (mb_col_next == {1'b0, width_reg}) begin
+            if (two_rows) begin
                 mb_col_reg <= {`LV_MBX_W{1'b0}};
+                mb_row_reg <= mb_row_reg + 2'd2;
+            end else if (one_row) begin
+                mb_col_reg <= mb_col_next[`LV_MBX_W-1:0] - width_reg;
                 mb_row_reg <= mb_row_reg + 1'b1;
             end else begin
                 mb_col_reg <= mb_col_next[`LV_MBX_W-1:0];
@@ -123,8 +129,13 @@ module lv_wb_progress_hold_formal (
 
     always @(*) begin
         if (count_motion) begin
-            assume (count_units <= 3'd2);
-            assume (mb_col_next <= {1'b0, width_reg} && mb_row_reg < height_reg);
+            assume (count_units <= 3'd2 && mb_row_reg < height_reg);
+            if (two_rows) begin
+                assume ({1'b0, mb_row_reg} + 10'd2 <= {1'b0, height_reg});
+            end
+            if (one_row && mb_col_next != {1'b0, width_reg}) begin
+                assume ({1'b0, mb_row_reg} + 10'd1 < {1'b0, height_reg});
+            end
         end
     end
 

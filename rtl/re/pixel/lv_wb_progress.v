@@ -74,7 +74,12 @@ module lv_wb_progress #(
         !(comp_luma && comp_done_row[3:0] == luma_slot);
     wire chroma_advance = chroma_row_full && !(count_chroma && count_row[3:0] == chroma_slot) &&
         !(comp_chroma && comp_done_row[3:0] == chroma_slot);
+    // A burst lies in one 256-byte block, so it ends two records at most.
+    // Both can close an MB row when the picture is one MB wide.
     wire [`LV_MBX_W:0] motion_sum = {1'b0, motion_col_reg} + {7'd0, count_units[1:0]};
+    wire [`LV_MBX_W:0] motion_twice = {width_mbs, 1'b0};
+    wire [`LV_MBX_W:0] motion_less_one = motion_sum - {1'b0, width_mbs};
+    wire [`LV_MBX_W:0] motion_less_two = motion_sum - motion_twice;
 
     always @(posedge clk) begin
         if (!rst_n || start || fill_start) begin
@@ -174,8 +179,11 @@ module lv_wb_progress #(
                 chroma_done_reg <= chroma_done_reg + 1'b1;
             end
             if (count_motion) begin
-                if (motion_sum >= {1'b0, width_mbs}) begin
-                    motion_col_reg  <= motion_sum[`LV_MBX_W-1:0] - width_mbs;
+                if (motion_sum >= motion_twice) begin
+                    motion_col_reg  <= motion_less_two[`LV_MBX_W-1:0];
+                    motion_rows_reg <= motion_rows_reg + {{(`LV_MBY_W - 2) {1'b0}}, 2'd2};
+                end else if (motion_sum >= {1'b0, width_mbs}) begin
+                    motion_col_reg  <= motion_less_one[`LV_MBX_W-1:0];
                     motion_rows_reg <= motion_rows_reg + 1'b1;
                 end else begin
                     motion_col_reg <= motion_sum[`LV_MBX_W-1:0];
@@ -222,6 +230,7 @@ module lv_wb_progress #(
 
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, comp_done_row[`LV_TROW_W-1:4], motion_sum[`LV_MBX_W],
+        motion_less_one[`LV_MBX_W], motion_less_two[`LV_MBX_W],
         progress_next[`LV_TROW_W+:2], count_row[`LV_TROW_W-1:4]};
     // verilator lint_on UNUSEDSIGNAL
 endmodule
