@@ -495,8 +495,7 @@ module tb_top #(
             `LV_RC_DESC_BASE_LO: desc_base[ctx][31:0] = value;
             `LV_RC_DESC_BASE_HI: desc_base[ctx][AW-1:32] = value[AW-33:0];
             `LV_RC_DESC_PROD: begin
-                if (desc_size[ctx] != 0)
-                    produced[ctx] += (value + desc_size[ctx] - prod_index[ctx]) % desc_size[ctx];
+                produced[ctx] += (value - prod_index[ctx]) % (1 << `LV_RING_INDEX_W);
                 prod_index[ctx] = value;
             end
             `LV_RC_DESC_SIZE: begin
@@ -525,7 +524,9 @@ module tb_top #(
             base = status ? stat_base[c] : desc_base[c];
             entries = status ? stat_size[c] : desc_size[c];
             bytes = status ? `LV_STATUS_BYTES : `LV_DESC_BYTES;
-            if (entries != 0 && address >= base && address < base + entries * bytes) begin
+            // in 64 bits, because a ring may end exactly at 2^40
+            if (entries != 0 && address >= base &&
+                longint'(address) < longint'(base) + longint'(entries) * bytes) begin
                 index = (address - base) / bytes;
                 return c;
             end
@@ -873,6 +874,53 @@ module tb_top #(
     // ------------------------------------------------------------------------
     string out_dir;
 
+    // Descriptors that REFILL writes into a ring entry, from refill.hex:
+    // context, ring index, then a memory word as in mem.hex
+    typedef struct {
+        int            ctx;
+        int unsigned   index;
+        logic [AW-1:0] address;
+        logic [255:0]  data;
+    } refill_word_t;
+    refill_word_t refill_words[$];
+
+    task automatic load_refills(string path);
+        int fd;
+        refill_word_t word;
+        fd = $fopen(path, "r");
+        if (fd == 0) return;
+        while ($fscanf(fd, "%d %d %h %h", word.ctx, word.index, word.address, word.data) == 4)
+            refill_words.push_back(word);
+        $fclose(fd);
+    endtask
+
+    // Poll RC_DESC_CONS until the ring has room for the index, then write the
+    // descriptor into its entry at once and ring the doorbell. The entry is
+    // rewritten in the cycle the read returns, as software may do.
+    task automatic refill(int ctx, int unsigned index);
+        logic [31:0] value;
+        int words = 0;
+        if (desc_size[ctx] == 0) begin
+            fail($sformatf("refill: ctx %0d has no descriptor ring", ctx));
+            return;
+        end
+        do reg_read(ctx_reg(ctx, `LV_RC_DESC_CONS), value);
+        while (((index - value) % (1 << `LV_RING_INDEX_W)) >= desc_size[ctx]);
+        foreach (refill_words[n]) begin
+            if (refill_words[n].ctx == ctx && refill_words[n].index == index) begin
+                for (int b = 0; b < 32; b++)
+                    u_dram.poke(refill_words[n].address + b, refill_words[n].data[8*b+:8]);
+                words++;
+            end
+        end
+        if (words != `LV_DESC_BYTES / 32)
+            fail($sformatf("refill: %0d words of ctx %0d descriptor %0d in refill.hex", words,
+                           ctx, index));
+        $display("[%0d] refill: ctx %0d descriptor %0d after RC_DESC_CONS %0d", cycles, ctx,
+                 index, value[`LV_RING_INDEX_W-1:0]);
+        reg_write(ctx_reg(ctx, `LV_RC_DESC_PROD), (index + 1) % (1 << `LV_RING_INDEX_W));
+    endtask
+
     task automatic load_memory(string path);
         int fd;
         logic [AW-1:0] address;
@@ -1116,6 +1164,10 @@ module tb_top #(
                 u_host.order = int'(a);
                 u_host.max_skew = int'(b);
                 u_host.max_stall = int'(c);
+            end else if (command == "REFILL") begin
+                // REFILL ctx index: write the descriptor once its entry is free
+                count = $fscanf(fd, "%d %d", a, b);
+                refill(int'(a), int'(b));
             end else if (command == "END") begin
                 break;
             end else begin
@@ -1143,6 +1195,7 @@ module tb_top #(
         load_memory({out_dir, "/mem.hex"});
         load_status({out_dir, "/status.hex"});
         load_regions({out_dir, "/regions.txt"});
+        load_refills({out_dir, "/refill.hex"});
         pic_fd = $fopen({out_dir, "/expect.hex"}, "r");
         if ($test$plusargs("dump_pictures")) dump_fd = $fopen({out_dir, "/seen.hex"}, "w");
         void'(pic_next());

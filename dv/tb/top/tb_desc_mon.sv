@@ -1,0 +1,209 @@
+// ============================================================================
+// tb_desc_mon.sv : descriptor entry reads against their release
+// ============================================================================
+`include "lv_defs.vh"
+
+module tb_desc_mon #(
+    parameter int AW = 40,
+    parameter int IW = 6
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   lite_awvalid,
+    input logic                   lite_awready,
+    input logic [`LV_AXIL_AW-1:0] lite_awaddr,
+    input logic                   lite_wvalid,
+    input logic                   lite_wready,
+    input logic [           31:0] lite_wdata,
+    input logic                   lite_bvalid,
+    input logic                   lite_bready,
+    input logic                   lite_arvalid,
+    input logic                   lite_arready,
+    input logic [`LV_AXIL_AW-1:0] lite_araddr,
+    input logic                   lite_rvalid,
+    input logic                   lite_rready,
+    input logic [           31:0] lite_rdata,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic [         IW-1:0] arid,
+    input logic [         AW-1:0] araddr
+);
+
+    localparam int MAX_CTX = `LV_MAX_CTX;
+    localparam int INDEX_MOD = 1 << `LV_RING_INDEX_W;
+    localparam int SCHED_BURSTS = `LV_DESC_BYTES / 256;
+
+    longint cycles = 0;
+    always @(posedge clk) cycles <= cycles + 1;
+
+    // ------------------------------------------------------------------------
+    // Ring state as the host has written and read it
+    // ------------------------------------------------------------------------
+    // Indices are kept unwrapped. prod counts the entries queued by accepted
+    // doorbells and cons the entries that a read of RC_DESC_CONS has shown
+    // released, after which software may rewrite them.
+    logic [AW-1:0] base[MAX_CTX];
+    longint        size[MAX_CTX];
+    longint        prod[MAX_CTX];
+    longint        cons[MAX_CTX];
+    int            sched_reads[MAX_CTX][longint];
+    int            reader[MAX_CTX][longint];
+
+    int            ed_reads = 0;
+    int            released = 0;
+
+    function automatic void clear(int ctx);
+        size[ctx] = 0;
+        prod[ctx] = 0;
+        cons[ctx] = 0;
+        sched_reads[ctx].delete();
+        reader[ctx].delete();
+    endfunction
+
+    initial begin
+        for (int c = 0; c < MAX_CTX; c++) begin
+            base[c] = '0;
+            clear(c);
+        end
+    end
+
+    function automatic int ctx_of(logic [15:0] address, output int offset);
+        int ctx;
+        if (address < `LV_R_CTX_BASE) return -1;
+        ctx = (address - `LV_R_CTX_BASE) / `LV_R_CTX_STRIDE;
+        offset = (address - `LV_R_CTX_BASE) % `LV_R_CTX_STRIDE;
+        return ctx < MAX_CTX ? ctx : -1;
+    endfunction
+
+    function automatic void host_write(logic [15:0] address, logic [31:0] value);
+        int offset;
+        int ctx;
+        longint step;
+        ctx = ctx_of(address, offset);
+        if (ctx < 0) return;
+        case (offset)
+            `LV_RC_DESC_BASE_LO: base[ctx][31:0] = value;
+            `LV_RC_DESC_BASE_HI: base[ctx][AW-1:32] = value[AW-33:0];
+            `LV_RC_DESC_SIZE: begin
+                clear(ctx);
+                size[ctx] = value;
+            end
+            `LV_RC_DESC_PROD: begin
+                step = (longint'(value[15:0]) - prod[ctx]) % INDEX_MOD;
+                if (step < 0) step += INDEX_MOD;
+                prod[ctx] += step;
+            end
+            default: ;
+        endcase
+    endfunction
+
+    function automatic void host_read(logic [15:0] address, logic [31:0] value);
+        int offset;
+        int ctx;
+        longint step;
+        ctx = ctx_of(address, offset);
+        if (ctx < 0 || offset != `LV_RC_DESC_CONS) return;
+        step = (longint'(value[15:0]) - cons[ctx]) % INDEX_MOD;
+        if (step < 0) step += INDEX_MOD;
+        if (cons[ctx] + step > prod[ctx]) begin
+            u_top.fail($sformatf("desc mon: ctx %0d RC_DESC_CONS %0d is past RC_DESC_PROD %0d",
+                                 ctx, value[15:0], prod[ctx] % INDEX_MOD));
+            return;
+        end
+        for (longint i = cons[ctx]; i < cons[ctx] + step; i++) begin
+            sched_reads[ctx].delete(i);
+            reader[ctx].delete(i);
+            released++;
+        end
+        cons[ctx] += step;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Register transfers of the host
+    // ------------------------------------------------------------------------
+    logic [15:0] write_address[$];
+    logic [31:0] write_data[$];
+    logic [15:0] read_address[$];
+
+    // ------------------------------------------------------------------------
+    // Memory reads of descriptor entries
+    // ------------------------------------------------------------------------
+    // A read of an entry is legal only while the entry holds an index that is
+    // queued and not yet seen released. The descriptor fetch of that index
+    // comes first, and then one ED at most reads the entry for it.
+    function automatic void entry_read(logic [AW-1:0] address, logic [3:0] requester);
+        for (int c = 0; c < MAX_CTX; c++) begin
+            longint offset;
+            longint entry;
+            longint index;
+            int ed;
+            if (size[c] == 0 || address < base[c]) continue;
+            offset = longint'(address) - longint'(base[c]);
+            if (offset >= size[c] * `LV_DESC_BYTES) continue;
+            entry = offset / `LV_DESC_BYTES;
+            index = prod[c] - 1 - ((prod[c] - 1 - entry) % size[c]);
+            if (prod[c] == 0 || index < 0) begin
+                u_top.fail($sformatf("desc mon: ctx %0d entry %0d read at %h, never queued", c,
+                                     entry, address));
+                return;
+            end
+            if (index < cons[c]) begin
+                u_top.fail($sformatf({"desc mon: ctx %0d entry %0d read at %h by requester %0d ",
+                                      "after RC_DESC_CONS %0d released descriptor %0d"},
+                                     c, entry, address, requester, cons[c] % INDEX_MOD,
+                                     index % INDEX_MOD));
+                return;
+            end
+            if (requester == `LV_RID_SCHED) begin
+                if (!sched_reads[c].exists(index)) sched_reads[c][index] = 0;
+                sched_reads[c][index]++;
+                return;
+            end
+            ed = requester - `LV_RID_BSR0;
+            if (ed < 0 || ed > 3) begin
+                u_top.fail($sformatf("desc mon: ctx %0d entry %0d read at %h by requester %0d",
+                                     c, entry, address, requester));
+                return;
+            end
+            if (!sched_reads[c].exists(index) || sched_reads[c][index] < SCHED_BURSTS) begin
+                u_top.fail($sformatf({"desc mon: ED %0d read ctx %0d entry %0d at %h before ",
+                                      "descriptor %0d in it was fetched"},
+                                     ed, c, entry, address, index % INDEX_MOD));
+                return;
+            end
+            if (reader[c].exists(index) && reader[c][index] != ed) begin
+                u_top.fail($sformatf({"desc mon: ED %0d read ctx %0d entry %0d at %h, which ",
+                                      "holds descriptor %0d of ED %0d"},
+                                     ed, c, entry, address, index % INDEX_MOD,
+                                     reader[c][index]));
+                return;
+            end
+            reader[c][index] = ed;
+            ed_reads++;
+            u_top.pass();
+            return;
+        end
+    endfunction
+
+    // Memory reads are taken before the register reads of the same cycle, so
+    // a read issued as the host sees the release still counts as before it.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            write_address.delete();
+            write_data.delete();
+            read_address.delete();
+            for (int c = 0; c < MAX_CTX; c++) clear(c);
+        end else begin
+            if (arvalid && arready) entry_read(araddr, arid[IW-1:2]);
+            if (lite_awvalid && lite_awready) write_address.push_back(lite_awaddr[15:0]);
+            if (lite_wvalid && lite_wready) write_data.push_back(lite_wdata);
+            if (lite_bvalid && lite_bready && write_address.size() != 0 &&
+                write_data.size() != 0)
+                host_write(write_address.pop_front(), write_data.pop_front());
+            if (lite_arvalid && lite_arready) read_address.push_back(lite_araddr[15:0]);
+            if (lite_rvalid && lite_rready && read_address.size() != 0)
+                host_read(read_address.pop_front(), lite_rdata);
+        end
+    end
+
+endmodule
