@@ -444,12 +444,10 @@ module lv_cabac_resid (
             after_sig_reg     <= 1'b0;
             after_ctx_reg     <= {`LV_CTX_FIRST_W{1'b0}};
         end else if (advance && (enable || start_taken)) begin
-            // An overrun ends the slice. Only the busy flag is held on it,
-            // because the cancel comes as late as the bin and the other
-            // registers are loaded again by the next start.
-            if (!cancel) begin
-                active_reg <= active_spec[bin0] && !error_taken;
-            end
+            // An overrun ends the slice, so the busy flag is cleared on it.
+            // The cancel comes as late as the bin and is kept out of the other
+            // registers, which the next start loads again.
+            active_reg <= active_spec[bin0] && !error_taken && !cancel;
             if (start_taken) begin
                 coded_reg <= start_mask_reg;
             end
