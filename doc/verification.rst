@@ -425,6 +425,10 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - Mixed sync and async contexts, one queued picture in sync mode, a rejected partner, sync IPPP with two alternating buffers
      - make test-top_sync_modes
      - The lone last picture, rejected partner and alternating buffers also run in top_sync_pairs (make test-top_sync_pairs), which passes
+   * - top_desc_reuse
+     - Eight 2x2 MB IDR pictures (intra_2x2) in an asynchronous context whose descriptor ring has two entries. The host writes the first two and then each next descriptor into the entry that RC_DESC_CONS has just released, in the cycle the register read returns, and writes RC_DESC_PROD. ``tb_desc_mon`` fails any read of an entry between the host's sight of its release and the doorbell that queues it again, and any ED read of an entry before the descriptor fetch of the index it holds. Every picture must match ffmpeg and every status the model
+     - make test-top_desc_reuse
+     - Known issue: on the RTL of c35c60f ED 0 read entry 0 for picture 0 after the host had rewritten it with picture 2, the ED reads of pictures 0 to 5 all came after their entries had been rewritten, and pictures 3 to 5 differed from ffmpeg (interface specification, section 3.3)
    * - top_rws_dependent
      - p_cabac in sync pairs whose second picture reads the first one's output, then two asynchronous contexts on both REs, all with every RWS enable set and R_RWS_THRESH 0. R_PERF_STALL_RWS must stay zero and every picture match ffmpeg. R_PERF_REF_BYTES and R_PERF_L2_FILLS must equal the reference read bytes and the L2 bursts that the memory model saw, as in top_ref_bandwidth.
      - make test-top_rws_dependent
@@ -537,6 +541,10 @@ match ffmpeg.
      - One descriptor per reject reason, and one failing two checks to show the order. The output slot is invalidated, and a later reference to it gets REJ_REF_INVALID.
      - make test-err_reject
      - Passes
+   * - err_addr_limit
+     - 1x1 MB IDR pictures (intra_1x1). An output buffer that ends exactly at 2^40 must be admitted and match ffmpeg, and one whose aligned base puts its end 4,096 bytes beyond must get REJ_OUT_ALIGN. A bitstream that ends exactly at 2^40 must decode, and one that ends one byte beyond must get REJ_BITSTREAM. Then, each part with the top of memory to itself, record ring 0 ends at 2^40 with the other rings below it while four pictures are decoded, a descriptor ring ends at 2^40, and a status ring ends at 2^40. A record ring is aligned to its size and so never passes the limit, and the specification gives no limit for the context rings, so those parts have no side beyond it
+     - make test-err_addr_limit
+     - Known issue: on the RTL of c35c60f the buffer and the bitstream that end exactly at 2^40 are rejected (REJ_OUT_ALIGN and REJ_BITSTREAM). The ring parts pass
    * - err_trunc_cabac
      - A CABAC slice truncated mid-MB, so that the engine runs past the NAL end: ERRF_OVERRUN, the rest concealed, progress complete
      - make test-err_trunc_cabac
@@ -593,6 +601,10 @@ match ffmpeg.
      - A hostile host through the register port. Context 1 has a descriptor ring, two descriptors queued and no status ring size, and is written CC_ENABLE and CC_FLUSH together: the enable fails its ring check, so the flush must be refused with CS_CFG_ERROR and the context stay disabled. Its status ring is then moved far outside memory and given a size, and no status entry may be written in 3,000 cycles. Reprogrammed legally, its enable and flush must flush both descriptors into the ring given then. Context 0 decodes two p_cavlc pictures into a status ring of two entries that stays full, so its flush waits with three descriptors queued. A write of 0 to RC_CTRL must leave CC_ENABLE set, and a write of RC_STAT_BASE_HI must be refused with CS_CFG_ERROR and read back unchanged. The three flushed entries must land in the ring given before the flush, which the testbench's status ring and write region checks enforce, and the flush must end with RC_CTRL clear
      - make test-err_flush_hostile
      - Passes. On the register and admission units before the flush rule, context 1's flush is taken, its two flushed entries are written at the moved ring outside every buffer, and the run fails there, on the register reads and on the cycle watchdog. With the register unit alone before the rule, the register reads fail (CC_FLUSH taken on the disabled context, CC_ENABLE cleared and the base moved during context 0's flush) and the run ends on the cycle watchdog
+   * - err_desc_flush
+     - The host of top_desc_reuse on two contexts with two-entry descriptor rings. In context 0 (intra_2x2) a status ring of two entries holds admission after two pictures while descriptors 2 and 3 are written behind them, and CC_FLUSH then flushes both unread. Once RC_DESC_CONS reaches 4, the context is enabled again and both entries take new descriptors of the flushed pictures, which must match ffmpeg. Context 1 (intra_1x1) runs synchronous pairs through its ring. ``tb_desc_mon`` checks every descriptor read as in top_desc_reuse
+     - make test-err_desc_flush
+     - Known issue: on the RTL of c35c60f EDs read entries of both contexts after their release, as in top_desc_reuse, and one picture of context 1 differed from ffmpeg. The flushed descriptors were not read
    * - err_axi_each
      - Error responses on the requesters that err_axi does not reach, one phase each: the co-located reads of the last B picture of b_temporal_cabac (RESULT_DECODED with ERRF_AXI), the compressed and size header writes of the last picture of p_cabac (ERRF_AXI, raw planes matching ffmpeg), and every record write of every ring for one i_cabac picture (ERRF_AXI, any result)
      - make test-err_axi_each
