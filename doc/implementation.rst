@@ -70,7 +70,7 @@ same file. Its values are given in the table below.
    Input delay, maximum         705 ps       30% of the period for the driver
    Input delay, minimum         50 ps        fastest outside clock-to-output
    Output delay, maximum        705 ps       30% of the period for the receiver
-   Output delay, minimum        50 ps        fastest outside clock-to-output
+   Output delay, minimum        -50 ps       hold of 50 ps for the receiver
    False and multicycle paths   none
    ============================ ============ ===================================
 
@@ -78,6 +78,15 @@ Every input and output port, ``rst_n`` included, takes these delays. The 30%
 budgets hold at the chip boundary. At a unit boundary inside the decoder the
 far side is another unit, which may spend more or less of the period, so a
 failing port path of a unit is a case for the two units together (section 5).
+
+The minimum delays set the hold checks at the ports. An input may change
+50 ps after the clock edge at the earliest, which stands for the fastest
+clock-to-output and wire of the register that drives it. The minimum output
+delay of -50 ps sets the hold requirement at an output to +50 ps, so an output
+must keep its value until 50 ps after the edge. This is what the inputs of the
+block it drives assume, so the two sides of a unit boundary agree. At the chip
+boundary the 50 ps cover the hold time and clock skew of the receiving
+register outside the chip.
 
 3 RAM Macros
 ============

@@ -407,7 +407,10 @@ escape's prefix, so that neither waits for an adder on the window's path.
 
 The parser states are listed once in ``lv_cavlc_states.vh``. In the slice header parser, ``lv_slice_field`` decodes
 the field of the current state from the window head (fixed length, ue(v) and
-se(v)), with the states in ``lv_slice_hdr_states.vh``. The entropy decoder
+se(v)), with the states in ``lv_slice_hdr_states.vh``. When DF_REDUNDANT_CNT
+is set, a failed check of a field ahead of redundant_pic_cnt is held until the
+count is read. A nonzero count then skips the slice without error, and a zero
+count fails it with the flags of the first failed check. The entropy decoder
 keeps the descriptor fields in ``lv_ed_desc``, forms and selects its record
 words in ``lv_ed_words`` and holds the two slice-data parsers in ``lv_ed_sd``.
 The reference lists are ranked by ``lv_ref_list``, which registers every

@@ -118,6 +118,8 @@ module lv_slice_hdr (
     reg [3:0] alpha_reg;
     reg [3:0] beta_reg;
     reg [`LV_FLAGS_W-1:0] code_reg;
+    reg held_reg;
+    reg [`LV_FLAGS_W-1:0] held_code_reg;
 
     wire is_p = (slice_type_reg == `LV_SLICE_P);
     wire is_b = (slice_type_reg == `LV_SLICE_B);
@@ -320,6 +322,24 @@ module lv_slice_hdr (
         endcase
     end
 
+    // A slice with a nonzero redundant_pic_cnt is skipped without error, so a
+    // failed check of a field ahead of that count is held until the count is
+    // read, and only a primary slice then fails with it. A field slice fails
+    // at once, because bottom_field_flag is not read and the count cannot be
+    // found.
+    reg early_field;
+    always @(*) begin
+        case (state_reg)
+            S_FIRST_MB, S_SLICE_TYPE, S_PPS_ID, S_FRAME_NUM, S_IDR_ID, S_POC_LSB, S_DPOC_BOTTOM,
+            S_DPOC0, S_DPOC1:
+            early_field = 1'b1;
+            default: early_field = 1'b0;
+        endcase
+    end
+
+    wire hold_check = red_present && early_field;
+    wire held_fail = held_reg && (state_reg == S_REDUNDANT) && (value_reg == 32'd0);
+
     // ------------------------------------------------------------------------
     // State after a field
     // ------------------------------------------------------------------------
@@ -397,7 +417,7 @@ module lv_slice_hdr (
         if (decode_bad) begin
             fail = 1'b1;
         end else if (act_reg) begin
-            if (field_bad) begin
+            if ((field_bad && !hold_check) || held_fail) begin
                 fail      = 1'b1;
                 fail_code = field_code;
             end else begin
@@ -458,6 +478,11 @@ module lv_slice_hdr (
             endcase
         end
 
+        // A held failure is the first of the slice
+        if (held_reg) begin
+            fail_code = held_code_reg;
+        end
+
         if (fail) begin
             state_next = S_ERR;
         end
@@ -502,6 +527,8 @@ module lv_slice_hdr (
             alpha_reg        <= 4'd0;
             beta_reg         <= 4'd0;
             code_reg         <= {`LV_FLAGS_W{1'b0}};
+            held_reg         <= 1'b0;
+            held_code_reg    <= {`LV_FLAGS_W{1'b0}};
             hdr_done_reg     <= 1'b0;
             hdr_error_reg    <= 1'b0;
             sd_start_reg     <= 1'b0;
@@ -533,11 +560,19 @@ module lv_slice_hdr (
                 first_mb_reg <= min_first_mb;
             end
 
+            // Failure held for redundant_pic_cnt
+            if (state_reg == S_IDLE) begin
+                held_reg <= 1'b0;
+            end else if (act_reg && hold_check && field_bad && !held_reg) begin
+                held_reg      <= 1'b1;
+                held_code_reg <= field_code;
+            end
+
             // Field values
             if (act_reg) begin
                 case (state_reg)
                     S_FIRST_MB: begin
-                        if (!fail) begin
+                        if (!field_bad) begin
                             first_mb_reg <= value_reg[`LV_MBADDR_W-1:0];
                         end
                     end
