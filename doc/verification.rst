@@ -426,9 +426,9 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - make test-top_sync_modes
      - The lone last picture, rejected partner and alternating buffers also run in top_sync_pairs (make test-top_sync_pairs), which passes
    * - top_desc_reuse
-     - Eight 2x2 MB IDR pictures (intra_2x2) in an asynchronous context whose descriptor ring has two entries. The host writes the first two and then each next descriptor into the entry that RC_DESC_CONS has just released, in the cycle the register read returns, and writes RC_DESC_PROD. ``tb_desc_mon`` fails any read of an entry between the host's sight of its release and the doorbell that queues it again, and any ED read of an entry before the descriptor fetch of the index it holds. Every picture must match ffmpeg and every status the model
+     - Eight 2x2 MB IDR pictures (intra_2x2) in an asynchronous context whose descriptor ring has two entries. The host writes the first two and then each next descriptor into the entry that RC_DESC_CONS has just released, in the cycle the register read returns, and writes RC_DESC_PROD. ``tb_desc_mon`` fails any read of an entry between the host's sight of its release and the doorbell that queues it again, any read of an entry by a requester other than the descriptor fetch, and a second fetch of one index (interface specification, sections 2.4 and 3.3). Every picture must match ffmpeg and every status the model
      - make test-top_desc_reuse
-     - Known issue: on the RTL of c35c60f ED 0 read entry 0 for picture 0 after the host had rewritten it with picture 2, the ED reads of pictures 0 to 5 all came after their entries had been rewritten, and pictures 3 to 5 differed from ffmpeg (interface specification, section 3.3)
+     - Known issue: on the RTL of c35c60f ED 0 read entry 0 for picture 0 after the host had rewritten it with picture 2, every picture's ED read its entry again, those of pictures 0 to 5 after the entries had been rewritten, and pictures 3 to 5 differed from ffmpeg (interface specification, section 3.3)
    * - top_rws_dependent
      - p_cabac in sync pairs whose second picture reads the first one's output, then two asynchronous contexts on both REs, all with every RWS enable set and R_RWS_THRESH 0. R_PERF_STALL_RWS must stay zero and every picture match ffmpeg. R_PERF_REF_BYTES and R_PERF_L2_FILLS must equal the reference read bytes and the L2 bursts that the memory model saw, as in top_ref_bandwidth.
      - make test-top_rws_dependent

@@ -46,18 +46,16 @@ module tb_desc_mon #(
     longint        size[MAX_CTX];
     longint        prod[MAX_CTX];
     longint        cons[MAX_CTX];
-    int            sched_reads[MAX_CTX][longint];
-    int            reader[MAX_CTX][longint];
+    int            fetch_bursts[MAX_CTX][longint];
 
-    int            ed_reads = 0;
+    int            fetches = 0;
     int            released = 0;
 
     function automatic void clear(int ctx);
         size[ctx] = 0;
         prod[ctx] = 0;
         cons[ctx] = 0;
-        sched_reads[ctx].delete();
-        reader[ctx].delete();
+        fetch_bursts[ctx].delete();
     endfunction
 
     initial begin
@@ -111,8 +109,7 @@ module tb_desc_mon #(
             return;
         end
         for (longint i = cons[ctx]; i < cons[ctx] + step; i++) begin
-            sched_reads[ctx].delete(i);
-            reader[ctx].delete(i);
+            fetch_bursts[ctx].delete(i);
             released++;
         end
         cons[ctx] += step;
@@ -128,25 +125,24 @@ module tb_desc_mon #(
     // ------------------------------------------------------------------------
     // Memory reads of descriptor entries
     // ------------------------------------------------------------------------
-    // A read of an entry is legal only while the entry holds an index that is
-    // queued and not yet seen released. The descriptor fetch of that index
-    // comes first, and then one ED at most reads the entry for it.
+    // An entry is read only by the descriptor fetch, in its four bursts, once
+    // for each index that it holds, and only while that index is queued and
+    // not yet seen released.
     function automatic void entry_read(logic [AW-1:0] address, logic [3:0] requester);
         for (int c = 0; c < MAX_CTX; c++) begin
             longint offset;
             longint entry;
             longint index;
-            int ed;
             if (size[c] == 0 || address < base[c]) continue;
             offset = longint'(address) - longint'(base[c]);
             if (offset >= size[c] * `LV_DESC_BYTES) continue;
             entry = offset / `LV_DESC_BYTES;
-            index = prod[c] - 1 - ((prod[c] - 1 - entry) % size[c]);
-            if (prod[c] == 0 || index < 0) begin
+            if (prod[c] - 1 - entry < 0) begin
                 u_top.fail($sformatf("desc mon: ctx %0d entry %0d read at %h, never queued", c,
                                      entry, address));
                 return;
             end
+            index = prod[c] - 1 - ((prod[c] - 1 - entry) % size[c]);
             if (index < cons[c]) begin
                 u_top.fail($sformatf({"desc mon: ctx %0d entry %0d read at %h by requester %0d ",
                                       "after RC_DESC_CONS %0d released descriptor %0d"},
@@ -154,33 +150,23 @@ module tb_desc_mon #(
                                      index % INDEX_MOD));
                 return;
             end
-            if (requester == `LV_RID_SCHED) begin
-                if (!sched_reads[c].exists(index)) sched_reads[c][index] = 0;
-                sched_reads[c][index]++;
+            if (requester != `LV_RID_SCHED) begin
+                u_top.fail($sformatf({"desc mon: requester %0d read ctx %0d entry %0d at %h, ",
+                                      "which holds descriptor %0d"},
+                                     requester, c, entry, address, index % INDEX_MOD));
                 return;
             end
-            ed = requester - `LV_RID_BSR0;
-            if (ed < 0 || ed > 3) begin
-                u_top.fail($sformatf("desc mon: ctx %0d entry %0d read at %h by requester %0d",
-                                     c, entry, address, requester));
+            if (!fetch_bursts[c].exists(index)) fetch_bursts[c][index] = 0;
+            fetch_bursts[c][index]++;
+            if (fetch_bursts[c][index] > SCHED_BURSTS) begin
+                u_top.fail($sformatf("desc mon: ctx %0d descriptor %0d read a second time at %h",
+                                     c, index % INDEX_MOD, address));
                 return;
             end
-            if (!sched_reads[c].exists(index) || sched_reads[c][index] < SCHED_BURSTS) begin
-                u_top.fail($sformatf({"desc mon: ED %0d read ctx %0d entry %0d at %h before ",
-                                      "descriptor %0d in it was fetched"},
-                                     ed, c, entry, address, index % INDEX_MOD));
-                return;
+            if (fetch_bursts[c][index] == SCHED_BURSTS) begin
+                fetches++;
+                u_top.pass();
             end
-            if (reader[c].exists(index) && reader[c][index] != ed) begin
-                u_top.fail($sformatf({"desc mon: ED %0d read ctx %0d entry %0d at %h, which ",
-                                      "holds descriptor %0d of ED %0d"},
-                                     ed, c, entry, address, index % INDEX_MOD,
-                                     reader[c][index]));
-                return;
-            end
-            reader[c][index] = ed;
-            ed_reads++;
-            u_top.pass();
             return;
         end
     endfunction
