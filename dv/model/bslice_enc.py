@@ -143,7 +143,7 @@ def sps(width_mbs, height_mbs, num_ref_frames):
     return nal(3, NAL_SPS, b.data())
 
 
-def pps(weighted_pred, weighted_bipred):
+def pps(weighted_pred, weighted_bipred, redundant=0):
     b = Bits()
     b.ue(0)                     # pic_parameter_set_id
     b.ue(0)                     # seq_parameter_set_id
@@ -159,7 +159,7 @@ def pps(weighted_pred, weighted_bipred):
     b.se(0)                     # chroma_qp_index_offset
     b.u(1, 1)                   # deblocking_filter_control_present_flag
     b.u(1, 0)                   # constrained_intra_pred_flag
-    b.u(1, 0)                   # redundant_pic_cnt_present_flag
+    b.u(1, redundant)           # redundant_pic_cnt_present_flag
     b.trailing()
     return nal(3, NAL_PPS, b.data())
 
@@ -285,6 +285,8 @@ class Slice:
         self.weights = None
         self.deblock = 1
         self.mmco = []
+        # written only when the PPS has redundant_pic_cnt_present_flag set
+        self.redundant = None
 
 
 def write_header(b, slc):
@@ -295,6 +297,8 @@ def write_header(b, slc):
     if slc.idr:
         b.ue(0)                 # idr_pic_id
     b.u(POC_BITS, slc.poc % (1 << POC_BITS))
+    if slc.redundant is not None:
+        b.ue(slc.redundant)
     if slc.kind == SLICE_B:
         b.u(1, slc.direct_spatial)
     if slc.kind in (SLICE_P, SLICE_B):
@@ -731,6 +735,134 @@ def repair_stream(number, width, height, source_path):
             continue
         out += unit
     return bytes(out)
+
+
+# ----------------------------------------------------------------------------
+# Syntax cases: fixed MB types and redundant slices
+# ----------------------------------------------------------------------------
+def p_mb(b, mb_type, refs, vectors, nref):
+    """A P MB of the given partitions, each with its ref_idx and difference."""
+    b.ue(mb_type)
+    for ref in refs:
+        b.te(ref, nref - 1)
+    for vector in vectors:
+        mvd(b, vector)
+    b.ue(0)
+
+
+def b8x8_mb(b, subs, vectors):
+    """B_8x8 of direct and B_L0_8x8 sub-MBs with a one-entry list 0 and
+    list 1, so no ref_idx is written; one difference per L0 sub-MB."""
+    b.ue(B_8X8)
+    for sub in subs:
+        b.ue(sub)
+    for vector in vectors:
+        mvd(b, vector)
+    b.ue(0)
+
+
+def one_mb_slice(slc, write_mb, ref_idc, nal_type=NAL_SLICE):
+    b = Bits()
+    write_header(b, slc)
+    b.ue(0)                     # mb_skip_run
+    write_mb(b)
+    b.trailing()
+    return nal(ref_idc, nal_type, b.data())
+
+
+# 16x8 P MB of the co-located picture, top half from list 0 entry 1 and
+# bottom half from entry 0; the bottom vector is scaled to whole samples
+COL_TOP = (6, 2)
+COL_BOTTOM = (8, -16)
+B_L0_8X8 = 1
+B_DIRECT_8X8 = 0
+
+
+def colocated_stream(frames, direct, b_reference):
+    """One-MB pictures I0 (POC 0), P1 (POC 2) from I0, P2 (POC 4) with a
+    16x8 MB from I0 over P1, and a temporal direct B picture at POC 3 whose
+    B_8x8 MB has direct sub-MBs at the quadrants listed in direct and
+    B_L0_8x8 elsewhere. Two reference frames, so the sliding window drops
+    I0 before the B picture and its list 0 is [P1]. A reference B picture
+    is followed by a P picture that reads it."""
+    out = sps(1, 1, 2) + pps(0, 0)
+    out += pcm_picture(frames[0], 1, 1, 0, 0, True)
+    first = Slice(SLICE_P, 0, 1, 2, ref_idc=2)
+    out += one_mb_slice(first, lambda b: p_mb(b, 0, [0], [(5, -7)], 1), 2)
+    second = Slice(SLICE_P, 0, 2, 4, ref_idc=2)
+    second.nref = [2]
+    out += one_mb_slice(second, lambda b: p_mb(b, 1, [1, 0], [COL_TOP, COL_BOTTOM], 2), 2)
+    ref_idc = 1 if b_reference else 0
+    bipred = Slice(SLICE_B, 0, 3, 3, ref_idc=ref_idc)
+    bipred.direct_spatial = 0
+    subs = [B_DIRECT_8X8 if quadrant in direct else B_L0_8X8 for quadrant in range(4)]
+    vectors = [(3, -5), (-6, 2), (1, 7), (-2, -3)]
+    vectors = [v for quadrant, v in enumerate(vectors) if quadrant not in direct]
+    out += one_mb_slice(bipred, lambda b: b8x8_mb(b, subs, vectors), ref_idc)
+    if b_reference:
+        last = Slice(SLICE_P, 0, 4, 6, ref_idc=2)
+        out += one_mb_slice(last, lambda b: p_mb(b, 0, [0], [(3, 2)], 1), 2)
+    return out
+
+
+def pcm_slice(frame, width_mbs, first, count, frame_num, poc, idr, redundant, nal_type=None):
+    b = Bits()
+    slc = Slice(SLICE_I, first, frame_num, poc, idr=idr, ref_idc=3)
+    slc.redundant = redundant
+    write_header(b, slc)
+    for mb in range(first, first + count):
+        pcm_mb(b, I_PCM, frame, 16 * width_mbs, mb % width_mbs, mb // width_mbs)
+    b.trailing()
+    if nal_type is None:
+        nal_type = NAL_IDR if idr else NAL_SLICE
+    return nal(3, nal_type, b.data())
+
+
+def p_copy_slice(first, count, frame_num, poc, redundant, vector=(0, 0)):
+    """P_L0_16x16 MBs from list 0 entry 0, the first with the given
+    difference and the rest with none."""
+    b = Bits()
+    slc = Slice(SLICE_P, first, frame_num, poc, ref_idc=2)
+    slc.redundant = redundant
+    write_header(b, slc)
+    for index in range(count):
+        b.ue(0)
+        p_mb(b, 0, [0], [vector if index == 0 else (0, 0)], 1)
+    b.trailing()
+    return nal(2, NAL_SLICE, b.data())
+
+
+def redundant_units(frames):
+    """Pictures of two MBs as lists of (redundant_pic_cnt, NAL unit), in
+    stream order. Every redundant slice holds other samples or vectors than
+    the primary slices, and several would fail a header check as a primary
+    slice."""
+    pictures = []
+    # IDR with a redundant copy of its one slice
+    pictures.append([(0, pcm_slice(frames[0], 2, 0, 2, 0, 0, True, 0)),
+                     (1, pcm_slice(frames[3], 2, 0, 2, 0, 0, True, 1))])
+    # two slices with a redundant slice between them
+    pictures.append([(0, pcm_slice(frames[1], 2, 0, 1, 1, 2, False, 0)),
+                     (1, pcm_slice(frames[3], 2, 0, 2, 1, 2, False, 1)),
+                     (0, pcm_slice(frames[1], 2, 1, 1, 1, 2, False, 0))])
+    # a P picture, then redundant slices starting past the picture, at an MB
+    # already decoded and at the last MB
+    pictures.append([(0, p_copy_slice(0, 2, 2, 4, 0, (5, -3))),
+                     (1, p_copy_slice(7, 1, 2, 4, 1, (-9, 4))),
+                     (2, p_copy_slice(0, 1, 2, 4, 2, (12, 1))),
+                     (1, p_copy_slice(1, 1, 2, 4, 1, (-2, 8)))])
+    # a redundant slice ahead of the primary one, and one naming MB 70000
+    pictures.append([(1, p_copy_slice(0, 2, 3, 6, 1, (4, 4))),
+                     (0, p_copy_slice(0, 2, 3, 6, 0, (-3, 6))),
+                     (1, p_copy_slice(70000, 1, 3, 6, 1, (0, 0)))])
+    return pictures
+
+
+def redundant_stream(frames, keep_redundant=True):
+    out = sps(2, 1, 2) + pps(0, 0, redundant=1)
+    for units in redundant_units(frames):
+        out += b"".join(data for count, data in units if keep_redundant or count == 0)
+    return out
 
 
 KINDS = {"explicit": explicit_stream, "explicit_ref": explicit_ref_stream,
