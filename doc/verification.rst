@@ -405,6 +405,10 @@ The first group uses I and P pictures only. The later groups add B pictures,
      - b_temporal_flat_cavlc with its first P picture lost, so temporal direct B pictures read the motion of a concealed picture. The expected frames are ffmpeg's decoding of the stream with that picture written as an I_PCM copy of the IDR picture (col_concealed).
      - make test-top_b_col_concealed
      - Passes
+   * - top_redundant, edge_redundant
+     - Four 2x1 MB pictures with redundant_pic_cnt_present_flag set (redundant), full and edge build: an IDR picture followed by a redundant copy of its slice, an I picture with a redundant slice between its two slices, a P picture followed by redundant slices with first_mb_in_slice 7 (past the picture), 0 and 1, and a P picture with a redundant slice ahead of its slice and one with first_mb_in_slice 70,000. Every redundant slice holds other samples or vectors than its picture, each picture reads the one before, and every picture must decode without a flag. ffmpeg's stream parser splits a picture at a redundant slice, so the expected frames are ffmpeg's decoding of the stream without its redundant slices
+     - make test-top_redundant, make test-edge_redundant
+     - Both pass on 7fc9979. On 7b3938d both builds reported ERRF_MB_ORDER on every picture, ERRF_SLICE_HDR for the slices past the picture and ERRF_REF_ERROR from the second picture on, with every picture matching ffmpeg
    * - top_p_cqm
      - I and P pictures with the JVT default scaling matrices, CABAC (p_cqm_cabac)
      - make test-top_p_cqm
