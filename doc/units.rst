@@ -1176,7 +1176,10 @@ missing motion records. Without a compressor (``HAS_RC`` = 0) it starts at
 the raw rows, so the edge build writes no compressed slot or header. All of these writes use local ID 0, whose responses
 return in order, so a raw row of the fill is acknowledged only after its
 compressed slots and headers. The fill starts only once the compressor is
-idle, so none of its writes can be overtaken by a compressor burst.
+idle, so none of its writes can be overtaken by a compressor burst. It takes
+its first rows from the rows counted one cycle after its start. A row can
+still complete in the cycle of the start, and is then neither written again
+nor skipped.
 
 The write-back unit keeps up to 64 bursts waiting for their responses, which
 covers 200 cycles of write latency at the tile rate.

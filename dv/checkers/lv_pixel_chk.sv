@@ -500,12 +500,23 @@ module lv_wb_source_chk (
     input wire m_beat_valid,
     input wire m_beat_ready,
     input wire tile_valid,
-    input wire tile_ready
+    input wire tile_ready,
+    input wire take_fill,
+    input wire [1:0] m_beat_kind,
+    input wire m_beat_chroma,
+    input wire [`LV_TROW_W-1:0] m_beat_row,
+    input wire [`LV_TROW_W-1:0] luma_done,
+    input wire [`LV_TROW_W-1:0] chroma_done
 );
     // A tile beat goes to the compressor only when it is also written raw
     a_comp_with_beat: assert property (@(posedge clk) disable iff (!rst_n)
         m_comp_valid |-> (m_comp_ready && m_beat_valid && m_beat_ready && tile_valid &&
                           tile_ready));
+
+    // The fill never writes a tile row that progress may already have passed
+    a_fill_row_open: assert property (@(posedge clk) disable iff (!rst_n)
+        (take_fill && m_beat_kind != 2'd2) |->
+        (m_beat_row >= (m_beat_chroma ? chroma_done : luma_done)));
 endmodule
 
 // ----------------------------------------------------------------------------

@@ -155,6 +155,7 @@ module lv_wb_source #(
     reg [`LV_MBADDR_W-1:0] mrec_next_reg;
 
     reg [2:0] fill_phase_reg;
+    reg fill_load_reg;
     reg [`LV_TROW_W-1:0] fill_luma_start_reg;
     reg [`LV_TROW_W-1:0] fill_chroma_start_reg;
     reg [`LV_TROW_W-1:0] fill_row_reg;
@@ -233,7 +234,7 @@ module lv_wb_source #(
                 m_beat_unit_last = fill_beat_reg[0];
                 m_beat_data      = GRAY;
             end
-            if (!fill_phase_done && fill_phase_reg != F_END &&
+            if (!fill_load_reg && !fill_phase_done && fill_phase_reg != F_END &&
                 (fill_phase_reg == F_MOTION || fill_in_window)) begin
                 take_fill    = 1'b1;
                 m_beat_valid = 1'b1;
@@ -309,14 +310,33 @@ module lv_wb_source #(
     wire [`LV_MBX_W-1:0] fill_last_x = fill_header ? header_beats - 1'b1 : width_mbs - 1'b1;
     wire [2:0] fill_next_phase = fill_phase_reg + 3'd1;
 
+    // Rows done may still move on at the edge of fill_start, since a row
+    // completes a cycle after its last count. The first rows are therefore
+    // taken a cycle later, when the cleared counters hold them.
     always @(posedge clk) begin
-        if (!rst_n || fill_start) begin
+        if (!rst_n) begin
+            fill_load_reg <= 1'b0;
+        end else begin
+            fill_load_reg <= fill_start;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
             fill_phase_reg        <= F_FIRST;
+            fill_row_reg          <= {`LV_TROW_W{1'b0}};
+            fill_luma_start_reg   <= {`LV_TROW_W{1'b0}};
+            fill_chroma_start_reg <= {`LV_TROW_W{1'b0}};
+            fill_x_reg            <= {`LV_MBX_W{1'b0}};
+            fill_beat_reg         <= 2'd0;
+        end else if (fill_start) begin
+            fill_phase_reg <= F_FIRST;
+            fill_x_reg     <= {`LV_MBX_W{1'b0}};
+            fill_beat_reg  <= 2'd0;
+        end else if (fill_load_reg) begin
             fill_row_reg          <= luma_done;
             fill_luma_start_reg   <= luma_done;
             fill_chroma_start_reg <= chroma_done;
-            fill_x_reg            <= {`LV_MBX_W{1'b0}};
-            fill_beat_reg         <= 2'd0;
         end else if (filling && fill_phase_done) begin
             fill_phase_reg <= fill_next_phase;
             fill_row_reg   <= (fill_next_phase == F_CHROMA || fill_next_phase == F_COMP_CHROMA ||
