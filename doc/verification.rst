@@ -1499,7 +1499,7 @@ are not changed by the results. A missed target is listed as a known issue.
    * - campaign
      - Every picture returns a status, with no hang, no write outside the test's buffers, rings and status entries and no assertion failure, and at least 99% of the pictures from the next intact IDR match ffmpeg. The report lists every miss with its seed
      - make campaign, on the 2,000 seeds of dv/campaign/seeds.txt, 16 corruptions to a run
-     - All 2,000 corruptions run in 125 runs of 16 on one model of the RTL of commit 741aced, the final RTL, as two parts into one output folder (runs 0 to 80, and 81 to 124 with ``--first 1296``): 13,262 of 13,262 pictures returned a status, 0 hangs, 0 writes outside the test's buffers, 0 outside the writing picture's own buffers (7,872,510 write beats checked, 5,257,509 of them followed to the engine's own picture through 12,747 PIC records), 0 bad compressed copies of 13,262 checked, and 2,370 of 2,370 pictures from the next intact IDR matched ffmpeg (100.00%). Two runs (seeds 400 to 415 and 480 to 495) each had one failure of ``a_fence_clear_done0`` of the scheduler checker, the assertion that stops top_b_explicit under Verilator (section 12.5), so the campaign's assertion figure misses its target of 0. The earlier run at commit 18645aa gave the same counts with 0 assertion failures. err_campaign_sample runs one seed of each corruption kind on every commit in make test
+     - All 2,000 corruptions run in 125 runs of 16 on one model of the RTL of commit 741aced, the final RTL, as two parts into one output folder (runs 0 to 80, and 81 to 124 with ``--first 1296``): 13,262 of 13,262 pictures returned a status, 0 hangs, 0 writes outside the test's buffers, 0 outside the writing picture's own buffers (7,872,510 write beats checked, 5,257,509 of them followed to the engine's own picture through 12,747 PIC records), 0 bad compressed copies of 13,262 checked, and 2,370 of 2,370 pictures from the next intact IDR matched ffmpeg (100.00%). Two runs (seeds 400 to 415 and 480 to 495) each had one failure of ``a_fence_clear_done0`` of the scheduler checker, which did not allow for a start without fences taken in the cycle of the partner's completion. With the check mended, both runs were repeated on one model of the RTL of c35c60f with 0 assertion failures, 204 of 204 statuses returned and 40 of 40 pictures from the next intact IDR matching ffmpeg. The other 123 runs have not been repeated. The earlier run at commit 18645aa gave the same counts with 0 assertion failures. err_campaign_sample runs one seed of each corruption kind on every commit in make test
 
 The corruption campaign draws each corruption from its seed alone: one of
 the streams below, one of its pictures and one kind. The streams are I, P and
