@@ -699,6 +699,20 @@ class Bench:
                         out.append((start + used, start + layout.pitch - 1, "N"))
         return out
 
+    def layout(self):
+        """Status rings (S), record rings of each ED (E) and picture buffers
+        with their size in MBs (B), for the write ID and progress checks."""
+        lines = []
+        for job in self.jobs:
+            lines.append("S %010x %x 0 0" % (job.stat_base, job.stat_entries * D["STATUS_BYTES"]))
+        for ed, base in enumerate(getattr(self, "ring_bases", [])):
+            lines.append("E %010x %x %d 0" % (base, self.ring_bytes, ed))
+        for job in self.jobs:
+            for base in sorted(set(p.base for p in job.pictures)):
+                lines.append("B %010x %x %d %d" % (base, job.layout.size, job.layout.width_mbs,
+                                                  job.layout.height_mbs))
+        return lines
+
     # output
     def save(self, out):
         os.makedirs(out, exist_ok=True)
@@ -723,6 +737,9 @@ class Bench:
         with open(os.path.join(out, "regions.txt"), "w") as handle:
             for low, high, kind in self.regions():
                 handle.write("%s %010x %010x\n" % (kind, low, high))
+        with open(os.path.join(out, "layout.txt"), "w") as handle:
+            for line in self.layout():
+                handle.write(line + "\n")
         for name, lines in getattr(self, "extra_files", {}).items():
             with open(os.path.join(out, name), "w") as handle:
                 handle.write("".join(line + "\n" for line in lines))

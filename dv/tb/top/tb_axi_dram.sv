@@ -57,12 +57,18 @@ module tb_axi_dram #(
     bit          trace         = 1'b0;
     byte unsigned fill         = 8'h00;
 
+    // A range answers with resp on the bursts that touch it, each with the
+    // given chance, until it has answered count of them (0 for no limit).
+    // The data of an errored write is never stored.
     typedef struct {
         logic [AW-1:0] low;
         logic [AW-1:0] high;
         bit            on_read;
         bit            on_write;
         logic [1:0]    resp;
+        int unsigned   percent;
+        int unsigned   count;
+        int unsigned   hits;
     } error_range_t;
     error_range_t error_ranges[$];
 
@@ -154,13 +160,26 @@ module tb_axi_dram #(
 
     function automatic void add_error(logic [AW-1:0] low, logic [AW-1:0] high, bit on_read,
                                       bit on_write, logic [1:0] resp);
+        add_error_limited(low, high, on_read, on_write, resp, 100, 0);
+    endfunction
+
+    function automatic void add_error_limited(logic [AW-1:0] low, logic [AW-1:0] high,
+                                              bit on_read, bit on_write, logic [1:0] resp,
+                                              int unsigned percent, int unsigned count);
         error_range_t range;
         range.low = low;
         range.high = high;
         range.on_read = on_read;
         range.on_write = on_write;
         range.resp = resp;
+        range.percent = percent;
+        range.count = count;
+        range.hits = 0;
         error_ranges.push_back(range);
+    endfunction
+
+    function automatic void clear_errors();
+        error_ranges.delete();
     endfunction
 
     function automatic logic [1:0] error_of(logic [AW-1:0] address, int beats, bit is_write);
@@ -168,8 +187,14 @@ module tb_axi_dram #(
         last = address + beats * BYTES - 1;
         foreach (error_ranges[i]) begin
             if ((is_write ? error_ranges[i].on_write : error_ranges[i].on_read) &&
-                address <= error_ranges[i].high && last >= error_ranges[i].low)
+                address <= error_ranges[i].high && last >= error_ranges[i].low &&
+                (error_ranges[i].count == 0 || error_ranges[i].hits < error_ranges[i].count) &&
+                (error_ranges[i].percent >= 100 || chance(error_ranges[i].percent))) begin
+                error_ranges[i].hits++;
+                if (trace) $display("dram: %s error %0d on %h", is_write ? "write" : "read",
+                                    error_ranges[i].resp, address);
                 return error_ranges[i].resp;
+            end
         end
         return 2'b00;
     endfunction

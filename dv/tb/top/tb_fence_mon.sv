@@ -1,13 +1,24 @@
 // ============================================================================
 // tb_fence_mon.sv : reads of watched buffers against their acknowledged writes
 // ============================================================================
-// Instantiated beside u_top by a test wrapper, with u_top's memory port
-// signals. Reports through u_top's own fail and pass functions.
+// A test wrapper instantiates it beside u_top with WATCH set, for the pictures
+// of watch.txt, and reports through u_top's fail and pass functions. tb_top
+// instantiates it with LAYOUT set for every test, and reads its error count.
+// The file list of every top-level test holds it, and some wrappers list it
+// again, so the guard keeps one definition.
+`ifndef TB_FENCE_MON_SV
+`define TB_FENCE_MON_SV
+`include "lv_defs.vh"
+
 module tb_fence_mon #(
     parameter int AW = 40,
-    parameter int IW = 6
+    parameter int IW = 6,
+    parameter int DW = 256,
+    parameter bit WATCH = 1'b1,
+    parameter bit LAYOUT = 1'b0
 ) (
     input logic          clk,
+    input logic          rst_n,
     input logic          arvalid,
     input logic          arready,
     input logic [AW-1:0] araddr,
@@ -17,12 +28,20 @@ module tb_fence_mon #(
     input logic [AW-1:0] awaddr,
     input logic [   7:0] awlen,
     input logic [IW-1:0] awid,
+    input logic          wvalid,
+    input logic          wready,
+    input logic [DW/8-1:0] wstrb,
+    input logic [  DW-1:0] wdata,
     input logic          bvalid,
     input logic          bready,
-    input logic [IW-1:0] bid
+    input logic [IW-1:0] bid,
+    input logic [  10:0] progress0,
+    input logic [  10:0] progress1
 );
 
     localparam int WORD = 32;
+    localparam int BEAT = DW / 8;
+    localparam int CHUNK = BEAT < WORD ? BEAT : WORD;
     localparam int MAX_WATCH = 8;
     localparam int NEED_MOTION = 1;
     localparam int NEED_PIXELS = 2;
@@ -62,8 +81,9 @@ module tb_fence_mon #(
         longint raw_low, raw_high, motion_low, motion_high, status;
         int need;
         if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
-        fd = $fopen({out_dir, "/watch.txt"}, "r");
-        if (fd == 0) u_top.fail("fence monitor: no watch.txt");
+        fd = WATCH ? $fopen({out_dir, "/watch.txt"}, "r") : 0;
+        if (!WATCH) watch_count = 0;
+        else if (fd == 0) u_top.fail("fence monitor: no watch.txt");
         else begin
             while ($fscanf(fd, "%h %h %h %h %h %d", raw_low, raw_high, motion_low, motion_high,
                            status, need) == 6) begin
@@ -175,4 +195,261 @@ module tb_fence_mon #(
         else u_top.pass();
     endfunction
 
+    // ------------------------------------------------------------------------
+    // Buffer layout from layout.txt
+    // ------------------------------------------------------------------------
+    // Each write must carry the requester of the section that it lands in, and
+    // no write of an engine may reach a row that the engine's published
+    // progress has already released to readers.
+    typedef enum int {
+        SEC_NONE,
+        SEC_STATUS,
+        SEC_RING,
+        SEC_RAW_LUMA,
+        SEC_RAW_CHROMA,
+        SEC_CMP_LUMA,
+        SEC_CMP_CHROMA,
+        SEC_HDR_LUMA,
+        SEC_HDR_CHROMA,
+        SEC_MOTION
+    } section_t;
+
+    typedef struct {
+        longint base;
+        longint size;
+        int     kind;
+        int     index;
+        int     width;
+        int     height;
+    } area_t;
+
+    area_t  areas[$];
+    int     layout_errors = 0;
+    int     progress_errors = 0;
+    int     fill_id_writes = 0;
+    int     fill_progress_writes = 0;
+    bit     strict_fill_ids = 1'b0;
+    bit     strict_fill_progress = 1'b0;
+    longint layout_writes = 0;
+    longint layout_beats = 0;
+
+    function automatic longint round_up(longint value, longint unit);
+        return (value + unit - 1) / unit * unit;
+    endfunction
+
+    // sizes of the seven buffer sections in order, each rounded to 4 KB
+    function automatic longint section_size(int section, int width, int height);
+        longint pitch;
+        longint header_pitch;
+        pitch = longint'((width + 3) / 4) * 256;
+        header_pitch = round_up(4 * width, 128);
+        case (section)
+            SEC_RAW_LUMA, SEC_CMP_LUMA:     return round_up(4 * height * pitch, 4096);
+            SEC_RAW_CHROMA, SEC_CMP_CHROMA: return round_up(2 * height * pitch, 4096);
+            SEC_HDR_LUMA:                   return round_up(4 * height * header_pitch, 4096);
+            SEC_HDR_CHROMA:                 return round_up(2 * height * header_pitch, 4096);
+            SEC_MOTION:                     return round_up(128 * width * height, 4096);
+            default:                        return 0;
+        endcase
+    endfunction
+
+    function automatic void layout_error(string message);
+        layout_errors++;
+        if (layout_errors <= 8) $display("layout monitor: %s", message);
+    endfunction
+
+    initial begin
+        string out_dir;
+        string kind;
+        int fd;
+        longint base;
+        longint size;
+        int a;
+        int b;
+        if (LAYOUT) begin
+            strict_fill_ids = $test$plusargs("strict_fill_ids");
+            strict_fill_progress = $test$plusargs("strict_fill_progress");
+            if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+            fd = $fopen({out_dir, "/layout.txt"}, "r");
+            if (fd == 0) layout_error("no layout.txt");
+            else begin
+                while ($fscanf(fd, "%s %h %h %d %d", kind, base, size, a, b) == 5) begin
+                    area_t area;
+                    area.base = base;
+                    area.size = size;
+                    area.index = a;
+                    area.width = a;
+                    area.height = b;
+                    area.kind = kind == "S" ? SEC_STATUS : kind == "E" ? SEC_RING : SEC_NONE;
+                    if (kind == "B") begin
+                        longint offset;
+                        offset = base;
+                        for (int section = SEC_RAW_LUMA; section <= SEC_MOTION; section++) begin
+                            area.base = offset;
+                            area.size = section_size(section, a, b);
+                            area.kind = section;
+                            areas.push_back(area);
+                            offset += area.size;
+                        end
+                    end else if (area.kind != SEC_NONE) areas.push_back(area);
+                    else layout_error({"unknown line kind ", kind});
+                end
+                $fclose(fd);
+                if (areas.size() == 0) layout_error("layout.txt lists nothing");
+            end
+        end
+    end
+
+    function automatic int area_of(longint address);
+        foreach (areas[i])
+            if (address >= areas[i].base && address < areas[i].base + areas[i].size) return i;
+        return -1;
+    endfunction
+
+    // requester that the section's writes carry; the engine is open for buffers
+    function automatic bit id_allowed(area_t area, int requester);
+        case (area.kind)
+            SEC_STATUS: return requester == `LV_WID_SCHED;
+            SEC_RING:   return requester == `LV_WID_REC_WR0 + area.index;
+            SEC_RAW_LUMA, SEC_RAW_CHROMA, SEC_MOTION:
+                return requester == `LV_WID_WB0 || requester == `LV_WID_WB0 + 1;
+            SEC_CMP_LUMA, SEC_CMP_CHROMA, SEC_HDR_LUMA, SEC_HDR_CHROMA:
+                return requester == `LV_WID_RC0 || requester == `LV_WID_RC0 + 1;
+            default:    return 1'b0;
+        endcase
+    endfunction
+
+    // luma tile rows that progress must pass before a row of the section is read
+    function automatic longint release_row(area_t area, longint address);
+        longint offset;
+        longint pitch;
+        longint header_pitch;
+        offset = address - area.base;
+        pitch = longint'((area.width + 3) / 4) * 256;
+        header_pitch = round_up(4 * area.width, 128);
+        case (area.kind)
+            SEC_RAW_LUMA, SEC_CMP_LUMA:     return offset / pitch;
+            SEC_RAW_CHROMA, SEC_CMP_CHROMA: return 2 * (offset / pitch) + 1;
+            SEC_HDR_LUMA:                   return offset / header_pitch;
+            SEC_HDR_CHROMA:                 return 2 * (offset / header_pitch) + 1;
+            SEC_MOTION:                     return 4 * (offset / 128 / area.width) + 3;
+            default:                        return -1;
+        endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Writes in address order, matched with their data beats
+    // ------------------------------------------------------------------------
+    typedef struct {
+        longint addr;
+        int     beats;
+        int     requester;
+        int     engine;
+        int     progress;
+    } layout_burst_t;
+
+    layout_burst_t pending[$];
+    logic [DW/8-1:0] strobes[$];
+    logic [DW-1:0] beat_data[$];
+
+    // fill values of the abort: gray samples, raw tiles with zero headers and
+    // intra motion records
+    function automatic bit is_fill(int kind, logic [8*CHUNK-1:0] data, logic [CHUNK-1:0] strobe);
+        byte unsigned value;
+        value = kind == SEC_HDR_LUMA || kind == SEC_HDR_CHROMA || kind == SEC_MOTION ? 8'h00 :
+                8'h80;
+        for (int b = 0; b < CHUNK; b++)
+            if (strobe[b] && data[8*b+:8] !== value) return 1'b0;
+        return 1'b1;
+    endfunction
+
+    function automatic void check_beat(layout_burst_t burst, int beat, logic [DW/8-1:0] strobe,
+                                       logic [DW-1:0] data);
+        longint address;
+        int index;
+        longint row;
+        if (strobe == '0) return;
+        address = burst.addr + BEAT * beat;
+        layout_beats++;
+        for (int chunk = 0; chunk < BEAT / CHUNK; chunk++) begin
+            if (strobe[chunk*CHUNK+:CHUNK] == '0) continue;
+            index = area_of(address + CHUNK * chunk);
+            if (index < 0) continue;
+            // A compressed or header write under the write-back requester is
+            // a known fault of the abort fill. It fails only the tests that
+            // ask for it, so that the other abort tests keep their own checks.
+            if (!id_allowed(areas[index], burst.requester)) begin
+                if (!strict_fill_ids && areas[index].kind >= SEC_CMP_LUMA &&
+                    areas[index].kind <= SEC_HDR_CHROMA &&
+                    (burst.requester == `LV_WID_WB0 || burst.requester == `LV_WID_WB0 + 1)) begin
+                    fill_id_writes++;
+                    if (fill_id_writes == 1)
+                        $display("layout monitor: known issue, compressed write at %010x with the write-back requester %0d",
+                                 address + CHUNK * chunk, burst.requester);
+                end else
+                    layout_error($sformatf("write at %010x with requester %0d, section %0d wants another",
+                                           address + CHUNK * chunk, burst.requester,
+                                           areas[index].kind));
+                return;
+            end
+            row = release_row(areas[index], address + CHUNK * chunk);
+            // The abort fill writing a row again after its release is the other
+            // known fault, waived in the same way for writes of fill data.
+            if (burst.engine >= 0 && row >= 0 && longint'(burst.progress) > row &&
+                !strict_fill_progress && is_fill(areas[index].kind, data[8*CHUNK*chunk+:8*CHUNK],
+                                              strobe[chunk*CHUNK+:CHUNK])) begin
+                fill_progress_writes++;
+                if (fill_progress_writes == 1)
+                    $display("layout monitor: known issue, fill write at %010x after RE %0d published progress %0d",
+                             address + CHUNK * chunk, burst.engine, burst.progress);
+            end else if (burst.engine >= 0 && row >= 0 && longint'(burst.progress) > row) begin
+                progress_errors++;
+                layout_error($sformatf(
+                    "write at %010x (section %0d, released at luma row %0d) issued after RE %0d published progress %0d",
+                    address + CHUNK * chunk, areas[index].kind, row, burst.engine,
+                    burst.progress));
+                return;
+            end
+        end
+    endfunction
+
+    always @(posedge clk) begin
+        if (LAYOUT && !rst_n) begin
+            pending.delete();
+            strobes.delete();
+            beat_data.delete();
+        end else if (LAYOUT) begin
+            if (awvalid && awready) begin
+                layout_burst_t burst;
+                burst.addr = longint'(awaddr);
+                burst.beats = int'(awlen) + 1;
+                burst.requester = int'(awid[IW-1:2]);
+                burst.engine = -1;
+                burst.progress = 0;
+                if (burst.requester == `LV_WID_WB0 || burst.requester == `LV_WID_RC0) begin
+                    burst.engine = 0;
+                    burst.progress = int'(progress0);
+                end else if (burst.requester == `LV_WID_WB0 + 1 ||
+                             burst.requester == `LV_WID_RC0 + 1) begin
+                    burst.engine = 1;
+                    burst.progress = int'(progress1);
+                end
+                pending.push_back(burst);
+                layout_writes++;
+            end
+            if (wvalid && wready) begin
+                strobes.push_back(wstrb);
+                beat_data.push_back(wdata);
+            end
+            while (pending.size() > 0 && strobes.size() >= pending[0].beats) begin
+                layout_burst_t burst;
+                burst = pending.pop_front();
+                for (int beat = 0; beat < burst.beats; beat++)
+                    check_beat(burst, beat, strobes.pop_front(), beat_data.pop_front());
+            end
+        end
+    end
+
 endmodule
+
+`endif

@@ -356,6 +356,53 @@ module tb_top #(
     );
 
     // ------------------------------------------------------------------------
+    // Write IDs and progress against the buffer layout
+    // ------------------------------------------------------------------------
+    logic [10:0] re_progress[2];
+
+`ifdef LV_TB_EDGE
+    assign re_progress[0] = u_dut.u_core.g_re[0].u_engine.progress;
+    assign re_progress[1] = '0;
+`else
+    if (NUM_RE == 2) begin : g_progress_full
+        assign re_progress[0] = g_full.u_dut.u_core.g_re[0].u_engine.progress;
+        assign re_progress[1] = g_full.u_dut.u_core.g_re[1].u_engine.progress;
+    end else begin : g_progress_core
+        assign re_progress[0] = g_core.u_dut.g_re[0].u_engine.progress;
+        assign re_progress[1] = '0;
+    end
+`endif
+
+    tb_fence_mon #(
+        .AW    (AW),
+        .IW    (IW),
+        .DW    (DW),
+        .WATCH (1'b0),
+        .LAYOUT(1'b1)
+    ) u_layout (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .arvalid  (m_axi_arvalid),
+        .arready  (m_axi_arready),
+        .araddr   (m_axi_araddr),
+        .arlen    (m_axi_arlen),
+        .awvalid  (m_axi_awvalid),
+        .awready  (m_axi_awready),
+        .awaddr   (m_axi_awaddr),
+        .awlen    (m_axi_awlen),
+        .awid     (m_axi_awid),
+        .wvalid   (m_axi_wvalid),
+        .wready   (m_axi_wready),
+        .wstrb    (m_axi_wstrb),
+        .wdata    (m_axi_wdata),
+        .bvalid   (m_axi_bvalid),
+        .bready   (m_axi_bready),
+        .bid      (m_axi_bid),
+        .progress0(re_progress[0]),
+        .progress1(re_progress[1])
+    );
+
+    // ------------------------------------------------------------------------
     // Checks and watchdog
     // ------------------------------------------------------------------------
     function automatic void fail(string message);
@@ -1159,6 +1206,17 @@ module tb_top #(
             end else if (command == "DRAMERR") begin
                 count = $fscanf(fd, "%h %h %d %d %d", a, b, c, d, e);
                 u_dram.add_error(a[AW-1:0], b[AW-1:0], c[0], d[0], e[1:0]);
+            end else if (command == "DRAMERRN") begin
+                // DRAMERRN low high rd wr resp percent count
+                begin
+                    int percent;
+                    int limit;
+                    count = $fscanf(fd, "%h %h %d %d %d %d %d", a, b, c, d, e, percent, limit);
+                    u_dram.add_error_limited(a[AW-1:0], b[AW-1:0], c[0], d[0], e[1:0], percent,
+                                             limit);
+                end
+            end else if (command == "DRAMCLR") begin
+                u_dram.clear_errors();
             end else if (command == "AXIL") begin
                 count = $fscanf(fd, "%d %d %d", a, b, c);
                 u_host.order = int'(a);
@@ -1216,6 +1274,10 @@ module tb_top #(
             fail($sformatf("%0d writes outside the buffers or into padding",
                            u_dram.region_errors));
         else if (u_dram.write_beats > 0) pass();
+        if (u_layout.layout_errors != 0)
+            fail($sformatf("%0d writes with the wrong requester or after progress passed them (%0d after progress)",
+                           u_layout.layout_errors, u_layout.progress_errors));
+        else if (u_layout.layout_beats > 0) pass();
         if (fetch_errors != 0) fail($sformatf("%0d bad descriptor or status transfers",
                                               fetch_errors));
         else if (fetches > 0) pass();

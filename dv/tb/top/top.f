@@ -1,5 +1,6 @@
 +incdir+../../../rtl/include
 tb_axil_master.sv
 tb_axi_dram.sv
+tb_fence_mon.sv
 tb_top.sv
 -F ../../checkers/checkers.f
