@@ -172,7 +172,7 @@ def redundant(bench):
 # CABAC slices cut inside dense residual
 # ----------------------------------------------------------------------------
 TRUNC_CASES = ("trunc_dense_cabac", "trunc_i16_cabac")
-TRUNC_CONTEXTS = 8
+SWEEP_CONTEXTS = 4
 TRUNC_SEED = 41
 SLICES = 15
 CUT_EVERY = 3
@@ -181,9 +181,9 @@ TAIL = 16
 
 def cut_point(nal, header_bits, position):
     """A byte count inside the slice data. Positions below one half cut one
-    to TAIL bytes off the end, where the MB's last residual block ends, and
-    the others cut at a fraction of the data. The count is moved back off
-    a trailing zero byte and an emulation prevention byte."""
+    to TAIL bytes off the end, and the others cut at a fraction of the data.
+    The count is moved back off a trailing zero byte and an emulation
+    prevention byte."""
     end = len(nal)
     while nal[end - 1] == 0:
         end -= 1
@@ -198,28 +198,35 @@ def cut_point(nal, header_bits, position):
 
 
 def trunc_sweep(bench):
-    # trunc_dense_cabac is I P P three times, QP 6 noise with one slice per
-    # MB (about 350 bytes) and the deblocking filter off. Every context cuts
-    # one picture of each group, every third slice of it, half of the cuts
-    # in the last bytes of the slice, where its last residual block ends,
-    # and half spread over the rest. A cut picture must end
-    # RESULT_CONCEALED with ERRF_OVERRUN alone and the cut MBs concealed,
-    # and its intact slices must match ffmpeg. The rest of its group reports
-    # ERRF_REF_ERROR, and groups without a cut must match ffmpeg.
+    # Both streams are I P P three times, QP 6 noise with one slice per MB
+    # (about 350 bytes) and the deblocking filter off, the first coded in
+    # 4x4 and 8x8 blocks and the second in 16x16 blocks. Contexts 0 and 1
+    # take the last byte off every slice. The final bin of an MB is the
+    # sign of its last coded block, so on some slices it is the bin that
+    # reads past the end. The other contexts cut one picture of each group,
+    # every third slice of it, half of the cuts in the last bytes and half
+    # spread over the rest. A cut picture must end RESULT_CONCEALED with
+    # ERRF_OVERRUN and the cut MBs concealed, and the intact slices of a
+    # picture whose references are intact must match ffmpeg. Later pictures
+    # of a group with a cut report ERRF_REF_ERROR, and groups without a cut
+    # must match ffmpeg.
     draw = random.Random(TRUNC_SEED)
+    jobs = [add_job(bench, TRUNC_CASES[ctx % 2], ctx) for ctx in range(2 + SWEEP_CONTEXTS)]
+    cuts = {}
+    for ctx in range(2):
+        for number in range(len(jobs[ctx].pictures)):
+            cuts[(ctx, number)] = {index: 0.0 for index in range(SLICES)}
     plans = []
-    for ctx in range(TRUNC_CONTEXTS):
+    for ctx in range(2, 2 + SWEEP_CONTEXTS):
         for group in range(3):
             number = 3 * group + (ctx + group) % 3
             phase = (ctx + 2 * group) % CUT_EVERY
             plans += [(ctx, number, index) for index in range(phase, SLICES, CUT_EVERY)]
     fractions = [(step + draw.random()) / len(plans) for step in range(len(plans))]
     draw.shuffle(fractions)
-
-    jobs = [add_job(bench, TRUNC_CASES[ctx % 2], ctx) for ctx in range(TRUNC_CONTEXTS)]
-    cuts = {}
     for (ctx, number, index), fraction in zip(plans, fractions):
         cuts.setdefault((ctx, number), {})[index] = fraction
+
     for (ctx, number), chosen in sorted(cuts.items()):
         job = jobs[ctx]
         pic = job.pictures[number]
@@ -240,6 +247,8 @@ def trunc_sweep(bench):
         starts = [slc["first_mb"] for slc in pic.slices] + [pic.mbs]
         pic.intact = [mb for index in range(len(pic.slices)) if index not in chosen
                       for mb in range(starts[index], starts[index + 1])]
+        pic.clean_refs = all((ctx, earlier) not in cuts
+                             for earlier in range(number - number % 3, number))
     scenarios.run_all(bench, counters=False)
 
     # A slice holds one MB, so a cut conceals exactly the MBs of the cut
@@ -261,7 +270,8 @@ def trunc_sweep(bench):
             status.masks[D["ST_WORD_DECODED"]] = ALL
             status.masks[D["ST_WORD_CONCEALED"]] = ALL
             status.total = 0
-            compare_mbs(bench, job, pic, job.frames[pic.display], pic.intact)
+            if pic.intact and pic.clean_refs:
+                compare_mbs(bench, job, pic, job.frames[pic.display], pic.intact)
     bench.counters()
 
 
