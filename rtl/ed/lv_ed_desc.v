@@ -71,8 +71,9 @@ module lv_ed_desc (
             end
 
             // Last byte of the bitstream buffer, three cycles after its fields
-            // and long before the read starts. Buffers never wrap the address
-            // space, so the carry out is dropped.
+            // and long before the read starts. The carry out is dropped, so a
+            // buffer that ends exactly at 2^40 has an end of zero and still
+            // the right last byte.
             desc_bs_low_reg <= {1'b0, desc_bs_addr_reg[LOW_W-1:0]} +
                 {1'b0, desc_bs_len_reg[LOW_W-1:0]};
             desc_bs_end_reg <= {

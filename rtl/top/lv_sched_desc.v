@@ -207,11 +207,15 @@ module lv_sched_desc #(
         .budget_reg (wd_budget)
     );
 
+    // A range may end exactly at the top of the address space
+    wire out_past_top = out_end[ADDR_W] && (out_end[ADDR_W-1:0] != {ADDR_W{1'b0}});
+    wire bs_past_top = bs_end[ADDR_W] && (bs_end[ADDR_W-1:0] != {ADDR_W{1'b0}});
+
     always @(posedge clk) begin
         if (sizes) begin
-            chk_out_align_reg <= (d_out_lo_reg[11:0] != 12'd0) || out_end[ADDR_W] ||
+            chk_out_align_reg <= (d_out_lo_reg[11:0] != 12'd0) || out_past_top ||
                 (d_out_hi_reg[31:ADDR_W-32] != 0);
-            chk_bitstream_reg <= (d_bs_len_reg == 32'd0) || bs_end[ADDR_W] ||
+            chk_bitstream_reg <= (d_bs_len_reg == 32'd0) || bs_past_top ||
                 (d_bs_hi_reg[31:ADDR_W-32] != 0);
         end
     end
