@@ -327,10 +327,13 @@ module lv_rec_emit (
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg     <= STATE_IDLE;
-            release_pulse <= 1'b0;
-            done_pulse    <= 1'b0;
-            flat_reg      <= 1'b1;
+            state_reg       <= STATE_IDLE;
+            release_pulse   <= 1'b0;
+            done_pulse      <= 1'b0;
+            cip_reg         <= 1'b0;
+            cqp_offset_reg  <= 5'd0;
+            cqp_offset2_reg <= 5'd0;
+            flat_reg        <= 1'b1;
         end else begin
             release_pulse <= 1'b0;
             done_pulse    <= 1'b0;
@@ -418,11 +421,19 @@ module lv_rec_emit (
                     JOB_END:   state_reg <= STATE_DRAIN;
                     default:   state_reg <= STATE_MB_HEAD;
                 endcase
+                // The picture fields hold from a picture's record to its
+                // end, so a picture whose record was not stored has the
+                // defaults rather than the fields of the picture before it.
                 if (in_type == JOB_PIC) begin
                     cip_reg         <= in_word0[`LV_PIC_CIP];
                     cqp_offset_reg  <= in_word0[`LV_PIC_CQP_OFFSET];
                     cqp_offset2_reg <= in_word0[`LV_PIC_CQP_OFFSET2];
                     flat_reg        <= !in_word0[`LV_PIC_SCALING];
+                end else if (in_type == JOB_END) begin
+                    cip_reg         <= 1'b0;
+                    cqp_offset_reg  <= 5'd0;
+                    cqp_offset2_reg <= 5'd0;
+                    flat_reg        <= 1'b1;
                 end
                 if (in_type == JOB_SLICE) begin
                     dbk_idc_reg <= in_word0[`LV_SLC_DBK_IDC];

@@ -13,7 +13,7 @@ module lv_iqit_lists (
     input wire [`LV_REC_WORD_W-1:0] sl_wr_data,
     input wire                      sl_flat,
 
-    // A picture's first MB moves to its lists
+    // A picture's first MB takes the lists written for it
     input wire next_picture,
 
     // Weights of the item issued
@@ -24,14 +24,15 @@ module lv_iqit_lists (
     output wire [63:0] weights
 );
     // ------------------------------------------------------------------------
-    // Two banks, so a picture's lists can land early
+    // Two banks, so a picture's lists can land while the last one is read
     // ------------------------------------------------------------------------
     reg  [`LV_REC_WORD_W-1:0] list0_reg                                                    [0:27];
     reg  [`LV_REC_WORD_W-1:0] list1_reg                                                    [0:27];
     reg  [               1:0] list_flat_reg;
-    reg                       wr_bank_reg;
     reg                       rd_bank_reg;
-    wire                      wr_bank = (sl_wr_index == 5'd0) ? !wr_bank_reg : wr_bank_reg;
+    reg                       rd_flat_reg;
+    reg                       written_reg;
+    wire                      wr_bank = !rd_bank_reg;
 
     always @(posedge clk) begin
         if (sl_wr_valid) begin
@@ -44,16 +45,25 @@ module lv_iqit_lists (
         end
     end
 
+    // A picture takes the lists written since the first MB of the picture
+    // before it. A picture without a stored picture record has none and
+    // reads flat lists, so it neither takes nor leaves another's.
     always @(posedge clk) begin
         if (!rst_n) begin
-            wr_bank_reg <= 1'b1;
-            rd_bank_reg <= 1'b1;
+            rd_bank_reg <= 1'b0;
+            rd_flat_reg <= 1'b1;
+            written_reg <= 1'b0;
         end else begin
-            if (sl_wr_valid) begin
-                wr_bank_reg <= wr_bank;
-            end
             if (next_picture) begin
-                rd_bank_reg <= !rd_bank_reg;
+                if (written_reg) begin
+                    rd_bank_reg <= wr_bank;
+                end
+                rd_flat_reg <= !written_reg || list_flat_reg[wr_bank];
+            end
+            if (sl_wr_valid) begin
+                written_reg <= 1'b1;
+            end else if (next_picture) begin
+                written_reg <= 1'b0;
             end
         end
     end
@@ -71,7 +81,7 @@ module lv_iqit_lists (
     wire [7:0] cr_dc_weight = intra ? (rd_bank_reg ? list1_reg[4][7:0] : list0_reg[4][7:0]) :
         (rd_bank_reg ? list1_reg[10][7:0] : list0_reg[10][7:0]);
 
-    assign weights = list_flat_reg[rd_bank_reg] ? {8{8'd16}} :
+    assign weights = rd_flat_reg ? {8{8'd16}} :
         chroma_dc ? {{4{cr_dc_weight}}, {4{cb_dc_weight}}} :
         dc_weight ? {8{weight_word[7:0]}} : weight_word;
 
