@@ -1,0 +1,6 @@
+// ============================================================================
+// tb_edge_rec_cqm.sv : record read errors with per-picture scaling lists
+// ============================================================================
+module tb_edge_rec_cqm;
+    tb_top u_top ();
+endmodule
