@@ -661,6 +661,26 @@ match ffmpeg.
      - Design review 30: B pictures of a synchronous pair at a 2,000-cycle read latency and a watchdog limit of 300 cycles, so both engines abort while their first tiles are parked on header reads and both read the same reference blocks, then a second context on the same engines at a 200-cycle latency whose pictures must match ffmpeg. A probe on the decompressors' ports fails the test unless some abort finds tiles parked on a header read, and counts the aborts with a data read of a block that the other engine also reads and those with an L2 return held on the engine's port
      - make test-err_abort_parked
      - Passes with the by-ID decompressor and L2: two aborts on each engine, three of them with tiles parked on a header read and one with an L2 return held on the engine's port, and the three pictures before and seven of the second context after match ffmpeg. No abort found a block that the other engine was reading at that moment, also with B pyramids or RWS on, so the miss entry shared by both ports is shown by the l2 testbench and the protocol model only
+   * - err_rec_wr_lost
+     - Full build with the L2 and recompression on, R_WD_LIMIT 1,000 and a 20-cycle memory. The record write burst of ED 0 at ring offset 0, which carries the first picture record of i_cabac, answers SLVERR and its data is dropped, so the ring keeps older (random) bytes there. That picture must end RESULT_CONCEALED with ERRF_AXI, ERRF_RECORD and ERRF_MISSING_MB and be mid-gray, and the two intact I pictures after it must match ffmpeg
+     - make test-err_rec_wr_lost
+     - Known issue. On the tree before the fixes and on main, the first picture reports ERRF_AXI and ERRF_RECORD without ERRF_MISSING_MB, then compressed writes with an unknown address and length fire the memory port assertions and the run ends on the cycle watchdog
+   * - err_wd_zero_small, edge_wd_zero_small
+     - 1x2 MB CABAC IDR pictures (abort_1x2_cabac) in one asynchronous context. The first runs at R_WD_LIMIT 0 and must end RESULT_TIMEOUT with ERRF_WD_RE, mid-gray. The second loses its picture record to a read error at a limit of 1,000 and must end with ERRF_AXI, by the record rule or its watchdog. The last two run at the reset limit and must match ffmpeg
+     - make test-err_wd_zero_small, make test-edge_wd_zero_small
+     - Known issue. On both builds, before the fixes and on main, the zero-limit picture never reports and the run ends on the cycle watchdog
+   * - err_rec_cqm, edge_rec_cqm
+     - 64 2x1 MB IDR pictures of dense residual (abort_cqm_2x1 and abort_cqm_2x1_b, QP 14 and 16), each with random scaling lists in its own SPS, in groups of four. The record reads of the first three of a group answer SLVERR with a chance of 40%, and each must report RESULT_DECODED or RESULT_CONCEALED with no flag but ERRF_AXI, ERRF_RECORD and ERRF_MISSING_MB and write every byte. The fourth is intact and must match ffmpeg
+     - make test-err_rec_cqm, make test-edge_rec_cqm
+     - Known issue. On both builds, before the fixes and on main, a_list_count of the motion checker fails and two intact pictures differ from ffmpeg in 8 of 24 words
+   * - err_abort_ids
+     - Full build with the L2 and recompression on, R_WD_LIMIT 0 and the first picture of ref3_small (2x2 MBs). The abort fill writes every section of the buffer, and with ``+strict_fill_ids`` every write must carry the requester of its section (interface specification, section 2.4), which the testbench checks in every test
+     - make test-err_abort_ids
+     - Known issue. Before the fixes and on main, 60 compressed and size header writes of the fill carry requester 5 (WID_WB0)
+   * - err_abort_fenced
+     - Full build with the L2 and recompression on and record rings of 4,096 bytes. An intact 14x12 MB IDR (abort_skip_14x12) at the reset limit, then three mostly P_Skip pictures at R_WD_LIMIT 16, each referencing the two before it, so that RE 0 aborts in mid-picture while RE 1 is fenced on it. With ``+strict_fill_progress`` no write of an engine may reach a row that its published progress has released (interface specification, section 8.2)
+     - make test-err_abort_fenced
+     - Known issue. Before the fixes and on main, seed 1 at a 200-cycle memory has 28 fill writes to chroma tile row 1 of picture 1 after RE 0 published progress 5
    * - random_state
      - Start from a random state of every register, reset, then decode
      - make test-random_state
