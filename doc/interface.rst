@@ -185,7 +185,7 @@ disabled. The reference fetch IDs are used only in the edge build.
    Macro            Value      Transactions
    ================ ========== ===========================================
    RID_SCHED        0          Descriptor reads
-   RID_BSR0         1 to 4     Descriptor and bitstream reads of ED 0 to 3
+   RID_BSR0         1 to 4     Bitstream reads of ED 0 to 3
    RID_REC_RD0      5 to 6     Record reads of RE 0 and 1
    RID_COL0         7 to 8     Co-located motion reads of RE 0 and 1
    RID_REF0         9 to 10    Reference tile reads of RE 0 and 1 (edge)
@@ -426,7 +426,9 @@ modulo 2^16. The index registers obey the rules below.
   both computed modulo 2^16 from RC_DESC_CONS. Otherwise it is ignored and
   CS_CFG_ERROR is set.
 - RC_DESC_CONS advances by one when a descriptor has been read in full, or
-  when a queued descriptor is flushed. Software may then reuse the entry.
+  when a queued descriptor is flushed. The block reads each entry once and
+  keeps the words that decoding needs, so it never reads an entry that
+  RC_DESC_CONS has passed, and software may then reuse the entry.
 - RC_STAT_WR advances by one when a status entry write has received its
   response, and R_CTX_PENDING bit ``c`` is set in the same cycle. The delay
   after the B handshake is free.

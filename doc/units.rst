@@ -507,12 +507,7 @@ no coded block pattern and the conceal bit set.
 Before the first MB of a picture the record reader writes the 28 scaling-list
 words of the PIC record through ``sl_wr_valid``, ``sl_wr_index`` (5 bits) and
 ``sl_wr_data`` (64 bits), and the picture's flat-scaling bit through
-``sl_flat``. ``lv_iqit`` writes them into the bank of lists that the picture
-before does not read, and a picture's first MB takes the lists written since
-the first MB of the picture before. A picture whose PIC record was not stored
-has no lists of its own and is scaled with flat lists. Its MB information
-carries MBI_CIP 0 and zero chroma QP offsets, because the emitter returns its
-picture fields to these values at every end of picture.
+``sl_flat``.
 
 3.1.1 Lead of the motion path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1156,7 +1151,9 @@ on ``done_*``. Up to 16 segments can wait for their responses.
 
 On an abort the write-back unit raises ``flush``. The compressor stops
 taking tiles, drops the segments that are not complete, finishes the bursts
-already queued and then reports ``idle``.
+already queued and then reports ``idle``. It stays idle until the next
+picture starts, and the abort fill writes its compressed slots and headers
+through the same port (section 3.13).
 
 3.13 Write-back progress
 ------------------------
@@ -1178,13 +1175,18 @@ rule is kept because no test yet covers progress without it.
 The abort fill writes the compressed slots of every row not yet counted as
 gray raw tiles, then their zero size headers, then the raw rows, then the
 missing motion records. Without a compressor (``HAS_RC`` = 0) it starts at
-the raw rows, so the edge build writes no compressed slot or header. All of these writes use local ID 0, whose responses
-return in order, so a raw row of the fill is acknowledged only after its
-compressed slots and headers. The fill starts only once the compressor is
-idle, so none of its writes can be overtaken by a compressor burst. It takes
-its first rows from the rows counted one cycle after its start. A row can
-still complete in the cycle of the start, and is then neither written again
-nor skipped.
+the raw rows, so the edge build writes no compressed slot or header. The
+fill starts only once the burst unit and the compressor are idle, and it
+takes its first rows from the rows counted one cycle later. A row can still
+complete in the cycle of the start, and is then neither written again nor
+skipped.
+
+The compressed slots and headers of the fill leave by the copy port
+``m_rc_*``, which the fill holds from its start while the compressor stays
+idle. The raw rows start only once every copy write has been acknowledged
+and the burst unit is idle again, so a raw row of the fill counts only after
+its compressed slots and headers, and the port changes hands with no burst
+in flight.
 
 The write-back unit keeps up to 64 bursts waiting for their responses, which
 covers 200 cycles of write latency at the tile rate.

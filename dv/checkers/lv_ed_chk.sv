@@ -232,7 +232,8 @@ module lv_ed_chk (
     input wire                    s_start_valid,
     input wire                    s_start_ready,
     input wire [   `LV_TAG_W-1:0] s_start_tag,
-    input wire [  `LV_ADDR_W-1:0] s_start_desc_addr,
+    input wire                    desc_wr_en,
+    input wire [`LV_ED_DESC_BEAT_W-1:0] desc_wr_beat,
     input wire                    started_valid,
     input wire                    m_done_valid,
     input wire                    m_done_ready,
@@ -260,11 +261,28 @@ module lv_ed_chk (
     // Start and done handshakes
     a_start_stable: assert property (@(posedge clk) disable iff (!rst_n)
         (rst_n && s_start_valid && !s_start_ready) |=>
-            (s_start_valid && $stable(s_start_tag) && $stable(s_start_desc_addr)));
+            (s_start_valid && $stable(s_start_tag)));
     a_done_stable: assert property (@(posedge clk) disable iff (!rst_n)
         (rst_n && m_done_valid && !m_done_ready) |=>
             (m_done_valid && $stable(m_done_tag) && $stable(m_done_flags) &&
              $stable(m_done_mbs) && $stable(m_done_cycles) && $stable(m_done_timeout)));
+
+    // The descriptor copy lands while the decoder is idle, every beat of it
+    // before the start
+    reg [`LV_ED_DESC_BEATS-1:0] desc_written_reg;
+    always @(posedge clk) begin
+        if (!rst_n || (s_start_valid && s_start_ready)) begin
+            desc_written_reg <= {`LV_ED_DESC_BEATS{1'b0}};
+        end else if (desc_wr_en) begin
+            desc_written_reg[desc_wr_beat] <= 1'b1;
+        end
+    end
+    a_desc_idle: assert property (@(posedge clk) disable iff (!rst_n)
+        desc_wr_en |-> s_start_ready);
+    a_desc_beat: assert property (@(posedge clk) disable iff (!rst_n)
+        desc_wr_en |-> (desc_wr_beat < `LV_ED_DESC_BEATS));
+    a_desc_written: assert property (@(posedge clk) disable iff (!rst_n)
+        (s_start_valid && s_start_ready) |-> (&desc_written_reg));
 
     // One window consumer at a time
     a_one_consumer: assert property (@(posedge clk) disable iff (!rst_n)

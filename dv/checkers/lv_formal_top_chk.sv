@@ -1,5 +1,5 @@
 // ============================================================================
-// lv_formal_top_chk.sv : scheduler wait order and dispatch, proof twins
+// lv_formal_top_chk.sv : scheduler proof twins and decoder claim checks
 // ============================================================================
 `include "lv_defs.vh"
 
@@ -179,3 +179,35 @@ module lv_formal_rec_ring_chk (
 endmodule
 
 bind lv_rec_wr lv_formal_rec_ring_chk u_lv_formal_rec_ring_chk (.*);
+
+// ============================================================================
+// Decoder claim and descriptor copy
+// ============================================================================
+module lv_sched_ed_chk #(
+    parameter NUM_ED = 4
+) (
+    input wire                 clk,
+    input wire                 rst_n,
+    input wire                 claim,
+    input wire                 claim_drop,
+    input wire                 pic_valid,
+    input wire [          2:0] ed_avail,
+    input wire [   NUM_ED-1:0] ed_busy_reg,
+    input wire [   NUM_ED-1:0] ed_claim_reg,
+    input wire [   NUM_ED-1:0] ed_start_reg,
+    input wire [   NUM_ED-1:0] ed_start_ready
+);
+    // A fetch always finds a decoder, and its picture starts on that one
+    a_claim_free: assert property (@(posedge clk) disable iff (!rst_n)
+        claim |-> (ed_avail != 3'd0));
+    a_claim_one: assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(ed_claim_reg) && !(|(ed_claim_reg & ed_busy_reg)));
+    a_admit_claimed: assert property (@(posedge clk) disable iff (!rst_n)
+        pic_valid |-> ($onehot(ed_claim_reg) && (ed_start_reg == {NUM_ED{1'b0}})));
+    a_one_outcome: assert property (@(posedge clk) disable iff (!rst_n)
+        !(pic_valid && claim_drop) && !(claim && (pic_valid || claim_drop)));
+    a_start_hold: assert property (@(posedge clk) disable iff (!rst_n)
+        (rst_n && |(ed_start_reg & ~ed_start_ready)) |=> $stable(ed_start_reg));
+endmodule
+
+bind lv_sched_ed lv_sched_ed_chk #(.NUM_ED(NUM_ED)) u_lv_sched_ed_chk (.*);

@@ -56,6 +56,8 @@ module lv_sched_admit #(
     input  wire [   `LV_MEM_DW-1:0] m_desc_rdata,
     input  wire [   `LV_RESP_W-1:0] m_desc_rresp,
     input  wire [`LV_MEM_LID_W-1:0] m_desc_rid,
+    output wire                     desc_beat_valid,
+    output wire [              4:0] desc_beat_index,
 
     // Decode tags
     input  wire [     TAGS-1:0] tag_free,

@@ -102,8 +102,10 @@ module lv_sched_formal #(
     wire  m_stat_bready;
     wire [             NUM_ED-1:0] ed_start_valid;
     wire [          `LV_TAG_W-1:0] ed_start_tag;
-    wire [         `LV_ADDR_W-1:0] ed_start_desc_addr;
     wire [           `LV_WD_W-1:0] ed_start_wd_limit;
+    wire [             NUM_ED-1:0] ed_desc_wr_en;
+    wire [ `LV_ED_DESC_BEAT_W-1:0] ed_desc_wr_beat;
+    wire [         `LV_MEM_DW-1:0] ed_desc_wr_data;
     wire [             NUM_ED-1:0] ed_done_ready;
     wire [             NUM_RE-1:0] re_ref_wr_valid;
     wire [          `LV_DPB_W-1:0] re_ref_wr_index;
@@ -215,7 +217,9 @@ module lv_sched_formal #(
         .m_stat_bready(m_stat_bready),
         .ed_start_valid(ed_start_valid),
         .ed_start_tag(ed_start_tag),
-        .ed_start_desc_addr(ed_start_desc_addr),
+        .ed_desc_wr_en(ed_desc_wr_en),
+        .ed_desc_wr_beat(ed_desc_wr_beat),
+        .ed_desc_wr_data(ed_desc_wr_data),
         .ed_start_wd_limit(ed_start_wd_limit),
         .ed_done_ready(ed_done_ready),
         .re_ref_wr_valid(re_ref_wr_valid),

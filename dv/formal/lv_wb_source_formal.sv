@@ -82,6 +82,7 @@ module lv_wb_source_formal (
     wire                       s_tile_ready;
     wire                       s_mrec_ready;
     wire                       fill_end;
+    wire                       fill_copy;
     wire                       comp_wait;
     wire                       m_comp_valid;
     wire [`LV_TILE_BEAT_W-1:0] m_comp_data;
@@ -110,12 +111,14 @@ module lv_wb_source_formal (
         .filling         (1'b0),
         .sinking         (1'b0),
         .fill_start      (1'b0),
+        .writes_idle     (1'b0),
         .rc              (1'b0),
         .width_mbs       (width_reg),
         .height_mbs      (height_reg),
         .luma_done       (luma_done),
         .chroma_done     (chroma_done),
         .fill_end        (fill_end),
+        .fill_copy       (fill_copy),
         .comp_wait       (comp_wait),
         .s_tile_valid    (s_tile_valid),
         .s_tile_ready    (s_tile_ready),
@@ -393,7 +396,7 @@ module lv_wb_source_formal (
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    wire unused = &{1'b0, fill_end, comp_wait, m_comp_valid, m_comp_data, m_comp_plane,
+    wire unused = &{1'b0, fill_end, fill_copy, comp_wait, m_comp_valid, m_comp_data, m_comp_plane,
         m_comp_x, m_comp_row, m_comp_half, m_beat_data};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

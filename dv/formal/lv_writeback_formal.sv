@@ -28,6 +28,10 @@ module lv_writeback_formal (
     input wire                       m_wb_bvalid,
     input wire [     `LV_RESP_W-1:0] m_wb_bresp,
     input wire [  `LV_MEM_LID_W-1:0] m_wb_bid,
+    input wire                       m_rc_awready,
+    input wire                       m_rc_wready,
+    input wire                       m_rc_bvalid,
+    input wire [     `LV_RESP_W-1:0] m_rc_bresp,
     input wire                       m_done_ready
 );
     // ------------------------------------------------------------------------
@@ -51,6 +55,15 @@ module lv_writeback_formal (
     wire [    `LV_MEM_SW-1:0] m_wb_wstrb;
     wire                      m_wb_wlast;
     wire                      m_wb_bready;
+    wire                      m_rc_awvalid;
+    wire [    `LV_ADDR_W-1:0] m_rc_awaddr;
+    wire [ `LV_MEM_LEN_W-1:0] m_rc_awlen;
+    wire [ `LV_MEM_LID_W-1:0] m_rc_awid;
+    wire                      m_rc_wvalid;
+    wire [    `LV_MEM_DW-1:0] m_rc_wdata;
+    wire [    `LV_MEM_SW-1:0] m_rc_wstrb;
+    wire                      m_rc_wlast;
+    wire                      m_rc_bready;
     wire [    `LV_TROW_W-1:0] progress;
     wire                      mb_done;
     wire                      m_done_valid;
@@ -99,19 +112,19 @@ module lv_writeback_formal (
         .m_wb_bready       (m_wb_bready),
         .m_wb_bresp        (m_wb_bresp),
         .m_wb_bid          (m_wb_bid),
-        .m_rc_awvalid      (),
-        .m_rc_awready      (1'b1),
-        .m_rc_awaddr       (),
-        .m_rc_awlen        (),
-        .m_rc_awid         (),
-        .m_rc_wvalid       (),
-        .m_rc_wready       (1'b1),
-        .m_rc_wdata        (),
-        .m_rc_wstrb        (),
-        .m_rc_wlast        (),
-        .m_rc_bvalid       (1'b0),
-        .m_rc_bready       (),
-        .m_rc_bresp        (`LV_RESP_OKAY),
+        .m_rc_awvalid      (m_rc_awvalid),
+        .m_rc_awready      (m_rc_awready),
+        .m_rc_awaddr       (m_rc_awaddr),
+        .m_rc_awlen        (m_rc_awlen),
+        .m_rc_awid         (m_rc_awid),
+        .m_rc_wvalid       (m_rc_wvalid),
+        .m_rc_wready       (m_rc_wready),
+        .m_rc_wdata        (m_rc_wdata),
+        .m_rc_wstrb        (m_rc_wstrb),
+        .m_rc_wlast        (m_rc_wlast),
+        .m_rc_bvalid       (m_rc_bvalid),
+        .m_rc_bready       (m_rc_bready),
+        .m_rc_bresp        (m_rc_bresp),
         .m_rc_bid          ({`LV_MEM_LID_W{1'b0}}),
         .progress          (progress),
         .mb_done           (mb_done),
@@ -191,21 +204,32 @@ module lv_writeback_formal (
     // ------------------------------------------------------------------------
     // Memory side: a write response only for an issued burst
     // ------------------------------------------------------------------------
+    // The compressor is cut out, so the copy port counts only while the
+    // abort fill owns it.
     reg [5:0] open_bursts_reg;
+    reg [5:0] copy_bursts_reg;
+    wire fill_copy = u_dut.fill_copy;
     wire aw_take = m_wb_awvalid && m_wb_awready;
     wire b_take = m_wb_bvalid && m_wb_bready;
+    wire copy_aw_take = fill_copy && m_rc_awvalid && m_rc_awready;
+    wire copy_b_take = fill_copy && m_rc_bvalid && m_rc_bready;
 
     always @(posedge clk) begin
         if (!rst_n) begin
             open_bursts_reg <= 6'd0;
+            copy_bursts_reg <= 6'd0;
         end else begin
             open_bursts_reg <= open_bursts_reg + {5'd0, aw_take} - {5'd0, b_take};
+            copy_bursts_reg <= copy_bursts_reg + {5'd0, copy_aw_take} - {5'd0, copy_b_take};
         end
     end
 
     always @(*) begin
         if (m_wb_bvalid) begin
             assume (open_bursts_reg != 6'd0);
+        end
+        if (fill_copy && m_rc_bvalid) begin
+            assume (copy_bursts_reg != 6'd0);
         end
     end
 
@@ -218,11 +242,20 @@ module lv_writeback_formal (
     wire [`LV_ADDR_W:0] buffer_low = {1'b0, base_reg};
     wire [`LV_ADDR_W:0] buffer_high = buffer_low + {21'd0, buffer_size};
 
+    wire [`LV_ADDR_W:0] copy_low = {1'b0, m_rc_awaddr};
+    wire [`LV_ADDR_W:0] copy_high = copy_low + {{(`LV_ADDR_W - 8) {1'b0}}, {1'b0, m_rc_awlen} + 4'd1,
+        5'd0};
+
     always @(*) begin
         if (rst_n && m_wb_awvalid) begin
             f3_seen: assert (seen_reg);
             f3_low: assert (burst_low >= buffer_low);
             f3_high: assert (burst_high <= buffer_high);
+        end
+        if (rst_n && fill_copy && m_rc_awvalid) begin
+            f3_copy_seen: assert (seen_reg);
+            f3_copy_low: assert (copy_low >= buffer_low);
+            f3_copy_high: assert (copy_high <= buffer_high);
         end
     end
 
@@ -364,6 +397,7 @@ module lv_writeback_formal (
     always @(*) begin
         if (rst_n) begin
             c_fill_burst: cover (state == 3'd4 && u_dut.u_burst.advance && u_dut.u_burst.close);
+            c_fill_copy_burst: cover (fill_copy && m_rc_awvalid);
             c_motion_burst: cover (m_wb_awvalid && m_wb_awaddr >= base_reg + {8'd0, motion});
         end
     end
@@ -558,6 +592,7 @@ module lv_writeback_formal (
 
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, m_wb_awid, m_wb_wvalid, m_wb_wdata, m_wb_wstrb, m_wb_wlast, mb_done,
+        m_rc_awid, m_rc_wvalid, m_rc_wdata, m_rc_wstrb, m_rc_wlast,
         m_done_valid, m_done_flags, m_done_aborted};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

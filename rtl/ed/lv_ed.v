@@ -15,11 +15,15 @@ module lv_ed #(
     input wire rst_n,
 
     // Picture start
-    input  wire                  s_start_valid,
-    output wire                  s_start_ready,
-    input  wire [ `LV_TAG_W-1:0] s_start_tag,
-    input  wire [`LV_ADDR_W-1:0] s_start_desc_addr,
-    input  wire [  `LV_WD_W-1:0] s_start_wd_limit,
+    input  wire                 s_start_valid,
+    output wire                 s_start_ready,
+    input  wire [`LV_TAG_W-1:0] s_start_tag,
+    input  wire [ `LV_WD_W-1:0] s_start_wd_limit,
+
+    // Descriptor beats, written while the decoder is idle
+    input wire                          desc_wr_en,
+    input wire [`LV_ED_DESC_BEAT_W-1:0] desc_wr_beat,
+    input wire [        `LV_MEM_DW-1:0] desc_wr_data,
 
     output wire                 started_valid,
     output wire [`LV_TAG_W-1:0] started_tag,
@@ -76,25 +80,23 @@ module lv_ed #(
     // States
     // ------------------------------------------------------------------------
     localparam [3:0] ED_IDLE = 4'd0;
-    localparam [3:0] ED_DESC_START = 4'd1;
-    localparam [3:0] ED_DESC = 4'd2;
-    localparam [3:0] ED_BS_START = 4'd3;
-    localparam [3:0] ED_NAL = 4'd4;
-    localparam [3:0] ED_HDR = 4'd5;
-    localparam [3:0] ED_DATA = 4'd6;
-    localparam [3:0] ED_NEXT = 4'd7;
-    localparam [3:0] ED_EOP = 4'd8;
-    localparam [3:0] ED_FLUSH = 4'd9;
-    localparam [3:0] ED_WAIT = 4'd10;
-    localparam [3:0] ED_DONE = 4'd11;
+    localparam [3:0] ED_DESC = 4'd1;
+    localparam [3:0] ED_BS_START = 4'd2;
+    localparam [3:0] ED_NAL = 4'd3;
+    localparam [3:0] ED_HDR = 4'd4;
+    localparam [3:0] ED_DATA = 4'd5;
+    localparam [3:0] ED_NEXT = 4'd6;
+    localparam [3:0] ED_EOP = 4'd7;
+    localparam [3:0] ED_FLUSH = 4'd8;
+    localparam [3:0] ED_WAIT = 4'd9;
+    localparam [3:0] ED_DONE = 4'd10;
 
     localparam [4:0] BEAT_PIC = 5'd1;
-    localparam [4:0] BEAT_FINAL = 5'd31;
+    localparam [4:0] BEAT_FINAL = `LV_ED_DESC_BEATS - 1;
 
     reg [3:0] state_reg;
     reg [`LV_TAG_W-1:0] tag_reg;
     reg job_start_reg;
-    reg job_desc_reg;
     reg [`LV_ADDR_W-1:0] job_addr_reg;
     reg [31:0] job_len_reg;
     reg [`LV_ADDR_W-1:0] job_last_reg;
@@ -138,13 +140,15 @@ module lv_ed #(
     // Bitstream reader
     // ------------------------------------------------------------------------
     // The job is loaded into registers as the sequencer enters a start state,
-    // so the reader's job registers see no state decode.
+    // so the reader's job registers see no state decode. The descriptor comes
+    // from the scheduler's copy, so the reader runs bitstream jobs only.
     wire bsr_idle;
     wire bsr_axi_error;
     wire abort;
-    wire desc_valid;
-    wire desc_ready;
-    wire [`LV_MEM_DW-1:0] desc_data;
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire bsr_desc_valid;
+    wire [`LV_MEM_DW-1:0] bsr_desc_data;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     wire bw_valid;
     wire [63:0] bw_bits;
@@ -162,16 +166,16 @@ module lv_ed #(
         .clk           (clk),
         .rst_n         (rst_n),
         .job_start     (job_start_reg),
-        .job_desc      (job_desc_reg),
+        .job_desc      (1'b0),
         .job_addr      (job_addr_reg),
         .job_len       (job_len_reg),
         .job_last      (job_last_reg),
         .stop          (abort),
         .idle          (bsr_idle),
         .axi_error     (bsr_axi_error),
-        .desc_valid    (desc_valid),
-        .desc_ready    (desc_ready),
-        .desc_data     (desc_data),
+        .desc_valid    (bsr_desc_valid),
+        .desc_ready    (1'b0),
+        .desc_data     (bsr_desc_data),
         .bw_valid      (bw_valid),
         .bw_bits       (bw_bits),
         .bw_rbsp_left  (bw_rbsp_left),
@@ -205,11 +209,28 @@ module lv_ed #(
     reg  [           1:0] word_index_reg;
     reg                   started_reg;
     reg  [ `LV_POS_W-1:0] started_pos_reg;
-
-    wire                  desc_take = desc_valid && desc_ready;
+    reg                   desc_rd_pending_reg;
     wire                  beat_words;
     wire [           1:0] beat_last_word;
-    assign desc_ready = (state_reg == ED_DESC) && !beat_have_reg;
+    wire [`LV_MEM_DW-1:0] desc_data;
+
+    // Descriptor copy, one beat read at a time, the data a cycle later
+    wire                  desc_rd_en = (state_reg == ED_DESC) && !beat_have_reg &&
+        !desc_rd_pending_reg;
+    wire                  desc_take = desc_rd_pending_reg;
+
+    lv_ram_tp #(
+        .WIDTH(`LV_MEM_DW),
+        .DEPTH(`LV_ED_DESC_BEATS)
+    ) u_desc_ram (
+        .clk    (clk),
+        .wr_en  (desc_wr_en),
+        .wr_addr(desc_wr_beat),
+        .wr_data(desc_wr_data),
+        .rd_en  (desc_rd_en),
+        .rd_addr(beat_index_reg[`LV_ED_DESC_BEAT_W-1:0]),
+        .rd_data(desc_data)
+    );
 
     lv_ed_desc u_desc (
         .clk                 (clk),
@@ -511,32 +532,33 @@ module lv_ed #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            state_reg       <= ED_IDLE;
-            tag_reg         <= {`LV_TAG_W{1'b0}};
-            job_start_reg   <= 1'b0;
-            job_desc_reg    <= 1'b0;
-            job_addr_reg    <= {`LV_ADDR_W{1'b0}};
-            job_len_reg     <= 32'd0;
-            job_last_reg    <= {`LV_ADDR_W{1'b0}};
-            wd_limit_reg    <= {`LV_WD_W{1'b0}};
-            cycles_reg      <= {`LV_CYC_W{1'b0}};
-            wd_fired_reg    <= 1'b0;
-            flags_reg       <= {`LV_FLAGS_W{1'b0}};
-            eop_flags_reg   <= {`LV_FLAGS_W{1'b0}};
-            eop_armed_reg   <= 1'b0;
-            slice_seen_reg  <= 1'b0;
-            next_mb_reg     <= {`LV_MBADDR_W{1'b0}};
-            slice_mbs_reg   <= {`LV_MBADDR_W{1'b0}};
-            pic_mbs_reg     <= {`LV_MBADDR_W{1'b0}};
-            beat_index_reg  <= 5'd0;
-            beat_have_reg   <= 1'b0;
-            beat_data_reg   <= {`LV_MEM_DW{1'b0}};
-            word_index_reg  <= 2'd0;
-            started_reg     <= 1'b0;
-            started_pos_reg <= {`LV_POS_W{1'b0}};
+            state_reg           <= ED_IDLE;
+            tag_reg             <= {`LV_TAG_W{1'b0}};
+            job_start_reg       <= 1'b0;
+            job_addr_reg        <= {`LV_ADDR_W{1'b0}};
+            job_len_reg         <= 32'd0;
+            job_last_reg        <= {`LV_ADDR_W{1'b0}};
+            wd_limit_reg        <= {`LV_WD_W{1'b0}};
+            cycles_reg          <= {`LV_CYC_W{1'b0}};
+            wd_fired_reg        <= 1'b0;
+            flags_reg           <= {`LV_FLAGS_W{1'b0}};
+            eop_flags_reg       <= {`LV_FLAGS_W{1'b0}};
+            eop_armed_reg       <= 1'b0;
+            slice_seen_reg      <= 1'b0;
+            next_mb_reg         <= {`LV_MBADDR_W{1'b0}};
+            slice_mbs_reg       <= {`LV_MBADDR_W{1'b0}};
+            pic_mbs_reg         <= {`LV_MBADDR_W{1'b0}};
+            beat_index_reg      <= 5'd0;
+            beat_have_reg       <= 1'b0;
+            beat_data_reg       <= {`LV_MEM_DW{1'b0}};
+            word_index_reg      <= 2'd0;
+            started_reg         <= 1'b0;
+            started_pos_reg     <= {`LV_POS_W{1'b0}};
+            desc_rd_pending_reg <= 1'b0;
         end else begin
-            started_reg   <= 1'b0;
-            job_start_reg <= 1'b0;
+            started_reg         <= 1'b0;
+            job_start_reg       <= 1'b0;
+            desc_rd_pending_reg <= desc_rd_en;
 
             // Watchdog count
             if (counting && !paused) begin
@@ -551,13 +573,8 @@ module lv_ed #(
             case (state_reg)
                 ED_IDLE: begin
                     if (s_start_valid) begin
-                        state_reg      <= ED_DESC_START;
+                        state_reg      <= ED_DESC;
                         tag_reg        <= s_start_tag;
-                        job_start_reg  <= 1'b1;
-                        job_desc_reg   <= 1'b1;
-                        job_addr_reg   <= s_start_desc_addr;
-                        job_len_reg    <= `LV_DESC_BYTES;
-                        job_last_reg   <= s_start_desc_addr + `LV_DESC_BYTES - 1'b1;
                         wd_limit_reg   <= s_start_wd_limit;
                         cycles_reg     <= {`LV_CYC_W{1'b0}};
                         wd_fired_reg   <= 1'b0;
@@ -567,10 +584,6 @@ module lv_ed #(
                         beat_index_reg <= 5'd0;
                         beat_have_reg  <= 1'b0;
                     end
-                end
-
-                ED_DESC_START: begin
-                    state_reg <= ED_DESC;
                 end
 
                 ED_DESC: begin
@@ -585,7 +598,6 @@ module lv_ed #(
                             if (beat_index_reg == BEAT_FINAL) begin
                                 state_reg     <= ED_BS_START;
                                 job_start_reg <= 1'b1;
-                                job_desc_reg  <= 1'b0;
                                 job_addr_reg  <= desc_bs_addr_reg;
                                 job_len_reg   <= desc_bs_len_reg;
                                 job_last_reg  <= desc_bs_last_reg;

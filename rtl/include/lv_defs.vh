@@ -43,6 +43,8 @@
 `define LV_DPB_CNT_W            5
 `define LV_REFIDX_W             5
 `define LV_ED_W                 2
+`define LV_ED_DESC_BEAT_W       4
+`define LV_ED_DESC_BEATS        15
 `define LV_RE_W                 1
 `define LV_MBX_W                9
 `define LV_MBY_W                9

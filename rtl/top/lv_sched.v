@@ -78,8 +78,10 @@ module lv_sched #(
     output wire [             NUM_ED-1:0] ed_start_valid,
     input  wire [             NUM_ED-1:0] ed_start_ready,
     output wire [          `LV_TAG_W-1:0] ed_start_tag,
-    output wire [         `LV_ADDR_W-1:0] ed_start_desc_addr,
     output wire [           `LV_WD_W-1:0] ed_start_wd_limit,
+    output wire [             NUM_ED-1:0] ed_desc_wr_en,
+    output wire [ `LV_ED_DESC_BEAT_W-1:0] ed_desc_wr_beat,
+    output wire [         `LV_MEM_DW-1:0] ed_desc_wr_data,
     input  wire [             NUM_ED-1:0] ed_started_valid,
     input  wire [   NUM_ED*`LV_TAG_W-1:0] ed_started_tag,
     input  wire [   NUM_ED*`LV_POS_W-1:0] ed_started_pos,
@@ -186,6 +188,12 @@ module lv_sched #(
     wire    [`LV_RING_INDEX_W-1:0] order_index;
     wire    [`LV_RING_INDEX_W-1:0] stat_adv_index;
     reg     [           TAG_W-1:0] rd_tag_reg;
+    wire                           desc_beat_valid;
+    wire    [                 4:0] desc_beat_index;
+    // Descriptor address of the decoder start, read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire    [          ADDR_W-1:0] ed_start_desc_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire    [          NUM_ED-1:0] ed_start_take = ed_start_valid & ed_start_ready;
     wire    [          NUM_ED-1:0] ed_done_take = ed_done_valid & ed_done_ready;
     wire    [          NUM_RE-1:0] re_done_take = re_done_valid & re_done_ready;
@@ -237,6 +245,8 @@ module lv_sched #(
         .m_desc_rdata      (m_desc_rdata),
         .m_desc_rresp      (m_desc_rresp),
         .m_desc_rid        (m_desc_rid),
+        .desc_beat_valid   (desc_beat_valid),
+        .desc_beat_index   (desc_beat_index),
         .m_stat_awvalid    (m_stat_awvalid),
         .m_stat_awready    (m_stat_awready),
         .m_stat_awaddr     (m_stat_awaddr),
@@ -325,10 +335,18 @@ module lv_sched #(
     ) u_ed (
         .clk           (clk),
         .rst_n         (rst_n),
+        .claim         (tag_claim),
+        .claim_drop    (tag_release),
         .pic_valid     (pic_valid),
         .pic_tag       (pic_tag),
         .ed_avail      (ed_avail),
+        .beat_valid    (desc_beat_valid),
+        .beat_index    (desc_beat_index),
+        .beat_data     (m_desc_rdata),
         .ring_room     (ring_room),
+        .desc_wr_en    (ed_desc_wr_en),
+        .desc_wr_beat  (ed_desc_wr_beat),
+        .desc_wr_data  (ed_desc_wr_data),
         .ed_start_valid(ed_start_valid),
         .ed_start_ready(ed_start_ready),
         .ed_start_tag  (ed_start_tag),

@@ -53,6 +53,8 @@ module lv_sched_admit #(
     input  wire [   `LV_MEM_DW-1:0] m_desc_rdata,
     input  wire [   `LV_RESP_W-1:0] m_desc_rresp,
     input  wire [`LV_MEM_LID_W-1:0] m_desc_rid,
+    output wire                     desc_beat_valid,
+    output wire [              4:0] desc_beat_index,
 
     // Decode tags
     input  wire [     TAGS-1:0] tag_free,
@@ -288,6 +290,9 @@ module lv_sched_admit #(
     assign m_desc_arlen   = 3'd7;
     assign m_desc_arid    = {`LV_MEM_LID_W{1'b0}};
     assign m_desc_rready  = fetching;
+
+    assign desc_beat_valid = r_take;
+    assign desc_beat_index = beat_reg;
 
     // Captured fields, checks and sizes
     wire [                   8:0] f_width;

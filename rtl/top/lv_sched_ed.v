@@ -1,5 +1,5 @@
 // ============================================================================
-// lv_sched_ed.v : entropy decoder dispatch in admission order
+// lv_sched_ed.v : entropy decoder claim, descriptor copy and start
 // ============================================================================
 `include "lv_defs.vh"
 
@@ -9,88 +9,71 @@ module lv_sched_ed #(
     input wire clk,
     input wire rst_n,
 
-    // Admitted pictures
+    // Admission
+    input  wire                 claim,
+    input  wire                 claim_drop,
     input  wire                 pic_valid,
     input  wire [`LV_TAG_W-1:0] pic_tag,
     output wire [          2:0] ed_avail,
 
+    // Descriptor beats of the fetch
+    input wire                  beat_valid,
+    input wire [           4:0] beat_index,
+    input wire [`LV_MEM_DW-1:0] beat_data,
+
     // Entropy decoders
-    input  wire [   NUM_ED-1:0] ring_room,
-    output wire [   NUM_ED-1:0] ed_start_valid,
-    input  wire [   NUM_ED-1:0] ed_start_ready,
-    output wire [`LV_TAG_W-1:0] ed_start_tag,
-    input  wire [   NUM_ED-1:0] ed_done_valid,
-    output reg  [   NUM_ED-1:0] ed_done_ready
+    input  wire [            NUM_ED-1:0] ring_room,
+    output reg  [            NUM_ED-1:0] desc_wr_en,
+    output reg  [`LV_ED_DESC_BEAT_W-1:0] desc_wr_beat,
+    output reg  [        `LV_MEM_DW-1:0] desc_wr_data,
+    output wire [            NUM_ED-1:0] ed_start_valid,
+    input  wire [            NUM_ED-1:0] ed_start_ready,
+    output wire [         `LV_TAG_W-1:0] ed_start_tag,
+    input  wire [            NUM_ED-1:0] ed_done_valid,
+    output reg  [            NUM_ED-1:0] ed_done_ready
 );
 
-    localparam TAGS = 1 << `LV_TAG_W;
     localparam TAG_W = `LV_TAG_W;
-    localparam ED_W = `LV_ED_W;
+    localparam BEAT_W = `LV_ED_DESC_BEAT_W;
+    localparam [4:0] BEATS = `LV_ED_DESC_BEATS;
 
-    integer              ce1;
-    integer              ce2;
-    integer              ce3;
-    integer              e;
+    integer ce1;
+    integer ce2;
+    integer ce3;
+    integer e;
 
     // ------------------------------------------------------------------------
-    // Queue and decoder pick
+    // Decoder claim
     // ------------------------------------------------------------------------
-    wire                 edq_valid;
-    wire    [   TAG_W:0] edq_count;
-    wire    [ TAG_W-1:0] edq_tag;
-    reg     [NUM_ED-1:0] ed_busy_reg;
-    reg     [NUM_ED-1:0] ed_start_reg;
-    reg     [ TAG_W-1:0] ed_tag_reg;
-    reg     [  ED_W-1:0] ed_pick;
-    reg                  ed_pick_valid;
-    wire                 ed_start_take = |(ed_start_valid & ed_start_ready);
+    // A fetch claims a free decoder and copies the descriptor beats into it,
+    // so the decoder never reads the ring entry that RC_DESC_CONS releases at
+    // the end of the fetch. No decoder is offered while a start waits, which
+    // keeps one start in flight and admission order.
+    reg [NUM_ED-1:0] ed_busy_reg;
+    reg [NUM_ED-1:0] ed_claim_reg;
+    reg [NUM_ED-1:0] ed_start_reg;
+    reg [TAG_W-1:0] ed_tag_reg;
+    reg [NUM_ED-1:0] ed_pick;
+    reg [2:0] ed_free_count;
+    wire ed_start_take = |(ed_start_valid & ed_start_ready);
+    wire    [NUM_ED-1:0] ed_free = ~ed_busy_reg & ~ed_claim_reg & ring_room &
+        {NUM_ED{ed_start_reg == {NUM_ED{1'b0}}}};
 
     always @(*) begin
-        ed_pick = {ED_W{1'b0}};
-        ed_pick_valid = 1'b0;
+        ed_pick = {NUM_ED{1'b0}};
         for (ce1 = NUM_ED - 1; ce1 >= 0; ce1 = ce1 - 1) begin
-            if (!ed_busy_reg[ce1] && ring_room[ce1]) begin
-                ed_pick = ce1[ED_W-1:0];
-                ed_pick_valid = 1'b1;
+            if (ed_free[ce1]) begin
+                ed_pick = {NUM_ED{1'b0}};
+                ed_pick[ce1] = 1'b1;
             end
         end
-    end
-
-    lv_fifo #(
-        .WIDTH(TAG_W),
-        .DEPTH(TAGS)
-    ) u_ed_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .s_valid(pic_valid),
-        // verilator lint_off PINCONNECTEMPTY
-        // The queue holds one entry per decode tag, so it never refuses one.
-        .s_ready(),
-        // verilator lint_on PINCONNECTEMPTY
-        .s_data (pic_tag),
-        .m_valid(edq_valid),
-        .m_ready(ed_start_take),
-        .m_data (edq_tag),
-        .count  (edq_count)
-    );
-
-    // Decoders free for new admissions
-    reg [2:0] ed_free_count;
-
-    always @(*) begin
         ed_free_count = 3'd0;
         for (ce2 = 0; ce2 < NUM_ED; ce2 = ce2 + 1) begin
-            if (!ed_busy_reg[ce2] && !ed_start_reg[ce2] && ring_room[ce2]) begin
-                ed_free_count = ed_free_count + 1'b1;
-            end
+            ed_free_count = ed_free_count + {2'd0, ed_free[ce2]};
         end
     end
 
-    wire [TAG_W+1:0] ed_free_wide = {{(TAG_W - 1) {1'b0}}, ed_free_count};
-    wire [TAG_W+1:0] ed_left = ed_free_wide - {1'b0, edq_count};
-
-    assign ed_avail       = (ed_free_wide > {1'b0, edq_count}) ? ed_left[2:0] : 3'd0;
-
+    assign ed_avail       = ed_free_count;
     assign ed_start_valid = ed_start_reg;
     assign ed_start_tag   = ed_tag_reg;
 
@@ -106,22 +89,43 @@ module lv_sched_ed #(
     end
 
     // ------------------------------------------------------------------------
+    // Descriptor copy
+    // ------------------------------------------------------------------------
+    // The beats up to the scaling lists go to the claimed decoder a cycle
+    // after they arrive. The later beats are reserved and not kept.
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            desc_wr_en <= {NUM_ED{1'b0}};
+        end else begin
+            desc_wr_en <= (beat_valid && (beat_index < BEATS)) ? ed_claim_reg : {NUM_ED{1'b0}};
+        end
+        desc_wr_beat <= beat_index[BEAT_W-1:0];
+        desc_wr_data <= beat_data;
+    end
+
+    // ------------------------------------------------------------------------
     // Sequencing
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
             ed_busy_reg  <= {NUM_ED{1'b0}};
+            ed_claim_reg <= {NUM_ED{1'b0}};
             ed_start_reg <= {NUM_ED{1'b0}};
             ed_tag_reg   <= {TAG_W{1'b0}};
         end else begin
+            if (claim) begin
+                ed_claim_reg <= ed_pick;
+            end else if (pic_valid || claim_drop) begin
+                ed_claim_reg <= {NUM_ED{1'b0}};
+            end
+
             if (ed_start_take) begin
                 ed_start_reg <= {NUM_ED{1'b0}};
-            end else if ((ed_start_reg == {NUM_ED{1'b0}}) && edq_valid && ed_pick_valid) begin
-                for (e = 0; e < NUM_ED; e = e + 1) begin
-                    ed_start_reg[e] <= (ed_pick == e[ED_W-1:0]);
-                end
-                ed_tag_reg <= edq_tag;
+            end else if (pic_valid) begin
+                ed_start_reg <= ed_claim_reg;
+                ed_tag_reg   <= pic_tag;
             end
+
             for (e = 0; e < NUM_ED; e = e + 1) begin
                 if (ed_start_valid[e] && ed_start_ready[e]) begin
                     ed_busy_reg[e] <= 1'b1;
@@ -133,6 +137,6 @@ module lv_sched_ed #(
         end
     end
 
-    wire unused_ed = &{1'b0, ed_left[TAG_W+1:3], ed_pick};
+    wire unused_ed = &{1'b0, beat_index[4:BEAT_W]};
 
 endmodule

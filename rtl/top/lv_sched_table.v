@@ -53,6 +53,8 @@ module lv_sched_table #(
     input  wire [   `LV_MEM_DW-1:0] m_desc_rdata,
     input  wire [   `LV_RESP_W-1:0] m_desc_rresp,
     input  wire [`LV_MEM_LID_W-1:0] m_desc_rid,
+    output wire                     desc_beat_valid,
+    output wire [              4:0] desc_beat_index,
 
     // Status write port
     output wire                     m_stat_awvalid,
@@ -240,6 +242,8 @@ module lv_sched_table #(
         .m_desc_rdata      (m_desc_rdata),
         .m_desc_rresp      (m_desc_rresp),
         .m_desc_rid        (m_desc_rid),
+        .desc_beat_valid   (desc_beat_valid),
+        .desc_beat_index   (desc_beat_index),
         .tag_free          (~tag_used),
         .tag_claim         (tag_claim),
         .tag_claim_id      (tag_claim_id),

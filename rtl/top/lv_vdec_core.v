@@ -271,8 +271,10 @@ module lv_vdec_core #(
     wire [             NUM_ED-1:0] ed_start_valid;
     wire [             NUM_ED-1:0] ed_start_ready;
     wire [              TAG_W-1:0] ed_start_tag;
-    wire [             ADDR_W-1:0] ed_start_desc_addr;
     wire [           `LV_WD_W-1:0] ed_start_wd_limit;
+    wire [             NUM_ED-1:0] ed_desc_wr_en;
+    wire [ `LV_ED_DESC_BEAT_W-1:0] ed_desc_wr_beat;
+    wire [         `LV_MEM_DW-1:0] ed_desc_wr_data;
     wire [             NUM_ED-1:0] ed_started_valid;
     wire [       NUM_ED*TAG_W-1:0] ed_started_tag;
     wire [       NUM_ED*POS_W-1:0] ed_started_pos;
@@ -403,8 +405,10 @@ module lv_vdec_core #(
         .ed_start_valid       (ed_start_valid),
         .ed_start_ready       (ed_start_ready),
         .ed_start_tag         (ed_start_tag),
-        .ed_start_desc_addr   (ed_start_desc_addr),
         .ed_start_wd_limit    (ed_start_wd_limit),
+        .ed_desc_wr_en        (ed_desc_wr_en),
+        .ed_desc_wr_beat      (ed_desc_wr_beat),
+        .ed_desc_wr_data      (ed_desc_wr_data),
         .ed_started_valid     (ed_started_valid),
         .ed_started_tag       (ed_started_tag),
         .ed_started_pos       (ed_started_pos),
@@ -492,8 +496,10 @@ module lv_vdec_core #(
                 .s_start_valid    (ed_start_valid[g]),
                 .s_start_ready    (ed_start_ready[g]),
                 .s_start_tag      (ed_start_tag),
-                .s_start_desc_addr(ed_start_desc_addr),
                 .s_start_wd_limit (ed_start_wd_limit),
+                .desc_wr_en       (ed_desc_wr_en[g]),
+                .desc_wr_beat     (ed_desc_wr_beat),
+                .desc_wr_data     (ed_desc_wr_data),
                 .started_valid    (ed_started_valid[g]),
                 .started_tag      (ed_started_tag[g*TAG_W+:TAG_W]),
                 .started_pos      (ed_started_pos[g*POS_W+:POS_W]),

@@ -14,12 +14,14 @@ module lv_wb_source #(
     input  wire                       filling,
     input  wire                       sinking,
     input  wire                       fill_start,
+    input  wire                       writes_idle,
     input  wire                       rc,
     input  wire [      `LV_MBX_W-1:0] width_mbs,
     input  wire [      `LV_MBY_W-1:0] height_mbs,
     input  wire [     `LV_TROW_W-1:0] luma_done,
     input  wire [     `LV_TROW_W-1:0] chroma_done,
     output wire                       fill_end,
+    output wire                       fill_copy,
     output wire                       comp_wait,
     // Tiles
     input  wire                       s_tile_valid,
@@ -69,8 +71,9 @@ module lv_wb_source #(
     localparam SEC_COMP = 2'd1;
     localparam SEC_HDR = 2'd2;
 
-    // The compressed copy and headers go first: responses return in order on
-    // one ID, so a raw row counts only after its copy is written.
+    // The compressed copy and headers go first, on the copy port. The raw
+    // rows start only once every copy write is acknowledged, so a raw row
+    // counts only after its copy is written.
     localparam F_COMP_LUMA = 3'd0;
     localparam F_COMP_CHROMA = 3'd1;
     localparam F_HDR_LUMA = 3'd2;
@@ -156,6 +159,7 @@ module lv_wb_source #(
 
     reg [2:0] fill_phase_reg;
     reg fill_load_reg;
+    reg fill_copy_reg;
     reg [`LV_TROW_W-1:0] fill_luma_start_reg;
     reg [`LV_TROW_W-1:0] fill_chroma_start_reg;
     reg [`LV_TROW_W-1:0] fill_row_reg;
@@ -309,6 +313,7 @@ module lv_wb_source #(
 
     wire [`LV_MBX_W-1:0] fill_last_x = fill_header ? header_beats - 1'b1 : width_mbs - 1'b1;
     wire [2:0] fill_next_phase = fill_phase_reg + 3'd1;
+    wire fill_copy_wait = fill_copy_reg && (fill_next_phase == F_LUMA) && !writes_idle;
 
     // Rows done may still move on at the edge of fill_start, since a row
     // completes a cycle after its last count. The first rows are therefore
@@ -337,7 +342,7 @@ module lv_wb_source #(
             fill_row_reg          <= luma_done;
             fill_luma_start_reg   <= luma_done;
             fill_chroma_start_reg <= chroma_done;
-        end else if (filling && fill_phase_done) begin
+        end else if (filling && fill_phase_done && !fill_copy_wait) begin
             fill_phase_reg <= fill_next_phase;
             fill_row_reg   <= (fill_next_phase == F_CHROMA || fill_next_phase == F_COMP_CHROMA ||
                                fill_next_phase == F_HDR_CHROMA) ? fill_chroma_start_reg :
@@ -361,5 +366,18 @@ module lv_wb_source #(
         end
     end
 
-    assign fill_end = (fill_phase_reg == F_END);
+    // The copy port belongs to the fill from its start until the last copy
+    // write is acknowledged
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fill_copy_reg <= 1'b0;
+        end else if (fill_start) begin
+            fill_copy_reg <= (HAS_RC != 0);
+        end else if (filling && fill_phase_done && fill_next_phase == F_LUMA && writes_idle) begin
+            fill_copy_reg <= 1'b0;
+        end
+    end
+
+    assign fill_end  = (fill_phase_reg == F_END);
+    assign fill_copy = fill_copy_reg;
 endmodule

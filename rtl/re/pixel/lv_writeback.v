@@ -178,7 +178,24 @@ module lv_writeback #(
     wire [     `LV_TROW_W-1:0] chroma_done;
     wire                       all_done;
     wire                       fill_end;
+    wire                       fill_copy;
     wire                       comp_wait;
+
+    // Write port of the burst unit, on the copy port while the fill writes
+    // the compressed copy
+    wire                       burst_awvalid;
+    wire                       burst_awready;
+    wire [     `LV_ADDR_W-1:0] burst_awaddr;
+    wire [  `LV_MEM_LEN_W-1:0] burst_awlen;
+    wire [  `LV_MEM_LID_W-1:0] burst_awid;
+    wire                       burst_wvalid;
+    wire                       burst_wready;
+    wire [     `LV_MEM_DW-1:0] burst_wdata;
+    wire [     `LV_MEM_SW-1:0] burst_wstrb;
+    wire                       burst_wlast;
+    wire                       burst_bvalid;
+    wire                       burst_bready;
+    wire [     `LV_RESP_W-1:0] burst_bresp;
 
     wire idle_pipe = burst_idle && comp_idle;
     wire fill_start = (state_reg == S_DRAIN) && idle_pipe;
@@ -193,12 +210,14 @@ module lv_writeback #(
         .filling         (filling),
         .sinking         (sinking),
         .fill_start      (fill_start),
+        .writes_idle     (burst_idle),
         .rc              (rc),
         .width_mbs       (width_reg),
         .height_mbs      (height_reg),
         .luma_done       (luma_done),
         .chroma_done     (chroma_done),
         .fill_end        (fill_end),
+        .fill_copy       (fill_copy),
         .comp_wait       (comp_wait),
         .s_tile_valid    (s_tile_valid),
         .s_tile_ready    (s_tile_ready),
@@ -259,19 +278,19 @@ module lv_writeback #(
         .s_beat_unit_last    (beat_unit_last),
         .s_beat_data         (beat_data),
         .s_beat_mb_addr      (beat_mb_addr),
-        .m_wb_awvalid        (m_wb_awvalid),
-        .m_wb_awready        (m_wb_awready),
-        .m_wb_awaddr         (m_wb_awaddr),
-        .m_wb_awlen          (m_wb_awlen),
-        .m_wb_awid           (m_wb_awid),
-        .m_wb_wvalid         (m_wb_wvalid),
-        .m_wb_wready         (m_wb_wready),
-        .m_wb_wdata          (m_wb_wdata),
-        .m_wb_wstrb          (m_wb_wstrb),
-        .m_wb_wlast          (m_wb_wlast),
-        .m_wb_bvalid         (m_wb_bvalid),
-        .m_wb_bready         (m_wb_bready),
-        .m_wb_bresp          (m_wb_bresp),
+        .m_wb_awvalid        (burst_awvalid),
+        .m_wb_awready        (burst_awready),
+        .m_wb_awaddr         (burst_awaddr),
+        .m_wb_awlen          (burst_awlen),
+        .m_wb_awid           (burst_awid),
+        .m_wb_wvalid         (burst_wvalid),
+        .m_wb_wready         (burst_wready),
+        .m_wb_wdata          (burst_wdata),
+        .m_wb_wstrb          (burst_wstrb),
+        .m_wb_wlast          (burst_wlast),
+        .m_wb_bvalid         (burst_bvalid),
+        .m_wb_bready         (burst_bready),
+        .m_wb_bresp          (burst_bresp),
         .count_valid         (count_valid),
         .count_kind          (count_kind),
         .count_row           (count_row),
@@ -280,6 +299,21 @@ module lv_writeback #(
         .axi_error           (burst_axi_error),
         .idle                (burst_idle)
     );
+
+    // ------------------------------------------------------------------------
+    // Raw port
+    // ------------------------------------------------------------------------
+    // The fill's copy writes leave by the copy port, and the burst unit is
+    // idle whenever the port changes hands (lv_wb_source).
+    assign m_wb_awvalid = burst_awvalid && !fill_copy;
+    assign m_wb_awaddr  = burst_awaddr;
+    assign m_wb_awlen   = burst_awlen;
+    assign m_wb_awid    = burst_awid;
+    assign m_wb_wvalid  = burst_wvalid && !fill_copy;
+    assign m_wb_wdata   = burst_wdata;
+    assign m_wb_wstrb   = burst_wstrb;
+    assign m_wb_wlast   = burst_wlast;
+    assign m_wb_bready  = burst_bready && !fill_copy;
 
     // A row of an RC picture also needs its compressed copy and headers,
     // except in the abort fill, which writes those ahead of the raw rows.
@@ -316,8 +350,17 @@ module lv_writeback #(
     // compressor, no copy flag and no copy write port.
     generate
         if (HAS_RC != 0) begin : g_comp
-            reg rc_reg;
-            reg stall_rc_write_reg;
+            reg                     rc_reg;
+            reg                     stall_rc_write_reg;
+            wire                    comp_awvalid;
+            wire [  `LV_ADDR_W-1:0] comp_awaddr;
+            wire [`LV_MEM_LEN_W-1:0] comp_awlen;
+            wire [`LV_MEM_LID_W-1:0] comp_awid;
+            wire                    comp_wvalid;
+            wire [  `LV_MEM_DW-1:0] comp_wdata;
+            wire [  `LV_MEM_SW-1:0] comp_wstrb;
+            wire                    comp_wlast;
+            wire                    comp_bready;
 
             always @(posedge clk) begin
                 if (!rst_n) begin
@@ -356,21 +399,39 @@ module lv_writeback #(
                 .done_plane          (comp_done_plane),
                 .done_row            (comp_done_row),
                 .done_tiles          (comp_done_tiles),
-                .m_rc_awvalid        (m_rc_awvalid),
+                .m_rc_awvalid        (comp_awvalid),
                 .m_rc_awready        (m_rc_awready),
-                .m_rc_awaddr         (m_rc_awaddr),
-                .m_rc_awlen          (m_rc_awlen),
-                .m_rc_awid           (m_rc_awid),
-                .m_rc_wvalid         (m_rc_wvalid),
+                .m_rc_awaddr         (comp_awaddr),
+                .m_rc_awlen          (comp_awlen),
+                .m_rc_awid           (comp_awid),
+                .m_rc_wvalid         (comp_wvalid),
                 .m_rc_wready         (m_rc_wready),
-                .m_rc_wdata          (m_rc_wdata),
-                .m_rc_wstrb          (m_rc_wstrb),
-                .m_rc_wlast          (m_rc_wlast),
+                .m_rc_wdata          (comp_wdata),
+                .m_rc_wstrb          (comp_wstrb),
+                .m_rc_wlast          (comp_wlast),
                 .m_rc_bvalid         (m_rc_bvalid),
-                .m_rc_bready         (m_rc_bready),
+                .m_rc_bready         (comp_bready),
                 .m_rc_bresp          (m_rc_bresp),
                 .m_rc_bid            (m_rc_bid)
             );
+
+            // Copy port: the compressor's, or the fill's while it writes the
+            // copy. The compressor is idle through the fill, so it neither
+            // issues nor waits for a write there.
+            assign m_rc_awvalid  = fill_copy ? burst_awvalid : comp_awvalid;
+            assign m_rc_awaddr   = fill_copy ? burst_awaddr : comp_awaddr;
+            assign m_rc_awlen    = fill_copy ? burst_awlen : comp_awlen;
+            assign m_rc_awid     = fill_copy ? burst_awid : comp_awid;
+            assign m_rc_wvalid   = fill_copy ? burst_wvalid : comp_wvalid;
+            assign m_rc_wdata    = fill_copy ? burst_wdata : comp_wdata;
+            assign m_rc_wstrb    = fill_copy ? burst_wstrb : comp_wstrb;
+            assign m_rc_wlast    = fill_copy ? burst_wlast : comp_wlast;
+            assign m_rc_bready   = fill_copy ? burst_bready : comp_bready;
+
+            assign burst_awready = fill_copy ? m_rc_awready : m_wb_awready;
+            assign burst_wready  = fill_copy ? m_rc_wready : m_wb_wready;
+            assign burst_bvalid  = fill_copy ? m_rc_bvalid : m_wb_bvalid;
+            assign burst_bresp   = fill_copy ? m_rc_bresp : m_wb_bresp;
 
             // An input is held while the next tile beat waits for the
             // compressor, registered
@@ -404,6 +465,11 @@ module lv_writeback #(
             assign m_rc_wstrb      = {`LV_MEM_SW{1'b0}};
             assign m_rc_wlast      = 1'b0;
             assign m_rc_bready     = 1'b1;
+
+            assign burst_awready   = m_wb_awready;
+            assign burst_wready    = m_wb_wready;
+            assign burst_bvalid    = m_wb_bvalid;
+            assign burst_bresp     = m_wb_bresp;
 
             // verilator lint_off UNUSEDSIGNAL
             wire unused_comp = &{1'b0, s_start_rc, comp_valid, comp_data, comp_plane, comp_x,
