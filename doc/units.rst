@@ -91,8 +91,10 @@ below.
    s_start_valid           in    1    Start a picture
    s_start_ready           out   1    Accepted
    s_start_tag             in    4    Decode tag of the picture
-   s_start_desc_addr       in    40   Descriptor address (1,024-byte aligned)
    s_start_wd_limit        in    32   Watchdog budget in counted cycles
+   desc_wr_en              in    1    Write a descriptor beat (only while idle)
+   desc_wr_beat            in    4    Beat index, 0 to 14
+   desc_wr_data            in    256  Beat data, byte 0 in bits 7:0
    started_valid           out   1    Pulse: PIC record position is known
    started_tag             out   4    Tag of the started picture
    started_pos             out   32   Ring position of the PIC record
