@@ -291,6 +291,7 @@ module lv_mvd #(
     wire                  part_direct;
     wire                  last_sub;
     wire                  last_part;
+    wire [           3:0] direct_quads;
     wire                  any_direct;
     wire [           4:0] l0_count;
 
@@ -319,6 +320,7 @@ module lv_mvd #(
         .part_direct  (part_direct),
         .last_sub     (last_sub),
         .last_part    (last_part),
+        .direct_quads (direct_quads),
         .any_direct   (any_direct),
         .l0_count     (l0_count)
     );
@@ -525,6 +527,7 @@ module lv_mvd #(
         .start    (direct_start),
         .busy     (direct_busy),
         .spatial  (direct_spatial),
+        .quads    (direct_quads),
         .inference(direct_8x8),
         .sref0    (sref0_reg),
         .sref1    (sref1_reg),

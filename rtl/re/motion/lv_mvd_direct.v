@@ -17,9 +17,10 @@ module lv_mvd_direct (
     input  wire start,
     output wire busy,
 
-    // Mode
-    input wire spatial,
-    input wire inference,
+    // Mode and the quadrants that take direct motion
+    input wire       spatial,
+    input wire [3:0] quads,
+    input wire       inference,
 
     // Spatial predictors: reference (6'h3F when negative) and vector per list
     input wire [           5:0] sref0,
@@ -280,7 +281,9 @@ module lv_mvd_direct (
             end
             uniform[out_q] <= (quad_block[0] == quad_block[1])
                 && (quad_block[0] == quad_block[2]) && (quad_block[0] == quad_block[3]);
-            if (!spatial && out_inter && !out_found) begin
+            // Only a quadrant that takes direct motion reports a reference
+            // missing from list 0.
+            if (!spatial && quads[out_q] && out_inter && !out_found) begin
                 map_error <= 1'b1;
             end
         end

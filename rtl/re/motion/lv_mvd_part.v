@@ -4,7 +4,7 @@
 `include "lv_defs.vh"
 
 // Gives the geometry, lists and reference indices of partition (quad, sub)
-// of the current MB, the direct sub-MBs, and the count of list 0 vector
+// of the current MB, its direct quadrants, and the count of list 0 vector
 // differences, after which the list 1 differences start.
 // Word 1 of the MB record carries reference index bits that are not read.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -36,6 +36,7 @@ module lv_mvd_part (
     output wire       part_direct,
     output reg        last_sub,
     output reg        last_part,
+    output wire [3:0] direct_quads,
     output wire       any_direct,
     output reg  [4:0] l0_count
 );
@@ -58,9 +59,15 @@ module lv_mvd_part (
     endfunction
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign any_direct = is_bdirect || (is_b && (mb_part == `LV_PART_8X8)
-        && (sub_direct(mb_subs[3:0]) || sub_direct(mb_subs[7:4])
-        || sub_direct(mb_subs[11:8]) || sub_direct(mb_subs[15:12])));
+    // Direct 8x8 quadrants of the MB
+    wire [3:0] sub_directs = {
+        sub_direct(mb_subs[15:12]),
+        sub_direct(mb_subs[11:8]),
+        sub_direct(mb_subs[7:4]),
+        sub_direct(mb_subs[3:0])
+    };
+    assign direct_quads = {4{is_bdirect}} | ({4{is_b && (mb_part == `LV_PART_8X8)}} & sub_directs);
+    assign any_direct = |direct_quads;
 
     // List 0 differences come first, so list 1 starts after their count.
     function [2:0] shape_parts;
