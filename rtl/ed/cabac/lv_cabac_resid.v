@@ -397,9 +397,11 @@ module lv_cabac_resid (
     // ------------------------------------------------------------------------
     // A bad level suffix is raised as an error on the bin after it. A level
     // past the limit is found there from the value register, which keeps the
-    // suffix sum off the path into the error flag.
+    // suffix sum off the path into the error flag. The limit term needs the
+    // enable, because after an overrun the state of the cancelled bin stays
+    // until the next start, which it would otherwise fail.
     assign suffix_failed = suffix_error_reg ||
-        (active_reg && (phase_reg == PH_SIGN) && (abs_value_reg > LEVEL_MAX));
+        (active_reg && enable && (phase_reg == PH_SIGN) && (abs_value_reg > LEVEL_MAX));
     assign error_pending = suffix_failed;
 
     always @(posedge clk) begin
@@ -444,10 +446,10 @@ module lv_cabac_resid (
             after_sig_reg     <= 1'b0;
             after_ctx_reg     <= {`LV_CTX_FIRST_W{1'b0}};
         end else if (advance && (enable || start_taken)) begin
-            // An overrun ends the slice, so the busy flag is cleared on it.
-            // The cancel comes as late as the bin and is kept out of the other
-            // registers, which the next start loads again.
-            active_reg <= active_spec[bin0] && !error_taken && !cancel;
+            // The cancel of an overrun comes as late as the bin, so it is kept
+            // out of these registers and the cancelled bin is taken as
+            // decoded. The next start loads them again.
+            active_reg <= active_spec[bin0] && !error_taken;
             if (start_taken) begin
                 coded_reg <= start_mask_reg;
             end
