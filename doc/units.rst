@@ -77,11 +77,14 @@ the released position, and the writer may write position ``p`` only while
 2 Entropy decoder (lv_ed)
 =========================
 
-The entropy decoder takes one picture at a time. At a start it reads the
-descriptor at ``s_start_desc_addr`` through its bitstream port, writes the
-picture record, parses every slice NAL unit of the bitstream buffer, and ends
-with the end-of-picture record. It then reports done. The ports are listed
-below.
+The entropy decoder takes one picture at a time. While it is idle, the
+scheduler writes the first ED_DESC_BEATS (15) beats of the picture's
+descriptor, bytes 0 to 479, into its descriptor RAM from the scheduler's own
+read of the ring entry. The decoder never reads the entry itself, because
+RC_DESC_CONS releases it once that read ends. At a start the decoder writes
+the picture record from these beats, parses every slice NAL unit of the
+bitstream buffer, and ends with the end-of-picture record. It then reports
+done. The ports are listed below.
 
 .. table:: lv_ed ports
 
@@ -110,7 +113,7 @@ below.
    ring_release_pos        in    32   Position up to which the ring is free
    ring_ack_pos            out   32   Position below which every write is acknowledged
    bins_count              out   2    Bins decoded in this cycle
-   m_bs_*                  --    --   Read port: descriptor and bitstream
+   m_bs_*                  --    --   Read port: bitstream
    m_rec_*                 --    --   Write port: record ring
    ======================= ===== ==== ==========================================
 
@@ -2176,7 +2179,10 @@ below.
 The scheduler (``lv_sched``) keeps the dispatch to the engines and holds the
 decoder dispatch (``lv_sched_ed``) and the picture table
 (``lv_sched_table``), which contains the admission unit (``lv_sched_admit``)
-and the status writer. The admission unit captures and checks each
+and the status writer. The decoder dispatch claims a free decoder when a
+descriptor fetch starts, copies the fetch's beats 0 to 14 into it a cycle
+after they arrive, and starts it on the picture if the descriptor is
+admitted. The admission unit captures and checks each
 descriptor in ``lv_sched_desc``, which takes the buffer size in pages, the
 ends of the output buffer and the bitstream, and the watchdog budget from
 ``lv_sched_size``. The unit registers every result and
