@@ -596,7 +596,8 @@ picture, slice or MB record into one of two halves of its record buffer. As
 the walk checks a block header it also writes the block's list entry (header
 bits 63:49, the category, index and count) into the half's block list, which
 holds LV_BLK_LIST_MAX (32) entries. An MB record with more blocks fails its
-checks. A checked record becomes a job for the emitter, which sends the
+checks, and its blocks past the last entry are walked without being listed,
+so the entry count never exceeds LV_BLK_LIST_MAX. A checked record becomes a job for the emitter, which sends the
 streams of sections 3.1, 3.2 and 3.8 from the buffer and then frees the half.
 
 The MB position check compares the address in each MB header with the

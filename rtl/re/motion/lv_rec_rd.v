@@ -255,11 +255,17 @@ module lv_rec_rd (
     );
 
     // Block list: every block of an MB record has an entry, at most
-    // LV_BLK_LIST_MAX, and a longer list fails the record.
+    // LV_BLK_LIST_MAX, and a longer list fails the record. The count and the
+    // writes stop at the last entry, also for the rest of a failed record.
     reg  [5:0] list_count_reg;
+    wire       list_room_a = (list_count_reg < `LV_BLK_LIST_MAX);
+    wire       list_room_b = (list_count_reg < `LV_BLK_LIST_MAX - 1);
+    wire       list_fits = block_b_valid ? list_room_b : (!block_a_valid || list_room_a);
     wire [5:0] list_count_next = list_count_reg + {5'd0, block_a_valid} + {5'd0, block_b_valid};
-    wire       walk_fits = walk_ok && (list_count_next <= `LV_BLK_LIST_MAX);
+    wire       walk_fits = walk_ok && list_fits;
     wire       list_write = body_go && rec_store_reg && (rec_type_reg == `LV_REC_MB);
+    wire       list_write_a = list_write && block_a_valid && list_room_a;
+    wire       list_write_b = list_write && block_b_valid && list_room_b;
 
     // ------------------------------------------------------------------------
     // Slice and picture record checks
@@ -306,8 +312,8 @@ module lv_rec_rd (
             head_write_a_reg <= 1'b0;
             head_write_b_reg <= 1'b0;
         end else begin
-            head_write_a_reg <= list_write && block_a_valid;
-            head_write_b_reg <= list_write && block_b_valid;
+            head_write_a_reg <= list_write_a;
+            head_write_b_reg <= list_write_b;
         end
     end
 
@@ -349,8 +355,8 @@ module lv_rec_rd (
         .bank_rd_en  (bank_rd_en),
         .bank_rd_row (bank_rd_row),
         .bank_rd_data(bank_rd_data),
-        .list_write_a      (list_write && block_a_valid),
-        .list_write_b      (list_write && block_b_valid),
+        .list_write_a      (list_write_a),
+        .list_write_b      (list_write_b),
         .list_write_ordinal(list_count_reg[4:0]),
         .list_entry_a      (block_a_entry),
         .list_entry_b      (block_b_entry),
@@ -691,7 +697,9 @@ module lv_rec_rd (
                 rec_index_reg  <= rec_index_reg + {6'd0, body_count};
                 next_block_reg <= walk_next;
                 nz_reg         <= nz_reg | walk_nz;
-                list_count_reg <= list_count_next;
+                if (list_fits) begin
+                    list_count_reg <= list_count_next;
+                end
                 if (!walk_fits) begin
                     rec_ok_reg <= 1'b0;
                 end
