@@ -512,7 +512,12 @@ no coded block pattern and the conceal bit set.
 Before the first MB of a picture the record reader writes the 28 scaling-list
 words of the PIC record through ``sl_wr_valid``, ``sl_wr_index`` (5 bits) and
 ``sl_wr_data`` (64 bits), and the picture's flat-scaling bit through
-``sl_flat``.
+``sl_flat``. ``lv_iqit`` writes them into the bank of lists that the picture
+before does not read, and a picture's first MB takes the lists written since
+the first MB of the picture before. A picture whose PIC record was not stored
+has no lists of its own and is scaled with flat lists. Its MB information
+carries MBI_CIP 0 and zero chroma QP offsets, because the emitter returns its
+picture fields to these values at every end of picture.
 
 3.1.1 Lead of the motion path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
