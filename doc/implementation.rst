@@ -53,7 +53,9 @@ Synthesis times the netlist with ideal clocks and wires estimated from the
 area, before any buffering or sizing by placement. Its slack is therefore
 pessimistic. Synthesis also gives an estimate of the slack after layout
 (wires, clock tree and port buffers), which is listed beside it. A path is
-taken as failing when the netlist slack is negative.
+taken as failing when the netlist slack is negative. Synthesis times setup
+at the slow corner only, and every synthesis target then times hold at the
+ports of its netlist at the fast corner (section 4.4).
 
 2 Constraints
 =============
@@ -140,31 +142,9 @@ storage of ``lv_deblock`` is in wrappers (section 5.3).
 ---------
 
 Each unit was synthesized by ``make synth-unit-NAME`` at the full-build
-parameters (480 MBs wide, four entropy decoders, two engines), one run at a
-time, on a machine shared with other work. The units whose RTL and include
-files are the same at commit 19b3f96 as at bc1eac6 (``git diff bc1eac6
-19b3f96`` on the files of the unit is empty) were run at bc1eac6 with four
-threads (``UNIT_THREADS=4``), and the others, and ``lv_cavlc``, at 19b3f96
-with six. ``lv_engine`` (four threads), ``lv_ref_fetch`` and ``lv_rec_rd``
-(two threads each) were run again at 3b79b3c, after the changes of section
-5.4. ``lv_ed`` (two threads) was run again at aea3cab, ``lv_regs`` (one
-thread) on the same RTL, and ``lv_sched`` (two threads) at a0313df, after the flush rule
-and record length changes of the register unit, the admission unit and the
-record writer (the estimate of that ``lv_regs`` run was not kept). The
-Commit column names the commit of each run, so every other figure of the
-table holds for the RTL of 19b3f96. ``lv_inter`` and ``lv_mvd``, which
-hold ``lv_deep_fifo``, were also run again at aea3cab (two threads each),
-so the table as a whole holds for the RTL of a0313df, whose only change
-after aea3cab is in the admission unit. ``lv_inter`` gave
--28.4 ps at bc1eac6 on the same path, from the luma select register into
-the centre register of the filter, which now meets the clock. At 19b3f96 ``lv_ed`` gave -46.9 ps, ``lv_sched`` +238.8 ps and
-``lv_regs`` +67.5 ps. The new ``lv_ed`` endpoints run from the range of the
-CABAC arithmetic decoder through the regular bin into the MB parser's state
-and the write enable of the neighbor line, logic that the record length
-change did not touch. At aea3cab ``lv_sched`` missed by -2.9 ps on the
-admission arbiter's mask, from its request registers, and at a0313df, which
-also holds a context active while the second picture of its pair waits, it
-meets the clock by 48.5 ps. The area is that of the cells and
+parameters (480 MBs wide, four entropy decoders, two engines) on the tree of
+commit c3ba6d6, with four threads (``UNIT_THREADS=4``) and two runs at a
+time, on a machine shared with other work. The area is that of the cells and
 macros. The estimate is the slack that synthesis expects after layout. TNS is
 the sum of the negative netlist slacks. The results are given in the table
 below.
@@ -175,96 +155,52 @@ below.
    Unit             Cells     Registers Area      Macros Slack     Estimate  TNS          Commit
                                         (um2)            (ps)      (ps)      (ps)
    ================ ========= ========= ========= ====== ========= ========= ============ ========
-   lv_ed            140,464   26,522    27,120    34     -110.2    +6        -4,279       aea3cab
-   lv_engine        632,367   117,439   143,437   223    -107.1    +14       -6,710       3b79b3c
-   lv_sched         44,184    8,580     9,718     19     +48.5     +33       0            a0313df
-   lv_regs          36,931    8,277     5,184     0      +90.4     n/a       0            aea3cab
-   lv_axi_fabric    6,829     1,488     1,006     0      +50.3     +4        0            bc1eac6
-   lv_cabac         55,025    8,329     11,384    16     -4.1      +5        -4           19b3f96
-   lv_cavlc         38,631    8,307     7,546     8      +41.9     +31       0            19b3f96
-   lv_inter         103,284   16,273    15,066    2      +127.4    +5        0            aea3cab
-   lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            bc1eac6
-   lv_iqit          75,250    14,693    10,698    0      +75.9     +23       0            19b3f96
-   lv_deblock       32,656    6,429     29,759    108    +260.6    +153      0            bc1eac6
-   lv_ref_fetch     197,611   34,491    35,194    36     -126.9    +4        -27,903      3b79b3c
-   lv_mvd           61,411    12,714    15,074    23     +65.0     +57       0            aea3cab
-   lv_rec_rd        40,462    6,778     7,593     8      +9.6      -46       0            3b79b3c
-   lv_writeback     82,559    18,248    14,435    9      -18.8     +83       -198         bc1eac6
-   lv_l2            190,015   41,741    129,795   300    -80.5     +45       -170         bc1eac6
-   lv_l2_bank       16,377    3,296     14,975    37     +91.7     +7        0            bc1eac6
-   lv_rc_decomp     97,049    19,256    14,954    3      +129.6    +79       0            19b3f96
+   lv_ed            154,593   30,619    29,217    34     -123.4    +5        -3,500       c3ba6d6
+   lv_engine        633,879   117,441   143,530   223    -217.1    -1        -102,428     c3ba6d6
+   lv_sched         43,216    8,371     9,547     19     +79.6     +19       0            c3ba6d6
+   lv_regs          36,931    8,277     5,184     0      +90.4     +2        0            c3ba6d6
+   lv_axi_fabric    6,829     1,488     1,006     0      +50.3     +4        0            c3ba6d6
+   lv_cabac         54,833    8,306     11,383    16     +9.5      +17       0            c3ba6d6
+   lv_cavlc         38,631    8,307     7,546     8      +41.9     +31       0            c3ba6d6
+   lv_inter         103,284   16,273    15,066    2      +127.4    +5        0            c3ba6d6
+   lv_intra         24,663    3,996     8,853     20     +11.4     +6        0            c3ba6d6
+   lv_iqit          74,628    14,694    10,632    0      -11.9     +2        -61          c3ba6d6
+   lv_deblock       32,656    6,429     29,759    108    +260.6    +153      0            c3ba6d6
+   lv_ref_fetch     197,605   34,491    35,198    36     -103.3    +13       -78,981      c3ba6d6
+   lv_mvd           61,156    12,714    15,070    23     +65.9     +14       0            c3ba6d6
+   lv_rec_rd        42,171    6,778     7,702     8      +9.7      -28       0            c3ba6d6
+   lv_writeback     82,881    18,249    14,453    9      +100.0    +77       0            c3ba6d6
+   lv_l2            190,015   41,741    129,795   300    -80.5     +45       -170         c3ba6d6
+   lv_l2_bank       16,377    3,296     14,975    37     +91.7     +7        0            c3ba6d6
+   lv_rc_decomp     97,049    19,256    14,954    3      +129.6    +79       0            c3ba6d6
    ================ ========= ========= ========= ====== ========= ========= ============ ========
 
-Seven runs have a negative netlist slack. Their failing endpoints are given
-in the table below, grouped by start and end register, with the count of
-endpoints in each group. Register names are those of the netlist, with bit
-indexes left out.
+Five runs have a negative netlist slack. The worst group of failing
+endpoints of each is given in the table below, grouped by start and end
+register, with the count of endpoints in the group among the 300 that the
+log lists. Register names are those of the netlist, with bit indexes left
+out.
 
-.. table:: Failing endpoints of the unit runs
+.. table:: Worst failing endpoints of the unit runs (c3ba6d6)
 
    ============= ====================================== ====================================== ========= =====
    Unit          Start                                  End                                    Worst     Count
                                                                                                (ps)
    ============= ====================================== ====================================== ========= =====
-   lv_ed         ``u_sd.u_cabac.resid_read0_reg``       ``u_sd.u_cabac.u_mb.u_mvd.mvd_mem``    -46.9     128
-   lv_ed         ``u_sd.u_cabac.resid_read0_reg``       ``u_sd.u_cabac.u_engine.fill_reg``     -40.1     3
-   lv_ed         ``u_sd.u_cabac.u_ctx.qp_reg``          ``u_sd.u_cabac.u_ctx.fill_states_reg`` -34.0     5
-   lv_ed         ``u_sd.u_cavlc.u_resid.long_size_reg`` ``u_bsr.win_overrun_reg`` and          -33.6     8
-                                                        ``u_bsr.win_fill_reg``
-   lv_ed         ``u_sd.u_cabac.resid_read0_reg``       ``u_sd.u_cabac.u_mb.st_reg`` and       -19.8     18
-                                                        ``u_sd.u_cabac.op_mode_reg``
-   lv_ed         ``u_sd.u_cabac.u_mb.st_reg``           context bank read data                 -16.9     7
-   lv_ed         ``u_rec_wr.out_pos_reg``               ``u_rec_wr.room_beats_reg``            -1.2      1
-   lv_engine     unpack ``in_block_reg``                unpack ``head_reg``, ``next_reg``,     -107.1    49
-                 (``u_rec_rd.u_emit.u_unpack``)         ``third_reg`` and four more, record
-                                                        buffer read address
-   lv_engine     ``u_rec_rd.rec_index_reg``             ``u_rec_rd.u_job`` and                 -69.6     45
-                                                        ``u_rec_rd.u_hdr`` registers
-   lv_engine     ``u_iqit.u_dequant`` stage registers   next dequantizer stage, DC sum and     -22.0     43
-                                                        row registers
-   lv_engine     ``u_inter.s0_select16_reg``            ``u_inter.u_chroma0.sum_reg`` and      -20.9     20
-                                                        ``u_inter.u_chroma1.sum_reg``
-   lv_engine     ``u_intra.blk_reg``                    ``u_intra.pred_reg``                   -6.2      1
-   lv_engine     ``u_rec_rd.next_block_reg``            ``u_rec_rd.rec_index_reg``             -6.2      1
-   lv_cabac      ``forward_state_reg``                  ``op_mode_reg``                        -4.1      1
-   lv_inter      ``s0_luma_select0_reg``                ``u_luma0.center_reg``                 -28.4     3
-   lv_writeback  ``base_reg``                           ``u_burst.open_next_reg``              -18.8     13
-   lv_ref_fetch  ``g_lane[0].u_lane.check_set_reg``     lane walk registers (``iter_*``)       -126.9    55
-   lv_ref_fetch  ``g_lane[0].u_lane.check_set_reg``     ``u_l1.g_tags`` tag arrays             -60.6     245
+   lv_engine     ``u_rec_rd.rec_index_reg``             ``u_rec_rd.u_emit.u_jobs.mem_reg``     -217.1    243
+   lv_ed         ``u_sd.u_cavlc.u_resid.long_size_reg`` ``u_bsr.win_fill_reg``                 -123.4    9
+   lv_ref_fetch  ``u_l1.forward_reg``                   ``u_l1.g_tags`` tag arrays             -103.3    300
    lv_l2         ``g_bank[3].u_bank.w_valid_reg``       ``e_retry_reg``, ``e_ready_reg`` and   -80.5     3
                                                         ``e_kind_reg`` of that bank
+   lv_iqit       ``u_dequant.s2_mode_reg``              ``u_dequant.s3_value_reg``             -11.9     12
    ============= ====================================== ====================================== ========= =====
 
-The ``lv_engine`` run of commit 19b3f96 failed on two paths that section 5.4
-describes, the coefficient FIFO's ready into the record reader's unpack
-(-542.6 ps, 210 endpoints) and the L1 fill valid flag into the pending bit
-of every line (-272.4 ps, 90 endpoints). At 3b79b3c neither is among the 300
-worst endpoints, the last of which has +45.9 ps, and 159 of them fail. The
-failing ones lie inside ``lv_rec_rd``, ``lv_iqit``, ``lv_inter`` and
-``lv_intra``. The worst is the unpack's walk, from the flag of a block in
-hand through the next header and the pair check into the held list entries.
-The same logic meets the clock in the ``lv_rec_rd`` run, whose worst path is
-still its ``m_coef_ready`` port at the 705 ps input delay of section 2
-(+9.6 ps). The estimate after layout of ``lv_engine`` now meets the clock by
-14 ps.
-
-The ``lv_ref_fetch`` run of 3b79b3c fails from the tag check's set
-register of lane 0, through the tag compare and the check grant, into the
-walk of both lanes and the tag arrays. That logic was not changed. It met
-the clock in the run of the tree of 4119be3 (the RTL of 19b3f96), whose 300
-worst endpoints end at +255.2 ps and hold none of these paths, and it meets
-the clock inside ``lv_engine`` at 3b79b3c. How the unit run moves with each change is given in section 5.4.
-
-The other failing paths lie within their unit, and each unit meets the clock
-by the estimate after layout. The ``lv_inter``, ``lv_l2`` and
-``lv_writeback`` paths each run through one net of high fanout (a select of
-384 loads, a net of 448 loads formed from a bank's write valid flag, and a
-decode of 95 loads before the burst address), which synthesis buffers before placement. The
-``lv_l2_bank`` run (bank 0 alone) meets the clock by 91.7 ps, so the
-``lv_l2`` path depends on how the larger netlist is buffered. The record
-reader meets the clock in the netlist, but its estimate after layout misses
-by 46 ps, on the path from the ring fetch position to the ``starved``
-output port.
+Every one of the 300 listed endpoints of ``lv_engine`` lies in the record
+reader and starts at ``u_rec_rd.rec_index_reg``, and the estimate after
+layout of ``lv_engine`` misses by 1 ps. The ``lv_rec_rd`` run meets the
+clock in the netlist by 9.7 ps, but its estimate after layout misses by
+28 ps. The other failing units meet the clock by the estimate after layout.
+These paths were not traced further.
 
 The kept tiles of small windows in
 ``lv_ref_fetch`` were synthesized at seven commits from e29101d to 284e692.
@@ -313,86 +249,19 @@ not a firm pass or fail.
 4.2 Whole builds
 ----------------
 
-The edge build was synthesized whole by ``make synth-edge`` with six threads
-(``SYNTH_THREADS=6``) on the RTL of commit 19b3f96. Its
-results are given in the table below, with the last earlier run for
-comparison.
+The edge build was synthesized whole by ``make synth-edge`` with four
+threads (``SYNTH_THREADS=4``) on the tree of commit c3ba6d6. It has 797,979
+cells, 154,352 registers and 146,366 um2, a netlist slack of -404.7 ps with a
+TNS of -336,629 ps, and an estimate after layout of +2 ps. All 300 endpoints
+that the run lists fail. The worst start at the CABAC residual parser's
+``resid_read0_reg`` in the entropy decoder and end in the residual parser's
+registers (``after_ctx_reg``, -404.7 ps, and the coded block flags). The run
+took 219 s and 5.5 GB.
 
-.. table:: Edge build at the slow corner, 2350 ps (make synth-edge)
-
-   ===================== ================ ================
-   Item                  Commit 19b3f96   Commit df546e2
-   ===================== ================ ================
-   Cells                 779,911          710,922
-   Registers             150,312          140,307
-   Area                  144,183 um2      134,694 um2
-   Macros                162              not kept
-   Netlist slack         -444.2 ps        -356.5 ps
-   TNS                   -406,660 ps      -165,496 ps
-   Estimate after layout +7 ps            not kept
-   ===================== ================ ================
-
-The macros are 71 of 128 x 64, 52 of 64 x 64 and 39 of 32 x 46 register
-files. The run lists its 300 worst endpoints, which are given in the table
-below by the unit that holds the endpoint, with the slack of the same path in
-the unit's own run of section 4.1.
-
-.. table:: Failing endpoints of the edge build by unit (make synth-edge, 19b3f96)
-
-   ================= =========== ========== ========================================
-   Endpoint unit     Worst (ps)  Endpoints  Path and its slack in the unit run
-   ================= =========== ========== ========================================
-   lv_rec_rd         -444.2      83         From the engine's coefficient FIFO
-                                            read pointer (port ``m_coef_ready``),
-                                            -542.6 ps in the ``lv_engine`` run
-   lv_ref_fetch      -308.7      149        From ``fill_valid_reg`` to
-                                            ``u_l1.pending_reg``, +213.9 ps in the
-                                            unit run, -272.4 ps in ``lv_engine``
-   lv_intra          -240.1      7          From ``blk_reg`` to ``pred_reg``,
-                                            +11.4 ps
-   lv_cabac          -231.7      13         Arithmetic decoder ``fill_reg`` to
-                                            ``buffer_reg`` and ``fill_reg``, and
-                                            into the residual parser's context
-                                            registers, +14.8 to +136.6 ps at the
-                                            same endpoints
-   lv_regs           -195.4      48         From ``aw_addr_reg`` to
-                                            ``u_ctx.prod_reg``,
-                                            +67.5 ps (full build values) and
-                                            +317.4 ps (edge build values)
-   ================= =========== ========== ========================================
-
-Only the ``lv_rec_rd`` group is a path between units. The coefficient FIFO of
-``lv_engine`` forms its ``s_ready`` from the difference of its pointers,
-which the record reader's unpacker uses in the same cycle (section 4.1). The
-other four groups lie inside one unit and meet the clock in that unit's own
-run. They fail where synthesis maps and buffers the same logic against the
-wire estimate of a netlist several times as large, which was not traced
-further. The estimate after layout of
-the whole build meets the clock by 7 ps. The run of commit df546e2 failed in
-``lv_bsr``, ``lv_ref_fetch``, ``lv_rec_rd`` and ``lv_intra``. No ``lv_bsr``
-endpoint is among the 300 now. The ``lv_rec_rd`` and ``lv_ref_fetch`` groups
-were changed at commits d4640a4 and 3b79b3c (section 5.4).
-
-The edge build was synthesized again by ``make synth-edge`` with four
-threads on commit aea3cab, which holds those two changes and the flush and
-record length changes of the register unit, the admission unit and the
-record writer. It has 782,300 cells, 150,318 registers and 144,345 um2, a
-netlist slack of -200.0 ps with a TNS of -53,087 ps, and an estimate after
-layout of +73 ps. All 300 endpoints that the run lists lie in the CABAC
-arithmetic decoder of the entropy decoder, from the forwarded context state
-(222), the range (29) and two other parser registers into the bit buffer and
-fill count of the regular bin. The ``lv_rec_rd``, ``lv_ref_fetch``,
-``lv_intra`` and ``lv_regs`` groups of the table above are no longer among
-them. The same bin loop meets the clock by 14.8 ps or more in the
-``lv_cabac`` unit run (section 4.1).
-
-The full build has no result at commit 19b3f96. ``make synth`` was run on
-the RTL of commit 19b3f96 three times, once with six threads and twice with
-four, and the out-of-memory killer of the shared machine ended each run after
-6 to 10 minutes, at 5.9, 7.7 and 7.7 GB, while other work held most of the
-23 GB. The last result of the full build is that of commit a810d88 (-360.4 ps
-netlist slack, 1,940,845 cells, ``make synth``), on RTL that has changed in
-most units since.
+The full build was not synthesized on the RTL of commit c3ba6d6, because the
+RTL settled too late for a run of its size before the results were due. Its
+last result is that of commit a810d88 (-360.4 ps netlist slack, 1,940,845
+cells, ``make synth``), on RTL that has changed in most units since.
 
 4.3 Edge build without the compressor
 -------------------------------------
@@ -440,6 +309,59 @@ synth-edge``, four threads) has 710,922 cells, 140,307 registers and
 against 210 at commit e674a23. A run of ``make synth-edge`` on commit d217874,
 before the change, was killed in its mapping step when the shared machine ran
 out of memory, so the whole-build area before the change was not measured.
+
+4.4 Hold at the ports
+---------------------
+
+Every synthesis target (``synth``, ``synth-edge``, ``synth-unit-NAME`` and
+``synth-edge-unit-NAME``) times hold on its netlist with ``syn/port_hold.tcl``
+in the static timing analyzer, at the fast corner (FF, 0.77 V, 25 C) with the
+RVT cell libraries and the constraint file of section 2. The clocks are ideal
+and the wires have no load, because the netlist has no clock tree before
+layout. The script writes one line that begins with ``PORT_HOLD`` and gives
+the worst hold slack of the paths to outputs and from inputs, with the count
+of endpoints timed and failing on each side. A run without that line, or
+without a timed path on either side, fails the target. A negative slack does
+not fail it, because the layout's timing repair adds the hold delay and the
+layout check fails a block with negative hold slack (section 6.1).
+
+The results of the unit runs of section 4.1 are given in the table below.
+
+.. table:: Hold at the ports, fast corner, ideal clocks (make synth-unit-NAME)
+
+   ================ ========= ============== ========= ============== ========
+   Unit             Outputs   Output         Inputs    Input          Commit
+                    worst     endpoints      worst     endpoints
+                    (ps)      failing        (ps)      failing
+   ================ ========= ============== ========= ============== ========
+   lv_ed            -15.7     188 of 474     0.0       0 of 12092     c3ba6d6
+   lv_engine        -14.8     372 of 1260    0.0       0 of 10900     c3ba6d6
+   lv_sched         -15.7     573 of 945     +9.0      0 of 5351      c3ba6d6
+   lv_regs          -15.7     5862 of 6033   +47.6     0 of 7904      c3ba6d6
+   lv_axi_fabric    -14.1     655 of 720     +10.9     0 of 1526      c3ba6d6
+   lv_cabac         -15.7     22 of 96       +17.0     0 of 1703      c3ba6d6
+   lv_cavlc         -14.7     87 of 94       +43.8     0 of 3298      c3ba6d6
+   lv_inter         -18.2     135 of 137     0.0       0 of 827       c3ba6d6
+   lv_intra         -0.3      1 of 316       +52.3     0 of 2286      c3ba6d6
+   lv_iqit          -10.7     7 of 267       +49.3     0 of 3961      c3ba6d6
+   lv_deblock       -18.1     2 of 282       +22.4     0 of 2360      c3ba6d6
+   lv_ref_fetch     -14.7     545 of 634     +17.9     0 of 5849      c3ba6d6
+   lv_mvd           -14.7     149 of 715     +18.2     0 of 6688      c3ba6d6
+   lv_rec_rd        -15.7     910 of 914     0.0       0 of 4092      c3ba6d6
+   lv_writeback     -16.5     17 of 658      +50.1     0 of 2083      c3ba6d6
+   lv_l2            -15.7     270 of 597     0.0       0 of 15965     c3ba6d6
+   lv_l2_bank       -15.7     19 of 426      +17.4     0 of 1502      c3ba6d6
+   lv_rc_decomp     -9.8      54 of 324      +32.1     0 of 10586     c3ba6d6
+   ================ ========= ============== ========= ============== ========
+
+The edge build (``make synth-edge``, c3ba6d6) gives -14.7 ps at the outputs,
+with 261 of 284 endpoints failing, and +51.2 ps at the inputs. The failing
+output paths run from a register, mostly through one inverter, straight to
+the port. At the fast corner such a path takes about 30 to 36 ps (29.7 ps
+clock-to-output of DFFHQNx1 and 6.2 ps of inverter in ``lv_axi_fabric``),
+short of the 50 ps that the next block's inputs assume. Every input path
+meets hold. An input slack of 0.0 ps is a wire from an input straight to an
+output.
 
 5 Timing Changes and Failing Paths
 ==================================
@@ -632,8 +554,7 @@ port of the context banks.
 5.4 Failing paths
 -----------------
 
-The failing paths of the unit runs for commit 19b3f96 are given in
-section 4.1. Of the paths that this section listed from the earlier runs (at
+The failing paths of the unit runs are given in section 4.1. Of the paths that this section listed from the earlier runs (at
 08559ba and ba45c08 for the entropy units and 19e1b78 for the record reader),
 the residual parser path into the large context banks, the sequencer into
 ``lv_bsr``, the reference list sort, the CAVLC Exp-Golomb path, the
@@ -1403,24 +1324,20 @@ unknown bits after reset are expected.
 9 Misses and Not Run
 ====================
 
-The clock is missed at commit 19b3f96, or at 3b79b3c where that is named,
-by the netlists listed below, each with the section that gives its paths.
-Each failing unit meets the clock by the synthesis estimate after layout.
+The clock is missed at commit c3ba6d6 by the netlists listed below, each
+with the section that gives its paths.
 
-* ``lv_engine``: -107.1 ps at 3b79b3c, inside the record reader's unpack,
-  with 159 failing endpoints in ``lv_rec_rd``, ``lv_iqit``, ``lv_inter`` and
-  ``lv_intra``, and the estimate after layout meeting the clock by 14 ps
-  (sections 4.1 and 5.4).
-* ``lv_ref_fetch``: -126.9 ps at 3b79b3c, from the tag check's set register
-  into the lane walk, on logic that did not change (section 5.4).
-* ``lv_l2`` -80.5 ps, ``lv_ed`` -46.9 ps, ``lv_inter`` -28.4 ps,
-  ``lv_writeback`` -18.8 ps and ``lv_cabac`` -4.1 ps (section 4.1).
+* ``lv_engine`` -217.1 ps (estimate after layout -1 ps), ``lv_ed``
+  -123.4 ps, ``lv_ref_fetch`` -103.3 ps, ``lv_l2`` -80.5 ps and ``lv_iqit``
+  -11.9 ps (section 4.1).
 * ``lv_rec_rd`` meets the clock in the netlist, but its estimate after layout
-  misses by 46 ps on the path to its ``starved`` output (section 4.1).
-* The edge build, whole: -444.2 ps of netlist slack and a TNS of -406,660 ps,
-  with the estimate after layout meeting the clock by 7 ps (section 4.2).
-* The full build, whole: not synthesized at commit 19b3f96, because every
-  run was ended by the out-of-memory killer (section 4.2).
+  misses by 28 ps (section 4.1).
+* The edge build, whole: -404.7 ps of netlist slack and a TNS of -336,629 ps,
+  with the estimate after layout meeting the clock by 2 ps (section 4.2).
+* The full build, whole: not synthesized at commit c3ba6d6 (section 4.2).
+* Hold at the output ports before layout: every unit and the edge build have
+  output paths with negative hold slack at the fast corner, down to -18.2 ps
+  (section 4.4), which the layout must repair.
 
 The register-file pins remain a listed miss of the layout (section 6.2). The
 router violations left at register-file pins, per unit, are given in the
@@ -1470,4 +1387,9 @@ The following were not run or did not finish, and are open.
   of B pictures and of the full build.
 * The whole-build area of the edge build before the compressor was taken
   out (section 4.3).
-* Hold timing in synthesis, which times setup only. Hold is read in layout.
+* Hold between registers before layout. Synthesis times setup only, and the
+  port hold step of section 4.4 times the ports only. Hold between registers
+  is read in layout.
+* Layout with the present constraint file. The layouts of section 6 were made
+  with a minimum output delay of +50 ps, under which no output path can fail
+  hold, so their hold slacks do not cover the output ports.
