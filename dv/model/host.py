@@ -705,8 +705,9 @@ class Bench:
         lines = []
         for job in self.jobs:
             lines.append("S %010x %x 0 0" % (job.stat_base, job.stat_entries * D["STATUS_BYTES"]))
-        for ed, base in enumerate(getattr(self, "ring_bases", [])):
-            lines.append("E %010x %x %d 0" % (base, self.ring_bytes, ed))
+        # A test that moves the rings lists each ED's rings in turn
+        for index, base in enumerate(getattr(self, "ring_bases", [])):
+            lines.append("E %010x %x %d 0" % (base, self.ring_bytes, index % self.num_ed))
         for job in self.jobs:
             for base in sorted(set(p.base for p in job.pictures)):
                 lines.append("B %010x %x %d %d" % (base, job.layout.size, job.layout.width_mbs,

@@ -226,10 +226,6 @@ module tb_fence_mon #(
     area_t  areas[$];
     int     layout_errors = 0;
     int     progress_errors = 0;
-    int     fill_id_writes = 0;
-    int     fill_progress_writes = 0;
-    bit     strict_fill_ids = 1'b0;
-    bit     strict_fill_progress = 1'b0;
     longint layout_writes = 0;
     longint layout_beats = 0;
 
@@ -267,8 +263,6 @@ module tb_fence_mon #(
         int a;
         int b;
         if (LAYOUT) begin
-            strict_fill_ids = $test$plusargs("strict_fill_ids");
-            strict_fill_progress = $test$plusargs("strict_fill_progress");
             if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
             fd = $fopen({out_dir, "/layout.txt"}, "r");
             if (fd == 0) layout_error("no layout.txt");
@@ -300,12 +294,6 @@ module tb_fence_mon #(
         end
     end
 
-    function automatic int area_of(longint address);
-        foreach (areas[i])
-            if (address >= areas[i].base && address < areas[i].base + areas[i].size) return i;
-        return -1;
-    endfunction
-
     // requester that the section's writes carry; the engine is open for buffers
     function automatic bit id_allowed(area_t area, int requester);
         case (area.kind)
@@ -317,6 +305,19 @@ module tb_fence_mon #(
                 return requester == `LV_WID_RC0 || requester == `LV_WID_RC0 + 1;
             default:    return 1'b0;
         endcase
+    endfunction
+
+    // A test may reuse a region after its first owner has ended, so areas can
+    // overlap. The write goes to an area whose requester it carries, if any.
+    function automatic int area_of(longint address, int requester);
+        int first;
+        first = -1;
+        foreach (areas[i])
+            if (address >= areas[i].base && address < areas[i].base + areas[i].size) begin
+                if (id_allowed(areas[i], requester)) return i;
+                if (first < 0) first = i;
+            end
+        return first;
     endfunction
 
     // luma tile rows that progress must pass before a row of the section is read
@@ -352,17 +353,6 @@ module tb_fence_mon #(
     logic [DW/8-1:0] strobes[$];
     logic [DW-1:0] beat_data[$];
 
-    // fill values of the abort: gray samples, raw tiles with zero headers and
-    // intra motion records
-    function automatic bit is_fill(int kind, logic [8*CHUNK-1:0] data, logic [CHUNK-1:0] strobe);
-        byte unsigned value;
-        value = kind == SEC_HDR_LUMA || kind == SEC_HDR_CHROMA || kind == SEC_MOTION ? 8'h00 :
-                8'h80;
-        for (int b = 0; b < CHUNK; b++)
-            if (strobe[b] && data[8*b+:8] !== value) return 1'b0;
-        return 1'b1;
-    endfunction
-
     function automatic void check_beat(layout_burst_t burst, int beat, logic [DW/8-1:0] strobe,
                                        logic [DW-1:0] data);
         longint address;
@@ -373,36 +363,16 @@ module tb_fence_mon #(
         layout_beats++;
         for (int chunk = 0; chunk < BEAT / CHUNK; chunk++) begin
             if (strobe[chunk*CHUNK+:CHUNK] == '0) continue;
-            index = area_of(address + CHUNK * chunk);
+            index = area_of(address + CHUNK * chunk, burst.requester);
             if (index < 0) continue;
-            // A compressed or header write under the write-back requester is
-            // a known fault of the abort fill. It fails only the tests that
-            // ask for it, so that the other abort tests keep their own checks.
             if (!id_allowed(areas[index], burst.requester)) begin
-                if (!strict_fill_ids && areas[index].kind >= SEC_CMP_LUMA &&
-                    areas[index].kind <= SEC_HDR_CHROMA &&
-                    (burst.requester == `LV_WID_WB0 || burst.requester == `LV_WID_WB0 + 1)) begin
-                    fill_id_writes++;
-                    if (fill_id_writes == 1)
-                        $display("layout monitor: known issue, compressed write at %010x with the write-back requester %0d",
-                                 address + CHUNK * chunk, burst.requester);
-                end else
-                    layout_error($sformatf("write at %010x with requester %0d, section %0d wants another",
-                                           address + CHUNK * chunk, burst.requester,
-                                           areas[index].kind));
+                layout_error($sformatf("write at %010x with requester %0d, section %0d wants another",
+                                       address + CHUNK * chunk, burst.requester,
+                                       areas[index].kind));
                 return;
             end
             row = release_row(areas[index], address + CHUNK * chunk);
-            // The abort fill writing a row again after its release is the other
-            // known fault, waived in the same way for writes of fill data.
-            if (burst.engine >= 0 && row >= 0 && longint'(burst.progress) > row &&
-                !strict_fill_progress && is_fill(areas[index].kind, data[8*CHUNK*chunk+:8*CHUNK],
-                                              strobe[chunk*CHUNK+:CHUNK])) begin
-                fill_progress_writes++;
-                if (fill_progress_writes == 1)
-                    $display("layout monitor: known issue, fill write at %010x after RE %0d published progress %0d",
-                             address + CHUNK * chunk, burst.engine, burst.progress);
-            end else if (burst.engine >= 0 && row >= 0 && longint'(burst.progress) > row) begin
+            if (burst.engine >= 0 && row >= 0 && longint'(burst.progress) > row) begin
                 progress_errors++;
                 layout_error($sformatf(
                     "write at %010x (section %0d, released at luma row %0d) issued after RE %0d published progress %0d",
