@@ -36,7 +36,10 @@ module lv_write_bounds_chk #(
     input logic            m_axi_wvalid,
     input logic            m_axi_wready,
     input logic [  DW-1:0] m_axi_wdata,
-    input logic [DW/8-1:0] m_axi_wstrb
+    input logic [DW/8-1:0] m_axi_wstrb,
+
+    input logic [`LV_MAX_ED-1:0]          ed_desc_wr_en,
+    input logic [`LV_ED_DESC_BEAT_W-1:0] ed_desc_wr_beat
 );
 
     localparam int BYTES = DW / 8;
@@ -340,13 +343,15 @@ module lv_write_bounds_chk #(
     // ------------------------------------------------------------------------
     // Pictures of each engine
     // ------------------------------------------------------------------------
-    // An ED reads its picture's descriptor through its bitstream port and
+    // The scheduler copies the descriptor it is fetching into a free ED, which
     // then writes the PIC record, which starts on a 32-byte boundary, so the
-    // first record beat after the descriptor read holds it. An engine runs
+    // first record beat after the copy holds it. A copy of a descriptor that is
+    // then rejected is replaced by the ED's next copy. An engine runs
     // a picture once its record reads cover that PIC record. An engine that
     // reads ahead past its own picture's records may thereby be allowed the
     // next picture of the same ring too.
     int     ed_waiting[NUM_ED][$];   // ctx * 65536 + descriptor index
+    int     fetch_key = -1;
     longint ed_read_cycle[NUM_ED][$];
     longint cycles = 0;
 
@@ -487,25 +492,20 @@ module lv_write_bounds_chk #(
             desc_reads.delete();
             foreach (ed_waiting[e]) ed_waiting[e].delete();
             foreach (ed_read_cycle[e]) ed_read_cycle[e].delete();
+            fetch_key = -1;
             bursts.delete();
             beats.delete();
             burst_beat = 0;
         end else begin
-            if (m_axi_arvalid && m_axi_arready && m_axi_arid[IW-1:2] >= `LV_RID_BSR0 &&
-                m_axi_arid[IW-1:2] < `LV_RID_BSR0 + NUM_ED) begin
-                int entry;
-                int ctx;
-                longint offset;
-                ctx = desc_ring_of(m_axi_araddr, entry, offset);
-                if (ctx >= 0 && offset == 0) begin
-                    int index;
+            for (int e = 0; e < NUM_ED; e++) begin
+                if (ed_desc_wr_en[e] && ed_desc_wr_beat == 0 && fetch_key >= 0) begin
                     int slot;
-                    index = free_index_read(ctx, entry);
-                    slot  = find_picture(ctx, index);
-                    if (slot >= 0) pictures[slot].ed = int'(m_axi_arid[IW-1:2]) - `LV_RID_BSR0;
-                    ed_waiting[int'(m_axi_arid[IW-1:2]) - `LV_RID_BSR0].push_back(
-                        ctx * 65536 + index);
-                    ed_read_cycle[int'(m_axi_arid[IW-1:2]) - `LV_RID_BSR0].push_back(cycles);
+                    slot = find_picture(fetch_key / 65536, fetch_key % 65536);
+                    if (slot >= 0) pictures[slot].ed = e;
+                    ed_waiting[e].delete();
+                    ed_read_cycle[e].delete();
+                    ed_waiting[e].push_back(fetch_key);
+                    ed_read_cycle[e].push_back(cycles);
                 end
             end
             if (m_axi_arvalid && m_axi_arready && m_axi_arid[IW-1:2] >= `LV_RID_REC_RD0 &&
@@ -537,6 +537,7 @@ module lv_write_bounds_chk #(
                         picture.readers = 0;
                         pictures.push_back(picture);
                         desc_next[read.ctx] = (read.index + 1) & 16'hFFFF;
+                        fetch_key = read.ctx * 65536 + read.index;
                     end
                 end
                 desc_reads[int'(m_axi_arid)].push_back(read);

@@ -33,7 +33,9 @@ module tb_err_campaign_sample;
         .m_axi_wvalid  (u_top.m_axi_wvalid),
         .m_axi_wready  (u_top.m_axi_wready),
         .m_axi_wdata   (u_top.m_axi_wdata),
-        .m_axi_wstrb   (u_top.m_axi_wstrb)
+        .m_axi_wstrb   (u_top.m_axi_wstrb),
+        .ed_desc_wr_en  (u_top.g_full.u_dut.u_core.ed_desc_wr_en),
+        .ed_desc_wr_beat(u_top.g_full.u_dut.u_core.ed_desc_wr_beat)
     );
 
     tb_copy_check u_copies (

@@ -31,8 +31,9 @@ module tb_rc_copy_mon #(
     input logic [         IW-1:0] awid
 );
 
-    // The admission decision needs the whole descriptor, so its window runs
-    // from the descriptor's last read beat to the ED's read of it. CTRL_RC_EN
+    // The admission decision needs the whole descriptor, and the block fetches
+    // one descriptor at a time, so its window runs from the descriptor's last
+    // read beat to the next descriptor fetch. CTRL_RC_EN
     // changes close to a window edge are taken as inside it, because the
     // register takes a write a few cycles after its handshake.
     localparam longint MARGIN = 8;
@@ -45,7 +46,7 @@ module tb_rc_copy_mon #(
         int     bursts;
         longint first_read;
         longint data_read;
-        longint ed_read;
+        longint window_end;
         bit     rc_at_read;
         bit     stable;
         int     seen;
@@ -75,7 +76,7 @@ module tb_rc_copy_mon #(
                            entry.bursts) == 5) begin
                 entry.first_read = -1;
                 entry.data_read = -1;
-                entry.ed_read = -1;
+                entry.window_end = -1;
                 entry.rc_at_read = 1'b0;
                 entry.stable = 1'b0;
                 entry.seen = 0;
@@ -117,7 +118,7 @@ module tb_rc_copy_mon #(
         string verdict;
         copies[n].done = 1'b1;
         finished++;
-        known = copies[n].ed_read >= 0 && copies[n].stable;
+        known = copies[n].window_end >= 0 && copies[n].stable;
         expected = copies[n].rc_at_read;
         if (copies[n].seen != 0 && copies[n].seen != copies[n].bursts) begin
             u_top.fail($sformatf("copy monitor: descriptor %010x wrote %0d of %0d header bursts",
@@ -170,11 +171,16 @@ module tb_rc_copy_mon #(
                 if (requester == `LV_RID_SCHED && copies[n].first_read < 0) begin
                     copies[n].first_read = cycles;
                     found = n;
-                end else if (requester >= `LV_RID_BSR0 && requester < `LV_RID_REC_RD0 &&
-                             copies[n].data_read >= 0 && copies[n].ed_read < 0) begin
-                    copies[n].ed_read = cycles;
-                    copies[n].stable = copies[n].stable &&
-                        last_change < copies[n].data_read - MARGIN;
+                end
+            end
+            // window end of every fetched descriptor at the next fetch
+            if (requester == `LV_RID_SCHED && found >= 0) begin
+                foreach (copies[n]) begin
+                    if (n != found && copies[n].data_read >= 0 && copies[n].window_end < 0) begin
+                        copies[n].window_end = cycles;
+                        copies[n].stable = copies[n].stable &&
+                            last_change < copies[n].data_read - MARGIN;
+                    end
                 end
             end
             if (requester == `LV_RID_SCHED) desc_reads[int'(arid)].push_back(found);
