@@ -41,18 +41,18 @@ review findings and the tests that cover them.
 | Feature | State | Shown by |
 |---|---|---|
 | I and P pictures, CABAC and CAVLC, 4x4 and 8x8 transforms, intra 4x4/8x8/16x16, scaling lists | Frame-exact against ffmpeg at 200-cycle latency and 80% ready | `make test` (top_i_*, top_p_*, top_slices, top_qp18, top_qp_range, top_odd_size, top_one_mb_wide, top_max_width, edge_*) |
-| B pictures: every B MB type, spatial and temporal direct, B pyramids, long-term references, 8x8 transforms and scaling lists in B | Frame-exact against ffmpeg on two engines, CABAC and CAVLC, full and edge builds | top_bframes, top_b_* |
+| B pictures: every B MB type, spatial and temporal direct, B pyramids, long-term references, 8x8 transforms and scaling lists in B | Frame-exact against ffmpeg on two engines, CABAC and CAVLC, full and edge builds; ERRF_COLOCATED only from quadrants that take direct motion | top_bframes, top_b_*, edge_b_col_quadrant |
 | Weighted prediction: explicit in P and B slices, implicit in B slices | Frame-exact against ffmpeg; explicit B weights come from the project's own slice writer | top_p_weightp, top_b_weightb, top_b_explicit, top_b_explicit_ref, top_b_long_term |
 | Reference fetch: one four-way L1 of 256 tiles shared by both lists; each miss takes a 7-bit read ID from a pool of 112, and a table names the line it reserved, so fills land in any order; a picture ends only with every ID back; one to three window rows a beat | Window rows match an independent model with fills answered in order, youngest first and at random, with sets whose ways are all held, under a fence and through aborts with reads parked and cancelled; the fence rule and the engine's start on an idle fetch are proved | test-ref_fetch, test-ref_fetch_reverse, test-ref_fetch_random, test-ref_fetch_abort, test-mc, `make formal` (F1), `make formal-long` (F1-start), `make model` (lv_l1fill) |
 | Inter prediction of one to three window rows a beat | Sample for sample against an independent model at every fraction, partition size and weight mode, within 48 cycles for a bi-predicted 16x16 MB, 96 for B_8x8 at every sub-partition size and 192 for a level-limited pair; the reference fetch sends one to three rows a beat but still checks one tile a cycle per lane (known issue 2) | test-inter, test-mc |
 | Reference path by read ID: the decompressor keeps one entry per ID and parks header misses per header cache entry; the L2 returns each read by ID as soon as its sectors are valid, with a requested bit per sector, fills to the segment's data end, per-bank retry queues and a return buffer per port; recompression; on by default in the full build | Every full-build stream test runs with both on and matches ffmpeg, with the memory model reordering across IDs; the units match the format and L2 models with answers in random order and every ID in flight, tiles parked on one header line and overtaken, aborts with IDs parked, AXI errors on header and data fills shared by both ports, invalidation with fills in flight, a stalled port beside a free one, and bank spread at 7,680 wide | test-l2, test-l2_uncached, test-rc, test-rc_decomp, top_rc, top_rc_toggle, err_garbage_ref, err_abort_parked, top_reset_l2, `make model` (lv_byid) |
 | Reference-window synchronization | Eligible pairs throttled and compared with ffmpeg, dependent and asynchronous pairs never blocked, thresholds 0 and maximum | top_rws_dependent, top_rws_thresh, test-l2 |
 | Full build (4 entropy decoders, 2 engines, 32 contexts) and edge build (1, 1, 16, 128-bit, no L2 and no compressor) | Both lint and decode; one-engine full builds also under Verilator and from a random start state | `make lint`, top_multi_ctx, edge_*, top_b_edge, top_one_re_* |
-| Scheduler: rejection, status ring, flush, sync and async dispatch, fences, buffer reuse hold, watchdog and abort fill; a flush only of an enabled context, whose rings stay fixed until it ends | Status entries match the scheduling reference model; a host that flushes a disabled context or rewrites its rings mid-flush gets no status write outside the ring | err_*, top_sync_modes, top_multi_ctx, err_flush_admit, err_flush_hostile, `make formal` (F3-regs-flush, F3-regs-sched) |
+| Scheduler: rejection, status ring, flush, sync and async dispatch, fences, buffer reuse hold, watchdog and abort fill; a flush only of an enabled context, whose rings stay fixed until it ends; each descriptor entry read once, so software may reuse it as soon as RC_DESC_CONS passes it; buffers, bitstreams and rings ending exactly at 2^40 | Status entries match the scheduling reference model; a host that flushes a disabled context or rewrites its rings mid-flush gets no status write outside the ring | err_*, top_sync_modes, top_multi_ctx, err_flush_admit, err_flush_hostile, top_desc_reuse, err_desc_flush, err_addr_limit, `make formal` (F3-regs-flush, F3-regs-sched) |
 | Frame-parallel cases of the design review and the protocol models | Pass on two engines | top_ring_order, top_abort_drain, top_abort_order, top_same_output_pair, top_buffer_reuse, top_slot_reuse, top_async_tags, top_sync_pairs, top_held_writer_fence, top_hold_progress |
-| Fences on reference and co-located reads | A memory monitor fails any read of a watched word whose write is acknowledged only later; top_missing_fence requires each synchronous pair to read its damaged partner while it is written | top_far_mv, top_p_far_mv, top_b_colfence, top_missing_fence, top_trunc_mid_mb |
-| Errors and resets: truncated, corrupt and lost slices, lost end-of-picture records, MB records over the record length limit (ERRF_RING_LEN), AXI errors on every requester (DECERR and EXOKAY on reference reads included), damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status; intact pictures match ffmpeg | err_*, reset_*, random_state, top_ref_decerr, edge_ref_decerr |
-| Seeded corruption campaign, I, P and IBBP streams | All 2,000 corruptions ran on the final RTL: every picture returned a status, no hang, no write outside the writing picture's own buffers, no bad compressed copy, and every picture from the next intact IDR matched ffmpeg; two runs hit a scheduler checker assertion (known issue 11) | `make campaign`, err_campaign_sample in `make test` |
+| Fences on reference and co-located reads, write IDs and progress | A memory monitor fails any read of a watched word whose write is acknowledged only later; in every top-level test a layout monitor fails a write whose ID is not that of its section (interface specification, section 2.4) and a write by an RE to a row that its published progress has passed, abort fill included; top_missing_fence requires each synchronous pair to read its damaged partner while it is written | top_far_mv, top_p_far_mv, top_b_colfence, top_missing_fence, top_trunc_mid_mb, err_abort_fenced, err_abort_ids |
+| Errors and resets: truncated, corrupt and lost slices, slices cut at every byte of dense CABAC residual, skipped redundant slices, lost picture and end-of-picture records (scaling lists of a later picture kept its own), record read errors with per-picture scaling lists, RE aborts at a zero watchdog limit on one-MB-wide pictures and while the other engine is fenced on the aborted picture, MB records over the record length limit (ERRF_RING_LEN), AXI errors on every requester (DECERR and EXOKAY on reference reads included), damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status; intact pictures match ffmpeg; err_rec_wr_lost misses one flag (known issue 19) | err_*, reset_*, random_state, top_ref_decerr, edge_ref_decerr, top_redundant, edge_redundant, err_rec_cqm, edge_rec_cqm, err_wd_zero_small, edge_wd_zero_small, err_abort_fenced |
+| Seeded corruption campaign, I, P and IBBP streams | All 2,000 corruptions ran on the final RTL: every picture returned a status, no hang, no write outside the writing picture's own buffers, no bad compressed copy, and every picture from the next intact IDR matched ffmpeg; the RTL has changed since (known issue 11) | `make campaign`, err_campaign_sample in `make test` |
 | Hostile context beside an intact one (design-review finding 4) | The hostile pictures hold both engines for their budget while the intact EDs wait on full rings, and the intact pictures match ffmpeg without a watchdog flag | err_hostile_hold |
 | Bound checkers | Bound in every top-level test, the L2 port checker and the proofs' assumption checks included | `make test` |
 | Formal proofs | Fence rule of the reference fetch on the shared L1, wait order and the 29-cycle dispatch bound, tags never reused in flight, the fence flags of both engines, progress over counted rows in the progress unit, write bounds of write-back (abort fill included), compressor burst addresses, status entries, record rings and ring registers, the Golomb-Rice step of the round trip, the engine's start on an idle fetch | `make formal` (in CI), `make formal-long` |
@@ -64,19 +64,19 @@ review findings and the tests that cover them.
 ## Measured results
 
 Each figure names the commit of the tree it was measured on and the make
-target that measured it. The engine figures come from one run of
-`make perf` on the commit named, whose output was the same, line for line,
-as that of 75691fa, the RTL before the last two timing changes.
+target that measured it. The figures at fd63b2f come from the runs perf_ibbp_long, its one-engine and
+edge-build variants and perf_bins_qp18 of `make perf`; the other runs of
+`make perf` were not repeated on that RTL and keep their older commit.
 
 | Figure | Measured | Target | Commit, make target |
 |---|---|---|---|
-| CABAC bins per cycle, whole entropy decoder, I pictures at QP 18 | 1.022 | 0.9 | aea3cab, `make perf` (perf_bins_qp18) |
-| RE cycles per MB, IBBP CABAC, 30 pictures, two REs, all waits, L2 and recompression on | 97.7 (154.6 at 62f23fb); 86.4 without record and fence waits | 96 | aea3cab, `make perf` (perf_ibbp_long) |
+| CABAC bins per cycle, whole entropy decoder, I pictures at QP 18 | 1.027 | 0.9 | fd63b2f, `make perf` (perf_bins_qp18) |
+| RE cycles per MB, IBBP CABAC, 30 pictures, two REs, all waits, L2 and recompression on | 97.6 (154.6 at 62f23fb); 86.4 without record and fence waits | 96 | fd63b2f, `make perf` (perf_ibbp_long) |
 | The same at 7,680 wide, 6 pictures of 3 MB rows | 117.1; 83.1 without record and fence waits (fence waits 24%) | 96 | aea3cab, `make perf` (perf_ibbp_wide) |
-| The same on one RE | 85.8 (146.4 at 62f23fb) | 96 | aea3cab, `make perf` (perf_ibbp_long@one) |
-| Two REs against one, elapsed cycles of the 30 pictures | 1.74 (1.87 at 62f23fb) | 1.8 | aea3cab, `make perf` |
-| The same stream on the edge build (one RE, no L2) | 86.9 | 96 | aea3cab, `make perf` (perf_ibbp_long@edge) |
-| Lead of the tag check over intra prediction, mean in MBs, two REs | 8.46 and 7.78 (3.43 and 3.53 at 62f23fb) | L = 8 | aea3cab, `make perf` |
+| The same on one RE | 86.0 (146.4 at 62f23fb) | 96 | fd63b2f, `make perf` (perf_ibbp_long@one) |
+| Two REs against one, elapsed cycles of the 30 pictures | 1.74 (1.87 at 62f23fb) | 1.8 | fd63b2f, `make perf` |
+| The same stream on the edge build (one RE, no L2) | 86.7 | 96 | fd63b2f, `make perf` (perf_ibbp_long@edge) |
+| Lead of the tag check over intra prediction, mean in MBs, two REs | 8.47 and 7.81 (3.43 and 3.53 at 62f23fb) | L = 8 | fd63b2f, `make perf` |
 | Mean miss-to-fill time of the reference fetch lanes, two REs | 225 and 252 cycles (450 to 462 at 62f23fb) | | aea3cab, `make perf` |
 | Reference read bytes per pixel, L2 and recompression on against both bypassed, P and IBBP streams | 0.928 against 2.237 (0.41) | at most 0.75 | aea3cab, `make perf` (run_bandwidth.sh) |
 | Cycles of lv_inter: bi-predicted 16x16 MB; B_8x8 of 8x8, 8x4, 4x8, 4x4; worst level-limited pair | 31.3; 37.3, 49.3, 57.3, 65.3; 110 | 48; 96; 192 | 9debe97, `make test-inter` |
@@ -140,21 +140,23 @@ each step, and their versions, are listed in `tools/README.rst`.
 
 Each line gives the issue and its measured figure or reason.
 
-1. Engine rate, two REs: 97.7 cycles per MB on the 30-picture IBBP stream with the L2 and recompression on, against 96 (`make perf`, perf_ibbp_long, at aea3cab; 154.6 before the reference path answered by ID). Without the cycles spent waiting on records and fences it is 86.4, so the miss lies in those waits of the pair. One RE meets the budget at 85.8, and two REs finish the 30 pictures 1.74 times as fast as one, against 1.8. At 7,680 wide (perf_ibbp_wide, 6 pictures) two REs take 117.1 cycles per MB, 83.1 without the waits, of which fence waits are 24%.
+1. Engine rate, two REs: 97.6 cycles per MB on the 30-picture IBBP stream with the L2 and recompression on, against 96 (`make perf`, perf_ibbp_long, at fd63b2f; 154.6 before the reference path answered by ID). Without the cycles spent waiting on records and fences it is 86.4, so the miss lies in those waits of the pair. One RE meets the budget at 86.0, and two REs finish the 30 pictures 1.74 times as fast as one, against 1.8. At 7,680 wide (perf_ibbp_wide, 6 pictures, at aea3cab and not run again) two REs take 117.1 cycles per MB, 83.1 without the waits, of which fence waits are 24%.
 2. Narrow partitions: the reference fetch alone takes 139.7 cycles per bi-predicted B_8x8 MB of 4x4 sub-partitions against 96 (`make test-ref_fetch` at 7d10eab), because such an MB needs about 100 tile reads per lane and each lane checks and reads one tile a cycle. Keeping the fetched tiles of small windows for the windows after them took it to 78.7 cycles and passed every fetch and stream test, but missed the clock by 48.7 ps (284e692), so it was taken back (Lobby-VDEC Unit Interfaces, section 3.9.1).
 3. Residual: a fully coded MB takes 52.2 and 51.3 cycles in the record reader and 49.2 and 49.1 in lv_iqit on top_qp18 (RE 0 and RE 1, `make test-top_qp18` at db2801b), against 48 each. Such an MB is 49 beats of the coefficient stream (51 as Intra 16x16) and both units move one beat a cycle, so 48 needs a stream of 48 beats, for example with each chroma DC level carried in its AC block; this is not built (`doc/performance.rst`, section 3.8).
 4. Entropy supply: four EDs on CABAC I pictures at QP 26 delivered an MB every 53.2 cycles against 48, limited by one regular bin a cycle (`make perf`, measured before the by-ID work and not again). The CABAC MB parser spends one bin-less cycle on each non-skipped inter MB, which perf_bins_qp18 (I MBs only) does not show.
-5. Clock, units (`make synth-unit-NAME` at 2,350 ps): for the RTL of 19b3f96, lv_l2 misses by -80.5 ps, lv_ed by -46.9, lv_inter by -28.4, lv_writeback by -18.8 and lv_cabac by -4.1, and the other units meet it. After the coefficient FIFO's ready and the L1 fill clear were registered (3b79b3c), lv_engine whole misses by -107.1 ps (from -542.6, its worst path now inside the record reader's block walk) and lv_ref_fetch by -126.9 (from +120.6), the latter on tag check paths that did not change; lv_rec_rd is unchanged at +9.6. At aea3cab, after the flush rule and record length changes, lv_regs meets it by +90.4, lv_sched meets it by +48.5 at a0313df (-2.9 at aea3cab, +238.8 at 19b3f96) and lv_ed by -110.2 (the CABAC regular bin from the range into the MB parser's state, logic that did not change). The lv_l2, lv_inter and lv_writeback paths each run through one net of high fanout. Synthesis trades any time left against its own estimate after layout for area, and every run meets that estimate by 1 to 25 ps, so shortening one path moves the netlist slack of paths that did not change (`doc/implementation.rst`, section 4).
-6. Clock, whole builds: the edge build misses by -200.0 ps of netlist slack at aea3cab (`make synth-edge`, 782,300 cells, TNS -53,087 ps, estimate after layout +73 ps), from -444.2 at 19b3f96; all 300 endpoints that the run lists lie in the CABAC arithmetic decoder's regular bin loop of the entropy decoder, from the forwarded context state and the range into the bit buffer. The full build has no result on this RTL: `make synth` was ended by the out-of-memory killer three times on the shared 23 GB machine; it was last synthesized at a810d88, at -360.4 ps.
-7. Layout (`make pnr`): lv_cavlc ends with 2 and 6 router violations at register-file pins, lv_intra with 4, lv_deblock with 52 (3 shorts) after two attempts, none of them with a slack after detailed routing. lv_ed, lv_engine whole, lv_ref_fetch, lv_rec_rd, lv_iqit, lv_cabac, lv_mvd, lv_sched, lv_regs, lv_axi_fabric and the whole builds were not laid out.
+5. Clock, units (`make synth-unit-NAME` at 2,350 ps, at c3ba6d6 unless named): lv_engine misses by -88.4 ps at fd63b2f (-217.1 at c3ba6d6, before the record reader's list count change; worst paths in the record reader), lv_ed by -123.4 (the CABAC regular bin path, -110.2 at aea3cab), lv_ref_fetch by -103.3, lv_l2 by -80.5 and lv_iqit by -11.9, and the other units meet it, lv_cabac by +9.5 and lv_writeback by +100.0. lv_rec_rd meets it by +9.7 at c3ba6d6, but its estimate after layout misses by 28 ps. Synthesis trades any time left against its own estimate after layout for area, so shortening one path moves the netlist slack of paths that did not change (`doc/implementation.rst`, section 4).
+6. Clock, whole builds: the edge build misses by -404.7 ps of netlist slack at c3ba6d6 (`make synth-edge`, 797,979 cells, TNS -336,629 ps, estimate after layout +2 ps), from -200.0 at aea3cab, its worst paths now in the CABAC residual parser from resid_read0_reg, which the overrun mend changed; this was not traced further. The full build was not synthesized on this RTL (it was ended by the out-of-memory killer three times before); it was last synthesized at a810d88, at -360.4 ps.
+7. Layout (`make pnr`): lv_cavlc ends with 2 and 6 router violations at register-file pins, lv_intra with 4, lv_deblock with 52 (3 shorts) after two attempts, none of them with a slack after detailed routing. lv_ed, lv_engine whole, lv_ref_fetch, lv_rec_rd, lv_iqit, lv_cabac, lv_mvd, lv_sched, lv_regs, lv_axi_fabric and the whole builds were not laid out. Those layouts used the former minimum output delay of +50 ps, under which output hold could not fail, so their hold figures do not cover the outputs.
 8. Equivalence (`make equiv-NAME`): see `doc/implementation.rst`, section 7. lv_intra gave no answer in 1,800 s twice, and the units whose RTL changed since their proof were not run again.
 9. Formal (`make formal`, `make formal-long`): F1-progress end to end (1,800 s, abc pdr to frame 19), the tile round trip F4-roundtrip (900 s after its harness took the coder's k stage), F3-comp and F3-comp-length stay undecided in `make formal-long`, and the progress rule is composed from proved steps and one argued step. F4-enc, F4-place, F4-row and F4-row-bmc have results only from before the coder's k stage, and their harness must be brought up to it. Of the four proof assumptions, the fetch being idle at picture start is proved only for its read IDs (Lobby-VDEC Test Plan, section 7.4).
-10. Coverage (`make coverage` in `.ci/run` at 051595c): 99.3% of lines and 98.3% of branches, and 23 of 25 test-plan cover points. The two not hit cannot arise by the specification: an RWS lift on a fence (interface specification, section 8.6) and ERRF_WR_BOUNDS in a status entry (sections 5.1 and 9.1). top_b_explicit is left out of the figures, because an assertion of the scheduler checker (`a_fence_clear_done0`) fires once under Verilator near engine 1's first completion and stops the run, while the test passes in the simulator; the cause, design or checker window, is not found. The listed misses are in `dv/coverage/known_misses`.
-11. Corruption campaign (`make campaign` on the RTL of 741aced, the final RTL, run in two parts into one folder): all 2,000 corruptions ran with every figure at its target except one. In 2 of the 125 runs (seeds 400 to 415 and 480 to 495) the scheduler checker's `a_fence_clear_done0` failed once: engine 1 left busy and, within two cycles, engine 0 neither got its fence-clear pulse nor took a start. It is the same assertion that stops top_b_explicit under Verilator only (known issue 10), and the campaign runs under Verilator; whether the scheduler or the checker's window is wrong is not found. The new write and compressed-copy monitors have not been shown to fail on a planted fault.
+10. Coverage (`make coverage` in `.ci/run` at 051595c): 99.3% of lines and 98.3% of branches, and 23 of 25 test-plan cover points. The two not hit cannot arise by the specification: an RWS lift on a fence (interface specification, section 8.6) and ERRF_WR_BOUNDS in a status entry (sections 5.1 and 9.1). The scheduler checker's `a_fence_clear_done0` that stopped top_b_explicit under Verilator was a wrong property (a start taken in the cycle of the other engine's completion replaces the clear) and is mended, and top_b_explicit is back in the test set; the coverage figures were not measured again on the current RTL. The listed misses are in `dv/coverage/known_misses`.
+11. Corruption campaign (`make campaign` on the RTL of 741aced, run in two parts into one folder): all 2,000 corruptions ran with every figure at its target. The checker assertion that failed in 2 of the 125 runs (seeds 400 to 415 and 480 to 495) was a wrong property; with it mended those two runs passed (0 assertion failures, 204 of 204 statuses, 40 of 40 pictures after the next intact IDR matching ffmpeg). The RTL has changed since (abort fill, record reader, scaling lists, descriptor copy, redundant slices, residual parser), and the campaign was not run again on it. The write and compressed-copy monitors have not been shown to fail on a planted fault.
 12. The L2 keeps six miss entries per bank, neither pooled nor sized from a 7,680-wide run. The 7,680-wide run (perf_ibbp_wide, `make perf` at aea3cab) spends 1.3 and 1.2 cycles per MB at the lanes' miss limit and 3.8 and 3.0 at the read port, but the occupancy of the L2 miss entries is not measured. No test measures how often a read to a set whose ways are all held is handed back to the fabric.
 13. Deblocking under heavy tile back-pressure runs at 128.6 cycles per MB against 124.8 before its block store moved into RAM arrays (`make test-deblock` at 056ad90), because one output job runs at a time.
-14. Mutant rows (`make mutants`, deliberate test bugs): three rows survive every test tried and are listed. Rows 90 (lv_cabac, a reset value seen only before the first operation) and 124 (lv_rec_emit, an early end-of-picture pulse, the fault of the retired row 5) are believed equivalent but unproved, because eqy cuts the design at its registers and both arguments need an invariant across them. Row 120 (lv_iqit) adds a wait cycle at some MB starts and changes no data, and no test bounds the unit's cycles per MB. Rows 9 and 20 are the two waivers. In `.ci/run` at 051595c the whole table took 1,531 s at four jobs, beside the proofs.
+14. Mutant rows (`make mutants`, deliberate test bugs): three rows survive every test tried and are listed. Rows 90 (lv_cabac, a reset value seen only before the first operation) and 124 (lv_rec_emit, an early end-of-picture pulse, the fault of the retired row 5) are believed equivalent but unproved, because eqy cuts the design at its registers and both arguments need an invariant across them. Row 120 (lv_iqit) adds a wait cycle at some MB starts and changes no data, and no test bounds the unit's cycles per MB. Rows 9 and 20 are the two waivers. In `.ci/run` at 051595c the whole table took 1,531 s at four jobs, beside the proofs. After the mends of the current RTL the 17 rows in changed files were run again (`make mutants MUTANTS=...` at 2f121eb): 16 killed and row 124 listed as before; the whole table was not run again.
 15. A picture whose record writes all fail ends RESULT_TIMEOUT only after the whole RE budget (err_axi_each), because the exhaustion rule of the interface specification, section 9.4, covers read errors only.
 16. Files past the 600-line split guideline (lines of logic): lv_l2_bank (1,092), lv_rc_decomp (722), lv_cavlc (673) and lv_ref_fetch (640). lv_engine and lv_vdec_core are past it with instance wiring.
 17. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; co-located pictures in the B tests keep one list setup across their slices; a CbCr fence fault that lets a read through one row early is caught only by the F1-lane proof; err_abort_parked never saw a miss entry shared by both ports.
-18. CI time: the check run of 051595c took 64 minutes on a shared 8-core machine, against the aim of 45. The whole-design Verilator models of `make coverage` are built one after another, in name order, and the models that most tests share are not built first, so coverage ends last; the tests took 31 minutes of it.
+18. CI time: the requirement aims at 30 minutes. The last whole check run, of 051595c, took 64 minutes on a shared 8-core machine under other load, and 89 minutes in the CI run of that landing. The whole-design Verilator models of `make coverage` are built one after another, in name order, so coverage ends last. The current tree was not put through `.ci/run` whole: a run of fd63b2f failed in `make test` on err_campaign_sample and top_rc_toggle, whose monitors still followed the ED's descriptor read, and after their mend (7e5c78c) only those tests, lint and elaboration were run again.
+19. A picture whose picture record write is lost reports ERRF_AXI and ERRF_RECORD without ERRF_MISSING_MB, although no error record covers its concealed MBs (interface specification, section 9.1); the pictures after it decode exactly (err_rec_wr_lost, listed).
+20. Output hold before layout (the PORT_HOLD line of every synthesis target, fast corner, ideal clocks, at c3ba6d6): every unit has outputs that miss the 50 ps hold requirement that the inputs of the next block assume, worst -18.2 ps (lv_inter), because a register can drive a port through one inverter; layout must add the delay, and no layout has been run with the new minimum output delay.
