@@ -436,7 +436,7 @@ The first group uses I and P pictures only. The later groups add B pictures,
    * - top_desc_reuse
      - Eight 2x2 MB IDR pictures (intra_2x2) in an asynchronous context whose descriptor ring has two entries. The host writes the first two and then each next descriptor into the entry that RC_DESC_CONS has just released, in the cycle the register read returns, and writes RC_DESC_PROD. ``tb_desc_mon`` fails any read of an entry between the host's sight of its release and the doorbell that queues it again, any read of an entry by a requester other than the descriptor fetch, and a second fetch of one index (interface specification, sections 2.4 and 3.3). Every picture must match ffmpeg and every status the model
      - make test-top_desc_reuse
-     - Known issue: on the RTL of c35c60f ED 0 read entry 0 for picture 0 after the host had rewritten it with picture 2, every picture's ED read its entry again, those of pictures 0 to 5 after the entries had been rewritten, and pictures 3 to 5 differed from ffmpeg (interface specification, section 3.3)
+     - Passes at fd63b2f. On the RTL of c35c60f ED 0 read entry 0 for picture 0 after the host had rewritten it with picture 2, every picture's ED read its entry again, those of pictures 0 to 5 after the entries had been rewritten, and pictures 3 to 5 differed from ffmpeg (interface specification, section 3.3)
    * - top_rws_dependent
      - p_cabac in sync pairs whose second picture reads the first one's output, then two asynchronous contexts on both REs, all with every RWS enable set and R_RWS_THRESH 0. R_PERF_STALL_RWS must stay zero and every picture match ffmpeg. R_PERF_REF_BYTES and R_PERF_L2_FILLS must equal the reference read bytes and the L2 bursts that the memory model saw, as in top_ref_bandwidth.
      - make test-top_rws_dependent
@@ -552,7 +552,7 @@ match ffmpeg.
    * - err_addr_limit
      - 1x1 MB IDR pictures (intra_1x1). An output buffer that ends exactly at 2^40 must be admitted and match ffmpeg, and one whose aligned base puts its end 4,096 bytes beyond must get REJ_OUT_ALIGN. A bitstream that ends exactly at 2^40 must decode, and one that ends one byte beyond must get REJ_BITSTREAM. Then, each part with the top of memory to itself, record ring 0 ends at 2^40 with the other rings below it while four pictures are decoded, a descriptor ring ends at 2^40, and a status ring ends at 2^40. A record ring is aligned to its size and so never passes the limit, and the specification gives no limit for the context rings, so those parts have no side beyond it
      - make test-err_addr_limit
-     - Known issue: on the RTL of c35c60f the buffer and the bitstream that end exactly at 2^40 are rejected (REJ_OUT_ALIGN and REJ_BITSTREAM). The ring parts pass
+     - Passes at fd63b2f. On the RTL of c35c60f the buffer and the bitstream that end exactly at 2^40 are rejected (REJ_OUT_ALIGN and REJ_BITSTREAM). The ring parts pass
    * - err_trunc_cabac
      - A CABAC slice truncated mid-MB, so that the engine runs past the NAL end: ERRF_OVERRUN, the rest concealed, progress complete
      - make test-err_trunc_cabac
@@ -616,7 +616,7 @@ match ffmpeg.
    * - err_desc_flush
      - The host of top_desc_reuse on two contexts with two-entry descriptor rings. In context 0 (intra_2x2) a status ring of two entries holds admission after two pictures while descriptors 2 and 3 are written behind them, and CC_FLUSH then flushes both unread. Once RC_DESC_CONS reaches 4, the context is enabled again and both entries take new descriptors of the flushed pictures, which must match ffmpeg. Context 1 (intra_1x1) runs synchronous pairs through its ring. ``tb_desc_mon`` checks every descriptor read as in top_desc_reuse
      - make test-err_desc_flush
-     - Known issue: on the RTL of c35c60f EDs read entries of both contexts after their release, as in top_desc_reuse, and one picture of context 1 differed from ffmpeg. The flushed descriptors were not read
+     - Passes at fd63b2f. On the RTL of c35c60f EDs read entries of both contexts after their release, as in top_desc_reuse, and one picture of context 1 differed from ffmpeg. The flushed descriptors were not read
    * - err_axi_each
      - Error responses on the requesters that err_axi does not reach, one phase each: the co-located reads of the last B picture of b_temporal_cabac (RESULT_DECODED with ERRF_AXI), the compressed and size header writes of the last picture of p_cabac (ERRF_AXI, raw planes matching ffmpeg), and every record write of every ring for one i_cabac picture (ERRF_AXI, any result)
      - make test-err_axi_each
@@ -664,23 +664,23 @@ match ffmpeg.
    * - err_rec_wr_lost
      - Full build with the L2 and recompression on, R_WD_LIMIT 1,000 and a 20-cycle memory. The record write burst of ED 0 at ring offset 0, which carries the first picture record of i_cabac, answers SLVERR and its data is dropped, so the ring keeps older (random) bytes there. That picture must end RESULT_CONCEALED with ERRF_AXI, ERRF_RECORD and ERRF_MISSING_MB and be mid-gray, and the two intact I pictures after it must match ffmpeg
      - make test-err_rec_wr_lost
-     - Known issue. On the tree before the fixes and on main, the first picture reports ERRF_AXI and ERRF_RECORD without ERRF_MISSING_MB, then compressed writes with an unknown address and length fire the memory port assertions and the run ends on the cycle watchdog
+     - Known issue: the first picture reports ERRF_AXI and ERRF_RECORD without ERRF_MISSING_MB (interface specification, section 9.1), and the pictures after it match ffmpeg at fd63b2f. At 7b3938d compressed writes with an unknown address and length fired the memory port assertions and the run ended on the cycle watchdog
    * - err_wd_zero_small, edge_wd_zero_small
      - 1x2 MB CABAC IDR pictures (abort_1x2_cabac) in one asynchronous context. The first runs at R_WD_LIMIT 0 and must end RESULT_TIMEOUT with ERRF_WD_RE, mid-gray. The second loses its picture record to a read error at a limit of 1,000 and must end with ERRF_AXI, by the record rule or its watchdog. The last two run at the reset limit and must match ffmpeg
      - make test-err_wd_zero_small, make test-edge_wd_zero_small
-     - Known issue. On both builds, before the fixes and on main, the zero-limit picture never reports and the run ends on the cycle watchdog
+     - Passes at fd63b2f. On both builds at 7b3938d, the zero-limit picture never reports and the run ends on the cycle watchdog
    * - err_rec_cqm, edge_rec_cqm
      - 64 2x1 MB IDR pictures of dense residual (abort_cqm_2x1 and abort_cqm_2x1_b, QP 14 and 16), each with random scaling lists in its own SPS, in groups of four. The record reads of the first three of a group answer SLVERR with a chance of 40%, and each must report RESULT_DECODED or RESULT_CONCEALED with no flag but ERRF_AXI, ERRF_RECORD and ERRF_MISSING_MB and write every byte. The fourth is intact and must match ffmpeg
      - make test-err_rec_cqm, make test-edge_rec_cqm
-     - Known issue. On both builds, before the fixes and on main, a_list_count of the motion checker fails and two intact pictures differ from ffmpeg in 8 of 24 words
+     - Passes at fd63b2f. On both builds at 7b3938d, a_list_count of the motion checker fails and two intact pictures differ from ffmpeg in 8 of 24 words
    * - err_abort_ids
-     - Full build with the L2 and recompression on, R_WD_LIMIT 0 and the first picture of ref3_small (2x2 MBs). The abort fill writes every section of the buffer, and with ``+strict_fill_ids`` every write must carry the requester of its section (interface specification, section 2.4), which the testbench checks in every test
+     - Full build with the L2 and recompression on, R_WD_LIMIT 0 and the first picture of ref3_small (2x2 MBs). The abort fill writes every section of the buffer, and every write must carry the requester of its section (interface specification, section 2.4), which the testbench checks in every test
      - make test-err_abort_ids
-     - Known issue. Before the fixes and on main, 60 compressed and size header writes of the fill carry requester 5 (WID_WB0)
+     - Passes at fd63b2f. At 7b3938d, 60 compressed and size header writes of the fill carry requester 5 (WID_WB0)
    * - err_abort_fenced
-     - Full build with the L2 and recompression on and record rings of 4,096 bytes. An intact 14x12 MB IDR (abort_skip_14x12) at the reset limit, then three mostly P_Skip pictures at R_WD_LIMIT 16, each referencing the two before it, so that RE 0 aborts in mid-picture while RE 1 is fenced on it. With ``+strict_fill_progress`` no write of an engine may reach a row that its published progress has released (interface specification, section 8.2)
+     - Full build with the L2 and recompression on and record rings of 4,096 bytes. An intact 14x12 MB IDR (abort_skip_14x12) at the reset limit, then three mostly P_Skip pictures at R_WD_LIMIT 16, each referencing the two before it, so that RE 0 aborts in mid-picture while RE 1 is fenced on it. No write of an engine may reach a row that its published progress has released (interface specification, section 8.2), which the testbench checks in every test
      - make test-err_abort_fenced
-     - Known issue. Before the fixes and on main, seed 1 at a 200-cycle memory has 28 fill writes to chroma tile row 1 of picture 1 after RE 0 published progress 5
+     - Passes at fd63b2f. At 7b3938d, seed 1 at a 200-cycle memory has 28 fill writes to chroma tile row 1 of picture 1 after RE 0 published progress 5
    * - random_state
      - Start from a random state of every register, reset, then decode
      - make test-random_state
