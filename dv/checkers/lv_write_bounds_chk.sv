@@ -200,14 +200,6 @@ module lv_write_bounds_chk #(
         return int'((desc_next[ctx] + ahead) & 16'hFFFF);
     endfunction
 
-    // Free-running index of an entry whose descriptor the scheduler has read
-    function automatic int free_index_read(int ctx, int entry);
-        int behind;
-        behind = (int'(desc_next[ctx] % desc_size[ctx]) - entry + int'(desc_size[ctx]) - 1) %
-            int'(desc_size[ctx]);
-        return int'((desc_next[ctx] - 1 - behind) & 16'hFFFF);
-    endfunction
-
     function automatic longint word_of(logic [DW-1:0] data, longint offset);
         return longint'(data[8*offset+:32]);
     endfunction
