@@ -1203,6 +1203,12 @@ module tb_top #(
                         u_dram.poke(a[AW-1:0] + AW'(i), state[31:24]);
                     end
                 end
+            end else if (command == "MEMWORD") begin
+                // MEMWORD addr word: overwrite eight bytes, byte 0 from bits 7:0
+                count = $fscanf(fd, "%h %h", a, b);
+                for (int i = 0; i < 8; i++) begin
+                    u_dram.poke(a[AW-1:0] + AW'(i), b[8*i+:8]);
+                end
             end else if (command == "DRAMERR") begin
                 count = $fscanf(fd, "%h %h %d %d %d", a, b, c, d, e);
                 u_dram.add_error(a[AW-1:0], b[AW-1:0], c[0], d[0], e[1:0]);
