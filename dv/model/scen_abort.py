@@ -11,6 +11,7 @@ python3 dv/model/scen_abort.py --scenario NAME --out DIR [--edge]
 """
 
 import argparse
+import copy
 import os
 import sys
 
@@ -75,22 +76,20 @@ WR_LOST_LATENCY = 20
 OLDER_BYTES_SEED = 5
 
 
-def rec_wr_lost(bench):
-    # The write burst of ED 0 that carries the first picture record answers
-    # SLVERR and its data is dropped, so the ring keeps its older bytes, here
-    # random. The
-    # picture is concealed by DC prediction, which gives mid-gray. The intact
-    # pictures after it must then decode exactly on the same engines.
+def lose_picture_record(bench, job, older, wd_limit=1000):
+    """The write burst of ED 0 at ring offset 0, which carries the first
+    picture record, answers SLVERR and its data is dropped, so the ring keeps
+    the older bytes that older(base) writes there. The picture must
+    be concealed by DC prediction, mid-gray, and the intact pictures after it
+    must then decode exactly on the same engines."""
     # A short memory latency keeps the RE of the damaged picture inside its
     # budget, so that it ends by the record checks and not by its watchdog.
-    job = bench.add_job("i_cabac", 0)
-    prepare(job)
     bench.commands.append("DRAM latency %d" % WR_LOST_LATENCY)
     bench.commands.append("DRAM wlatency %d" % WR_LOST_LATENCY)
     bench.place()
-    bench.global_setup(wd_limit=1000)
+    bench.global_setup(wd_limit=wd_limit)
     base = bench.ring_bases[0]
-    bench.commands.append("MEMRAND %010x %x %d" % (base, 256, OLDER_BYTES_SEED))
+    bench.commands += older(base)
     bench.commands.append("DRAMERRN %010x %010x 0 1 %d 100 1" % (base, base + 255, SLVERR))
     job.outcomes[0] = {"result": D["RESULT_CONCEALED"],
                        "flags": errf("AXI", "RECORD", "MISSING_MB"), "all_concealed": True}
@@ -101,7 +100,77 @@ def rec_wr_lost(bench):
     bench.produce(job)
     bench.wait(job)
     bench.counters()
+
+
+def rec_wr_lost(bench):
+    job = bench.add_job("i_cabac", 0)
+    prepare(job)
+    lose_picture_record(bench, job, lambda base: [
+        "MEMRAND %010x %x %d" % (base, 256, OLDER_BYTES_SEED)])
     bench.notes.append("record write of ED 0 at ring offset 0 lost")
+
+
+# ----------------------------------------------------------------------------
+# Older record words at the place of a lost picture record
+# ----------------------------------------------------------------------------
+def record_word(kind, length, **fields):
+    word = host.put_field(0, D["REC_TYPE"], D["REC_" + kind])
+    word = host.put_field(word, D["REC_LEN"], length)
+    for name, value in fields.items():
+        word = host.put_field(word, D[name], value)
+    return word
+
+
+ERR_WORD = record_word("ERR", 1, ERR_MB_ADDR=0, ERR_CODE=errf("ENTROPY"))
+
+# Words of the lost 256-byte block from ring offset 0. Words not listed stay
+# zero, as the ring has not been written before.
+OLDER_WORDS = {
+    # error type, length 407 instead of 1, other bits as found
+    "err_long": [0x4CBF_C017_0B7A_BB8C],
+    # a well-formed error record from MB 0, but before any slice record
+    "err_word": [ERR_WORD],
+    # end of an older picture: tag 9, no MB records, ERRF_OVERRUN
+    "eop_word": [record_word("EOP", 1, EOP_TAG=9, EOP_MB_COUNT=0,
+                             EOP_FLAGS=errf("OVERRUN"))],
+    # An I slice word of length 3 instead of 5, then error records in the
+    # other 31 words of the block, so that one follows it whatever length the
+    # reader takes.
+    "slice_word": [record_word("SLICE", 3, SLC_FIRST_MB=0, SLC_TYPE=D["SLICE_I"])] +
+                  [ERR_WORD] * 31,
+}
+
+# Stream and R_WD_LIMIT of each build. The CABAC pictures of the edge stream
+# take about 2,000 ED cycles per MB, so they run at the reset limit.
+OLDER_CASES = {False: ("intra_1x1", 1000), True: ("odd_48x32", D["WD_LIMIT_RESET"])}
+
+
+def rec_wr_older(placement):
+    # The RE has the picture's parameters only from its picture record, so
+    # when the word at its place fails the checks no MB can be reconstructed
+    # and every MB is concealed. No word of the block is an error record
+    # that follows a slice record, so none covers an MB and ERRF_MISSING_MB
+    # is set. Flags that no error of the picture raises, among them the
+    # ERRF_ENTROPY and ERRF_OVERRUN of the older words, must stay clear.
+    def scenario(bench):
+        case, wd_limit = OLDER_CASES[bench.edge]
+        job = bench.add_job(case, 0)
+
+        # The P pictures of the edge stream reference its IDR, so the IDR is
+        # queued again, intact, after its damaged copy.
+        if not job.pictures[1].slices[0]["idr"]:
+            job.pictures.insert(1, copy.copy(job.pictures[0]))
+            for number, pic in enumerate(job.pictures):
+                pic.number = number
+        prepare(job)
+
+        words = OLDER_WORDS[placement]
+        lose_picture_record(bench, job, lambda base: [
+            "MEMWORD %010x %016x" % (base + 8 * index, word)
+            for index, word in enumerate(words)], wd_limit)
+        bench.notes.append("record write of ED 0 at ring offset 0 lost, older words %s" %
+                           " ".join("%016x" % word for word in words))
+    return scenario
 
 
 def wd_zero_small(bench):
@@ -217,6 +286,10 @@ def abort_fenced(bench, limit=16, latency=200):
 
 SCENARIOS = {
     "rec_wr_lost": rec_wr_lost,
+    "rec_wr_err_long": rec_wr_older("err_long"),
+    "rec_wr_err_word": rec_wr_older("err_word"),
+    "rec_wr_eop_word": rec_wr_older("eop_word"),
+    "rec_wr_slice_word": rec_wr_older("slice_word"),
     "wd_zero_small": wd_zero_small,
     "rec_rd_cqm": rec_rd_cqm,
     "abort_ids": abort_ids,
