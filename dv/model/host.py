@@ -733,7 +733,8 @@ class Bench:
                 fields = ["%d" % entry.ctx, "%d" % entry.seq]
                 for value, mask in zip(entry.words, entry.masks):
                     fields.append("%08x %08x" % (value & 0xFFFF_FFFF, mask))
-                fields.append("%d %08x" % (entry.total, entry.anyof))
+                fields.append("%d %08x %d %d" % (entry.total, entry.anyof, entry.width,
+                                                 entry.height))
                 handle.write(" ".join(fields) + "\n")
         with open(os.path.join(out, "regions.txt"), "w") as handle:
             for low, high, kind in self.regions():

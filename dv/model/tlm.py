@@ -88,14 +88,17 @@ class Descriptor:
 # Status entry
 # ----------------------------------------------------------------------------
 class Status:
-    """Expected status entry: 16 words with a compare mask each, and an
-    optional total that decoded plus concealed MBs must reach."""
+    """Expected status entry: 16 words with a compare mask each, an optional
+    total that decoded plus concealed MBs must reach, and the descriptor's
+    picture size in MBs."""
 
     def __init__(self, ctx, seq, index, result, reject=0, flags=0, decoded=0, concealed=0,
-                 errmap=0):
+                 errmap=0, width=0, height=0):
         self.clean = False
         self.ctx = ctx
         self.seq = seq
+        self.width = width
+        self.height = height
         self.words = [0] * STATUS_WORDS
         self.masks = [ALL] * STATUS_WORDS
         self.total = 0
@@ -186,8 +189,9 @@ class Model:
     def flush(self, ctx):
         """Every descriptor still queued for ctx ends with a flushed status."""
         context = self.contexts[ctx]
-        for index, _, _ in context.queue:
-            status = Status(ctx, len(context.statuses), index, D["RESULT_FLUSHED"])
+        for index, desc, _ in context.queue:
+            status = Status(ctx, len(context.statuses), index, D["RESULT_FLUSHED"],
+                            width=desc.width, height=desc.height)
             status.masks = [ALL] * STATUS_WORDS
             context.statuses.append(status)
         context.queue = []
@@ -286,7 +290,8 @@ class Model:
         if reason != D["REJ_NONE"]:
             if reason not in (D["REJ_AXI"], D["REJ_MAGIC"]):
                 context.slots[desc.out_slot & 0x1F].valid = False
-            status = Status(context.number, seq, index, D["RESULT_REJECTED"], reject=reason)
+            status = Status(context.number, seq, index, D["RESULT_REJECTED"], reject=reason,
+                            width=desc.width, height=desc.height)
             status.masks = [ALL] * STATUS_WORDS
             context.statuses.append(status)
             return
@@ -315,7 +320,8 @@ class Model:
             concealed = desc.mbs
             errmap = (1 << desc.height) - 1
         status = Status(context.number, seq, index, result, flags=flags, decoded=decoded,
-                        concealed=concealed, errmap=errmap)
+                        concealed=concealed, errmap=errmap, width=desc.width,
+                        height=desc.height)
         if outcome.get("loose") or (result != D["RESULT_DECODED"] and
                                     not outcome.get("all_concealed")):
             status.loosen_counts(desc.mbs)

@@ -91,6 +91,11 @@ module tb_top #(
     logic [1:0]                  m_axi_rresp;
     logic                        m_axi_rlast;
 
+    logic                        mem_bvalid;
+    logic                        mem_bready;
+    logic [IW-1:0]               mem_bid;
+    logic [1:0]                  mem_bresp;
+
     // ------------------------------------------------------------------------
     // Design under test
     // ------------------------------------------------------------------------
@@ -336,10 +341,10 @@ module tb_top #(
         .s_axi_wdata  (m_axi_wdata),
         .s_axi_wstrb  (m_axi_wstrb),
         .s_axi_wlast  (m_axi_wlast),
-        .s_axi_bvalid (m_axi_bvalid),
-        .s_axi_bready (m_axi_bready),
-        .s_axi_bid    (m_axi_bid),
-        .s_axi_bresp  (m_axi_bresp),
+        .s_axi_bvalid (mem_bvalid),
+        .s_axi_bready (mem_bready),
+        .s_axi_bid    (mem_bid),
+        .s_axi_bresp  (mem_bresp),
         .s_axi_arvalid(m_axi_arvalid),
         .s_axi_arready(m_axi_arready),
         .s_axi_arid   (m_axi_arid),
@@ -400,6 +405,34 @@ module tb_top #(
         .bid      (m_axi_bid),
         .progress0(re_progress[0]),
         .progress1(re_progress[1])
+    );
+
+    // Write responses pass straight through unless a script holds them
+    tb_wr_hold #(
+        .AW(AW),
+        .IW(IW),
+        .DW(DW)
+    ) u_hold (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .awvalid   (m_axi_awvalid),
+        .awready   (m_axi_awready),
+        .awaddr    (m_axi_awaddr),
+        .awlen     (m_axi_awlen),
+        .awid      (m_axi_awid),
+        .wvalid    (m_axi_wvalid),
+        .wready    (m_axi_wready),
+        .wstrb     (m_axi_wstrb),
+        .mem_bvalid(mem_bvalid),
+        .mem_bready(mem_bready),
+        .mem_bid   (mem_bid),
+        .mem_bresp (mem_bresp),
+        .dut_bvalid(m_axi_bvalid),
+        .dut_bready(m_axi_bready),
+        .dut_bid   (m_axi_bid),
+        .dut_bresp (m_axi_bresp),
+        .progress0 (re_progress[0]),
+        .progress1 (re_progress[1])
     );
 
     // ------------------------------------------------------------------------
@@ -631,6 +664,8 @@ module tb_top #(
         logic [ST_WORDS*32-1:0]      masks;
         int                          total;
         logic [31:0]                 anyof;
+        int                          width;
+        int                          height;
         bit                          used;
     } status_exp_t;
     status_exp_t st_exp[$];
@@ -652,8 +687,9 @@ module tb_top #(
                 entry.words[32*w+:32] = word;
                 entry.masks[32*w+:32] = mask;
             end
-            count = $fscanf(fd, "%d %h", entry.total, entry.anyof);
-            if (count != 2) fail({"unparsed line in ", path});
+            count = $fscanf(fd, "%d %h %d %d", entry.total, entry.anyof, entry.width,
+                            entry.height);
+            if (count != 4) fail({"unparsed line in ", path});
             entry.used = 1'b0;
             st_exp.push_back(entry);
         end
@@ -728,6 +764,40 @@ module tb_top #(
         return `LV_R_CTX_BASE + ctx * `LV_R_CTX_STRIDE + offset;
     endfunction
 
+    // Counts and error map of one entry against each other and the picture size
+    function automatic string status_rules(logic [ST_WORDS*32-1:0] seen, int width,
+                                           int height);
+        longint decoded;
+        longint concealed;
+        logic [319:0] map;
+        longint rows;
+        decoded = seen[32*`LV_ST_WORD_DECODED+:32];
+        concealed = seen[32*`LV_ST_WORD_CONCEALED+:32];
+        map = seen[32*`LV_ST_WORD_MAP0+:320];
+        if (seen[`LV_ST_W0_RESULT] == `LV_RESULT_REJECTED ||
+            seen[`LV_ST_W0_RESULT] == `LV_RESULT_FLUSHED) begin
+            if (seen[ST_WORDS*32-1:32] != '0)
+                return "words 1 to 15 of a rejected or flushed entry are not zero";
+            return "";
+        end
+        if (decoded + concealed != longint'(width) * height)
+            return $sformatf("decoded %0d plus concealed %0d is not the %0dx%0d MBs of the picture",
+                             decoded, concealed, width, height);
+        rows = 0;
+        for (int r = 0; r < 320; r++) begin
+            if (!map[r]) continue;
+            if (r >= height)
+                return $sformatf("error map bit %0d set in a picture of %0d MB rows", r, height);
+            rows++;
+        end
+        if (rows > concealed)
+            return $sformatf("%0d error map rows but %0d concealed MBs", rows, concealed);
+        if (concealed > longint'(width) * rows)
+            return $sformatf("%0d concealed MBs in %0d error map rows of %0d MBs", concealed, rows,
+                             width);
+        return "";
+    endfunction
+
     task automatic check_entry(int ctx, int unsigned index);
         logic [AW-1:0] address;
         logic [ST_WORDS*32-1:0] seen;
@@ -750,6 +820,19 @@ module tb_top #(
             return;
         end
         st_exp[found].used = 1'b1;
+        begin
+            string problem;
+            problem = status_rules(seen, st_exp[found].width, st_exp[found].height);
+            if (problem == "" && u_hold.active &&
+                seen[`LV_ST_W0_RESULT] == `LV_RESULT_TIMEOUT)
+                problem = u_hold.abort_relations(seen[32*`LV_ST_WORD_DECODED+:32],
+                                                 seen[32*`LV_ST_WORD_CONCEALED+:32],
+                                                 seen[32*`LV_ST_WORD_MAP0+:320]);
+            if (problem != "")
+                fail($sformatf("ctx %0d status %0d: %s (map bits 63:0 %h)", ctx,
+                               st_exp[found].seq, problem, seen[32*`LV_ST_WORD_MAP0+:64]));
+            else pass();
+        end
         for (int w = 0; w < ST_WORDS; w++) begin
             if (((seen[32*w+:32] ^ st_exp[found].words[32*w+:32]) &
                  st_exp[found].masks[32*w+:32]) != 0) begin
@@ -1223,6 +1306,14 @@ module tb_top #(
                 end
             end else if (command == "DRAMCLR") begin
                 u_dram.clear_errors();
+            end else if (command == "BHOLD") begin
+                // BHOLD row cycles: hold the responses of RE writes to late rows
+                count = $fscanf(fd, "%d %d", a, b);
+                begin
+                    string problem;
+                    problem = u_hold.start(int'(a), longint'(b), doorbell_seen);
+                    if (problem != "") fail(problem);
+                end
             end else if (command == "AXIL") begin
                 count = $fscanf(fd, "%d %d %d", a, b, c);
                 u_host.order = int'(a);
@@ -1287,6 +1378,7 @@ module tb_top #(
         if (fetch_errors != 0) fail($sformatf("%0d bad descriptor or status transfers",
                                               fetch_errors));
         else if (fetches > 0) pass();
+        u_hold.finish(first_prod_cycle, wd_limit_value);
         if (total_mbs > 0 && first_prod_cycle >= 0)
             $display("PERF cycles=%0d mbs=%0d cycles_per_mb=%0.1f read_beats=%0d write_beats=%0d",
                      last_status_cycle - first_prod_cycle, total_mbs,

@@ -2,5 +2,6 @@
 tb_axil_master.sv
 tb_axi_dram.sv
 tb_fence_mon.sv
+tb_wr_hold.sv
 tb_top.sv
 -F ../../checkers/checkers.f

@@ -1,0 +1,409 @@
+// ============================================================================
+// tb_wr_hold.sv : buffer write responses held across an RE abort
+// ============================================================================
+`include "lv_defs.vh"
+
+module tb_wr_hold #(
+    parameter int AW = 40,
+    parameter int IW = 6,
+    parameter int DW = 256
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          awvalid,
+    input  logic          awready,
+    input  logic [AW-1:0] awaddr,
+    input  logic [   7:0] awlen,
+    input  logic [IW-1:0] awid,
+    input  logic          wvalid,
+    input  logic          wready,
+    input  logic [DW/8-1:0] wstrb,
+    input  logic          mem_bvalid,
+    output logic          mem_bready,
+    input  logic [IW-1:0] mem_bid,
+    input  logic [   1:0] mem_bresp,
+    output logic          dut_bvalid,
+    input  logic          dut_bready,
+    output logic [IW-1:0] dut_bid,
+    output logic [   1:0] dut_bresp,
+    input  logic [  10:0] progress0,
+    input  logic [  10:0] progress1
+);
+
+    localparam int BEAT = DW / 8;
+    localparam int SECTIONS = 7;
+    localparam int MOTION = 6;
+
+    longint cycles = 0;
+    always @(posedge clk) cycles <= cycles + 1;
+
+    // ------------------------------------------------------------------------
+    // Hold setting and the one picture buffer of the test
+    // ------------------------------------------------------------------------
+    bit     active = 1'b0;
+    int     hold_row = 0;
+    longint release_cycle = 0;
+    int     width = 0;
+    int     height = 0;
+    longint pitch = 0;
+    longint header_pitch = 0;
+    longint section_base[SECTIONS+1];
+    bit     filled[];
+
+    function automatic longint round_up(longint value, longint unit);
+        return (value + unit - 1) / unit * unit;
+    endfunction
+
+    // Hold from now until hold_cycles have passed. The command must come before
+    // the first doorbell, so that no response is in flight when the B channel
+    // changes from pass-through to the queue below.
+    function automatic string start(int row, longint hold_cycles, bit doorbell_seen);
+        string out_dir;
+        string kind;
+        longint base;
+        longint size;
+        longint sizes[SECTIONS];
+        int a;
+        int b;
+        int fd;
+        int buffers;
+        if (doorbell_seen) return "BHOLD after the first doorbell";
+        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+        fd = $fopen({out_dir, "/layout.txt"}, "r");
+        if (fd == 0) return "BHOLD: no layout.txt";
+        buffers = 0;
+        while ($fscanf(fd, "%s %h %h %d %d", kind, base, size, a, b) == 5) begin
+            if (kind != "B") continue;
+            buffers++;
+            width = a;
+            height = b;
+            section_base[0] = base;
+        end
+        $fclose(fd);
+        if (buffers != 1)
+            return $sformatf("BHOLD needs one picture buffer, layout.txt has %0d", buffers);
+
+        // sections of the picture buffer in order, each rounded to 4 KB
+        pitch = longint'((width + 3) / 4) * 256;
+        header_pitch = round_up(4 * width, 128);
+        sizes[0] = 4 * height * pitch;
+        sizes[1] = 2 * height * pitch;
+        sizes[2] = 4 * height * pitch;
+        sizes[3] = 2 * height * pitch;
+        sizes[4] = 4 * height * header_pitch;
+        sizes[5] = 2 * height * header_pitch;
+        sizes[MOTION] = 128 * width * height;
+        for (int s = 0; s < SECTIONS; s++)
+            section_base[s+1] = section_base[s] + round_up(sizes[s], 4096);
+        filled = new[width * height];
+
+        hold_row = row;
+        release_cycle = cycles + hold_cycles;
+        active = 1'b1;
+        $display("[%0d] BHOLD: responses of RE pixel writes from luma tile row %0d held until cycle %0d",
+                 cycles, hold_row, release_cycle);
+        return "";
+    endfunction
+
+    function automatic int section_of(longint address);
+        for (int s = 0; s < SECTIONS; s++)
+            if (address >= section_base[s] && address < section_base[s+1]) return s;
+        return -1;
+    endfunction
+
+    // Luma tile row that progress must pass before a pixel byte is read, and
+    // -1 for motion records and outside the buffer. Motion records are never
+    // held: the record of an MB row is written ahead of the pixel rows above
+    // it under the same ID, so holding it would hold those rows as well.
+    function automatic longint release_row(longint address);
+        longint offset;
+        int s;
+        s = section_of(address);
+        if (s < 0) return -1;
+        offset = address - section_base[s];
+        case (s)
+            0, 2:    return offset / pitch;
+            1, 3:    return 2 * (offset / pitch) + 1;
+            4:       return offset / header_pitch;
+            5:       return 2 * (offset / header_pitch) + 1;
+            default: return -1;
+        endcase
+    endfunction
+
+    // MB whose samples, header or motion record hold the byte, -1 for padding.
+    // The fill stores compressed tiles raw, so tile j of a segment lies at
+    // 64j as in the raw planes.
+    function automatic int mb_of(longint address);
+        longint offset;
+        int s;
+        int x;
+        int y;
+        s = section_of(address);
+        if (s < 0) return -1;
+        offset = address - section_base[s];
+        case (s)
+            0, 2: begin
+                x = int'((offset % pitch) / 64);
+                y = int'(offset / pitch / 4);
+            end
+            1, 3: begin
+                x = int'((offset % pitch) / 64);
+                y = int'(offset / pitch / 2);
+            end
+            4: begin
+                x = int'((offset % header_pitch) / 4);
+                y = int'(offset / header_pitch / 4);
+            end
+            5: begin
+                x = int'((offset % header_pitch) / 4);
+                y = int'(offset / header_pitch / 2);
+            end
+            default: begin
+                x = int'(offset / 128) % width;
+                y = int'(offset / 128) / width;
+            end
+        endcase
+        if (x >= width || y >= height) return -1;
+        return y * width + x;
+    endfunction
+
+    function automatic bit engine_write(logic [IW-1:0] id);
+        return id[IW-1:2] >= `LV_WID_WB0 && id[IW-1:2] <= `LV_WID_RC0 + 4'd1;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Responses queued in per-ID order, late rows held until the release
+    // ------------------------------------------------------------------------
+    typedef struct {
+        logic [IW-1:0] id;
+        logic [1:0]    resp;
+        bit            late;
+    } response_t;
+
+    bit            late_of[int][$];
+    response_t     waiting[$];
+    logic          out_valid;
+    logic [IW-1:0] out_id;
+    logic [1:0]    out_resp;
+    int            held = 0;
+    bit            released = 1'b0;
+
+    assign mem_bready = active ? 1'b1 : dut_bready;
+    assign dut_bvalid = active ? out_valid : mem_bvalid;
+    assign dut_bid = active ? out_id : mem_bid;
+    assign dut_bresp = active ? out_resp : mem_bresp;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            late_of.delete();
+            waiting.delete();
+            out_valid <= 1'b0;
+            out_id <= '0;
+            out_resp <= 2'b00;
+        end else begin
+            if (awvalid && awready) begin
+                longint last;
+                last = longint'(awaddr) + (int'(awlen) + 1) * BEAT - 1;
+                late_of[int'(awid)].push_back(active && engine_write(awid) &&
+                                              release_row(last) >= hold_row);
+            end
+            if (mem_bvalid && mem_bready) begin
+                response_t response;
+                response.id = mem_bid;
+                response.resp = mem_bresp;
+                response.late = 1'b0;
+                if (late_of[int'(mem_bid)].size() == 0)
+                    u_top.fail($sformatf("write hold: response of ID %h without a write", mem_bid));
+                else response.late = late_of[int'(mem_bid)].pop_front();
+                if (active) begin
+                    if (response.late) held++;
+                    waiting.push_back(response);
+                end
+            end
+
+            if (active && !released && cycles >= release_cycle) begin
+                released = 1'b1;
+                $display("[%0d] BHOLD released, %0d responses held", cycles, held);
+            end
+            if (active) begin
+                if (out_valid && dut_bready) out_valid <= 1'b0;
+                if (!out_valid || dut_bready) begin
+                    bit seen[logic [IW-1:0]];
+                    seen.delete();
+                    foreach (waiting[i]) begin
+                        if (seen.exists(waiting[i].id)) continue;
+                        seen[waiting[i].id] = 1'b1;
+                        if (!waiting[i].late || released) begin
+                            out_valid <= 1'b1;
+                            out_id <= waiting[i].id;
+                            out_resp <= waiting[i].resp;
+                            waiting.delete(i);
+                            break;
+                        end
+                    end
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Fill writes: every RE write to the buffer issued after the release
+    // ------------------------------------------------------------------------
+    // The fill waits for every outstanding response, held ones included, so
+    // it starts after the release, and the abort came long before it.
+    typedef struct {
+        longint addr;
+        int     beats;
+        bit     fill;
+    } burst_t;
+
+    burst_t          bursts[$];
+    logic [DW/8-1:0] strobes[$];
+    int              fill_bursts = 0;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            bursts.delete();
+            strobes.delete();
+        end else if (active) begin
+            if (awvalid && awready) begin
+                burst_t burst;
+                burst.addr = longint'(awaddr);
+                burst.beats = int'(awlen) + 1;
+                burst.fill = released && engine_write(awid);
+                if (burst.fill) fill_bursts++;
+                bursts.push_back(burst);
+            end
+            if (wvalid && wready) strobes.push_back(wstrb);
+            while (bursts.size() > 0 && strobes.size() >= bursts[0].beats) begin
+                burst_t burst;
+                burst = bursts.pop_front();
+                for (int beat = 0; beat < burst.beats; beat++) begin
+                    logic [DW/8-1:0] strobe;
+                    strobe = strobes.pop_front();
+                    if (!burst.fill) continue;
+                    for (int b = 0; b < BEAT; b++) begin
+                        int mb;
+                        if (!strobe[b]) continue;
+                        mb = mb_of(burst.addr + BEAT * beat + b);
+                        if (mb >= 0) filled[mb] = 1'b1;
+                    end
+                end
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // Progress and the last MB's motion record while the responses were held
+    // ------------------------------------------------------------------------
+    logic [10:0] last_progress[2] = '{default: '0};
+    int          held_progress = 0;
+    longint      last_motion = -1;
+    longint      last_write = -1;
+
+    always @(posedge clk) begin
+        if (rst_n && active && (progress0 != last_progress[0] || progress1 != last_progress[1]))
+            $display("[%0d] BHOLD: progress %0d and %0d", cycles, progress0, progress1);
+        last_progress[0] <= progress0;
+        last_progress[1] <= progress1;
+        if (rst_n && active && !released) begin
+            if (int'(progress0) > held_progress) held_progress = int'(progress0);
+            if (int'(progress1) > held_progress) held_progress = int'(progress1);
+            if (awvalid && awready && engine_write(awid)) last_write = cycles;
+            if (awvalid && awready && awid[IW-1:2] >= `LV_WID_WB0 &&
+                awid[IW-1:2] <= `LV_WID_WB0 + 4'd1 && last_motion < 0 &&
+                mb_of(longint'(awaddr)) == width * height - 1 &&
+                section_of(longint'(awaddr)) == MOTION)
+                last_motion = cycles;
+        end
+    end
+
+    // The RE counts at most one cycle per cycle from its start, so it aborts a
+    // budget or more after the doorbell. No RE write between then and the
+    // release makes every write before the release one of the decode, and
+    // every write after it one of the fill. The write-back had not finished
+    // at the release, so not at the abort either, and the motion record of the
+    // last MB shows that its record was taken before the abort.
+    task automatic finish(longint doorbell, longint unsigned limit);
+        longint budget;
+        if (!active) return;
+        budget = longint'(limit) * width * height;
+        if (!released)
+            u_top.fail($sformatf("write hold: never released, release at cycle %0d",
+                                 release_cycle));
+        else if (held == 0) u_top.fail("write hold: no response was held");
+        else if (held_progress >= 4 * height)
+            u_top.fail($sformatf("write hold: progress %0d of %0d rows before the release",
+                                 held_progress, 4 * height));
+        else if (last_motion < 0)
+            u_top.fail("write hold: no motion record write of the last MB before the release");
+        else if (last_write >= doorbell + budget)
+            u_top.fail($sformatf("write hold: an RE write at cycle %0d, after the earliest abort at %0d",
+                                 last_write, doorbell + budget));
+        else begin
+            string rows;
+            rows = "";
+            for (int r = 0; r < height; r++) begin
+                int count;
+                count = 0;
+                for (int x = 0; x < width; x++) count += filled[r*width+x];
+                rows = {rows, $sformatf(" %0d", count)};
+            end
+            $display("write hold: %0d responses held, progress %0d, last motion record at cycle %0d, last write at %0d, earliest abort at %0d",
+                     held, held_progress, last_motion, last_write, doorbell + budget);
+            $display("write hold: %0d fill bursts, filled MBs per row:%s", fill_bursts, rows);
+            u_top.pass();
+        end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Counts and map of the held picture
+    // ------------------------------------------------------------------------
+    // Every MB of an intact picture whose record was taken is decoded unless
+    // the fill wrote it. The fill writes what the write-back had not, in row
+    // order, so its MBs are whole rows at the bottom of the picture.
+    function automatic string abort_relations(logic [31:0] decoded, logic [31:0] concealed,
+                                              logic [319:0] map);
+        int first;
+        int rows;
+        int count;
+        bit row_filled[];
+        first = height;
+        for (int r = 0; r < 320; r++) begin
+            if (map[r]) begin
+                first = r;
+                break;
+            end
+        end
+        for (int r = 0; r < 320; r++) begin
+            if (map[r] != (r >= first && r < height))
+                return $sformatf("error map bits 63:0 %h are not rows %0d to %0d, the last of %0d",
+                                 map[63:0], first, height - 1, height);
+        end
+        rows = height - first;
+        if (concealed != width * rows)
+            return $sformatf("concealed %0d, width %0d times %0d error map rows is %0d",
+                             concealed, width, rows, width * rows);
+        if (decoded != width * first)
+            return $sformatf("decoded %0d, width %0d times the %0d rows above the map is %0d",
+                             decoded, width, first, width * first);
+
+        count = 0;
+        row_filled = new[height];
+        for (int mb = 0; mb < width * height; mb++) begin
+            if (!filled[mb]) continue;
+            count++;
+            row_filled[mb / width] = 1'b1;
+        end
+        for (int r = 0; r < height; r++) begin
+            if (map[r] != row_filled[r])
+                return $sformatf("error map row %0d is %0d, but the fill %s it (%0d MBs filled in all)",
+                                 r, map[r], row_filled[r] ? "wrote MBs of" : "wrote nothing of",
+                                 count);
+        end
+        if (concealed != count)
+            return $sformatf("concealed %0d, the fill wrote %0d MBs", concealed, count);
+        return "";
+    endfunction
+
+endmodule
