@@ -467,59 +467,59 @@ module lv_engine #(
         .fence_active    (fence_active_reg),
         .partner_progress(partner_progress),
         .abort_request   (aborted_reg),
-        .s_mbi_valid   (mbi_out_valid[0]),
-        .s_mbi_ready   (mbi_out_ready[0]),
-        .s_mbi_data    (mbi_out_data[0]),
-        .s_mvs_valid   (mvs_valid),
-        .s_mvs_ready   (mvs_ready),
-        .s_mvs_data    (mvs_data),
-        .s_mvs_kind    (mvs_kind),
-        .s_mvs_last    (mvs_last),
-        .m_job_valid   (job_valid),
-        .m_job_ready   (job_ready),
-        .m_job_pred    (job_pred),
-        .m_job_entry1  (job_entry1),
-        .m_job_mv1_x   (job_mv1_x),
-        .m_job_mv1_y   (job_mv1_y),
-        .m_pw_valid    (pw_valid),
-        .m_pw_ready    (pw_ready),
-        .m_pw_data     (pw_data),
-        .m_col_arvalid (m_col_arvalid),
-        .m_col_arready (m_col_arready),
-        .m_col_araddr  (m_col_araddr),
-        .m_col_arlen   (m_col_arlen),
-        .m_col_arid    (m_col_arid),
-        .m_col_rvalid  (m_col_rvalid),
-        .m_col_rready  (m_col_rready),
-        .m_col_rlast   (m_col_rlast),
-        .m_col_rdata   (m_col_rdata),
-        .m_col_rresp   (m_col_rresp),
-        .m_col_rid     (m_col_rid),
-        .col_axi_idle  (col_axi_idle),
-        .col_axi_error (col_axi_error),
-        .col_stall_fence(col_stall_fence),
-        .col_error     (col_error),
-        .m_job_entry   (job_entry),
-        .m_job_mv_x    (job_mv_x),
-        .m_job_mv_y    (job_mv_y),
-        .m_job_mb_x    (job_mb_x),
-        .m_job_mb_y    (job_mb_y),
-        .m_job_blk_x   (job_blk_x),
-        .m_job_blk_y   (job_blk_y),
-        .m_job_width   (job_width),
-        .m_job_height  (job_height),
-        .m_job_mb_last (job_mb_last),
-        .m_mvi_valid   (raw_mvi_valid),
-        .m_mvi_ready   (raw_mvi_ready),
-        .m_mvi_data    (raw_mvi_data),
-        .m_mvi_quad    (raw_mvi_quad),
-        .m_mvi_mb_last (raw_mvi_mb_last),
-        .m_mrec_valid  (mrec_valid),
-        .m_mrec_ready  (mrec_ready),
-        .m_mrec_data   (mrec_data),
-        .m_mrec_mb_addr(mrec_mb_addr),
-        .m_mrec_beat   (mrec_beat),
-        .m_mrec_last   (mrec_last)
+        .s_mbi_valid     (mbi_out_valid[0]),
+        .s_mbi_ready     (mbi_out_ready[0]),
+        .s_mbi_data      (mbi_out_data[0]),
+        .s_mvs_valid     (mvs_valid),
+        .s_mvs_ready     (mvs_ready),
+        .s_mvs_data      (mvs_data),
+        .s_mvs_kind      (mvs_kind),
+        .s_mvs_last      (mvs_last),
+        .m_job_valid     (job_valid),
+        .m_job_ready     (job_ready),
+        .m_job_pred      (job_pred),
+        .m_job_entry1    (job_entry1),
+        .m_job_mv1_x     (job_mv1_x),
+        .m_job_mv1_y     (job_mv1_y),
+        .m_pw_valid      (pw_valid),
+        .m_pw_ready      (pw_ready),
+        .m_pw_data       (pw_data),
+        .m_col_arvalid   (m_col_arvalid),
+        .m_col_arready   (m_col_arready),
+        .m_col_araddr    (m_col_araddr),
+        .m_col_arlen     (m_col_arlen),
+        .m_col_arid      (m_col_arid),
+        .m_col_rvalid    (m_col_rvalid),
+        .m_col_rready    (m_col_rready),
+        .m_col_rlast     (m_col_rlast),
+        .m_col_rdata     (m_col_rdata),
+        .m_col_rresp     (m_col_rresp),
+        .m_col_rid       (m_col_rid),
+        .col_axi_idle    (col_axi_idle),
+        .col_axi_error   (col_axi_error),
+        .col_stall_fence (col_stall_fence),
+        .col_error       (col_error),
+        .m_job_entry     (job_entry),
+        .m_job_mv_x      (job_mv_x),
+        .m_job_mv_y      (job_mv_y),
+        .m_job_mb_x      (job_mb_x),
+        .m_job_mb_y      (job_mb_y),
+        .m_job_blk_x     (job_blk_x),
+        .m_job_blk_y     (job_blk_y),
+        .m_job_width     (job_width),
+        .m_job_height    (job_height),
+        .m_job_mb_last   (job_mb_last),
+        .m_mvi_valid     (raw_mvi_valid),
+        .m_mvi_ready     (raw_mvi_ready),
+        .m_mvi_data      (raw_mvi_data),
+        .m_mvi_quad      (raw_mvi_quad),
+        .m_mvi_mb_last   (raw_mvi_mb_last),
+        .m_mrec_valid    (mrec_valid),
+        .m_mrec_ready    (mrec_ready),
+        .m_mrec_data     (mrec_data),
+        .m_mrec_mb_addr  (mrec_mb_addr),
+        .m_mrec_beat     (mrec_beat),
+        .m_mrec_last     (mrec_last)
     );
 
     // Motion information waits for deblocking, which follows the
@@ -767,6 +767,11 @@ module lv_engine #(
     wire                       tile_half;
     wire                       tile_last;
 
+    wire                       deblock_rec_ready;
+    wire                       rows_room;
+
+    assign rec_ready = deblock_rec_ready && rows_room;
+
     lv_deblock #(
         .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
     ) u_deblock (
@@ -774,8 +779,8 @@ module lv_engine #(
         .rst_n         (unit_rst_n),
         .pic_width_mbs (width_reg),
         .pic_height_mbs(height_reg),
-        .s_rec_valid   (rec_valid),
-        .s_rec_ready   (rec_ready),
+        .s_rec_valid   (rec_valid && rows_room),
+        .s_rec_ready   (deblock_rec_ready),
         .s_rec_data    (rec_data),
         .s_rec_blk     (rec_blk),
         .s_rec_mb_last (rec_mb_last),
@@ -884,10 +889,10 @@ module lv_engine #(
 
     assign stall_rec   = busy && rec_starved;
     assign stall_fence = busy && fence_wait;
-    wire   pixel_write_wait = (m_wb_awvalid && !m_wb_awready) || (m_wb_wvalid && !m_wb_wready);
+    wire pixel_write_wait = (m_wb_awvalid && !m_wb_awready) || (m_wb_wvalid && !m_wb_wready);
 
     assign stall_write = pixel_write_wait || copy_write_wait;
-    assign stall_read  = busy && ref_stall_read;
+    assign stall_read = busy && ref_stall_read;
 
     // Any stall but the wait on its own reference reads lifts the partner's
     // RWS block.
@@ -899,6 +904,8 @@ module lv_engine #(
     // The reference port is idle once every read ID is back in the fetch's
     // pool, which also covers IDs parked behind the port.
     wire reads_idle = rec_axi_idle && ref_ids_idle && col_axi_idle;
+    wire fill_request = (state_reg == STATE_ABORT_READS) && ref_ids_idle && col_axi_idle;
+    wire rows_settled;
 
     always @(posedge clk) begin
         if (!rst_n) begin
@@ -952,7 +959,7 @@ module lv_engine #(
                     // Reference reads stop and every response is taken before
                     // the pipeline is cleared and the fill starts. The record
                     // reader goes on discarding up to the end of picture.
-                    if (ref_ids_idle && col_axi_idle) begin
+                    if (fill_request) begin
                         state_reg <= STATE_ABORT_FILL;
                         flush_reg <= 1'b1;
                     end
@@ -963,7 +970,7 @@ module lv_engine #(
                     end
                 end
                 STATE_FINISH: begin
-                    if (reads_idle && rec_start_ready) begin
+                    if (reads_idle && rec_start_ready && rows_settled) begin
                         state_reg <= STATE_DONE;
                     end
                 end
@@ -1015,28 +1022,58 @@ module lv_engine #(
         end
     endfunction
 
-    // An abort leaves every MB not taken from a record to the fill.
-    wire [`LV_MBADDR_W-1:0] concealed = aborted_reg ? (total_mbs - rec_decoded) : rec_concealed;
+    // ------------------------------------------------------------------------
+    // Rows of the abort fill
+    // ------------------------------------------------------------------------
+    // Every MB row from the first one that the write-back had not finished at
+    // the fill request counts as filled. A row that the write-back still
+    // finishes while it drains therefore counts as filled too, because the
+    // request is the last cycle in which the engine knows the fill has not
+    // started.
+    wire [   `LV_MBY_W-1:0] fill_row;
+    wire [`LV_MBADDR_W-1:0] rows_decoded;
 
-    // Rows from the first one the write-back had not finished are filled.
-    reg  [  `LV_TROW_W-1:0] abort_progress_reg;
-    always @(posedge clk) begin
-        if (state_reg == STATE_RUN) begin
-            abort_progress_reg <= progress;
-        end
-    end
+    lv_engine_rows u_rows (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .start          (start_go),
+        .start_width_mbs(s_start_width_mbs),
+        .width_mbs      (width_reg),
+        .mb_taken       (rec_valid && rec_ready && rec_mb_last),
+        .mb_concealed   (rec_mbi[`LV_MBI_CONCEAL]),
+        .room           (rows_room),
+        .progress       (progress),
+        .fill_sample    (fill_request),
+        .fill_row       (fill_row),
+        .decoded        (rows_decoded),
+        .settled        (rows_settled)
+    );
 
     reg [`LV_ERRMAP_W-1:0] abort_rows;
     integer row;
     always @(*) begin
         for (row = 0; row < `LV_ERRMAP_W; row = row + 1) begin
-            abort_rows[row] = aborted_reg && (row[8:0] < height_reg)
-                && (({2'b00, row[8:0], 2'b00} + 13'd4) > {2'b00, abort_progress_reg});
+            abort_rows[row] = aborted_reg && (row[8:0] < height_reg) && (row[8:0] >= fill_row);
         end
     end
 
+    // Counts of an aborted picture, taken once the follower has reached the
+    // fill row
+    reg [`LV_MBADDR_W-1:0] abort_decoded_reg;
+    reg [`LV_MBADDR_W-1:0] abort_concealed_reg;
+    always @(posedge clk) begin
+        if (state_reg == STATE_FINISH) begin
+            abort_decoded_reg   <= rows_decoded;
+            abort_concealed_reg <= total_mbs - rows_decoded;
+        end
+    end
 
-    wire conceal_used = conceal_copy_reg && (concealed != {`LV_MBADDR_W{1'b0}});
+    wire [`LV_MBADDR_W-1:0] concealed = aborted_reg ? abort_concealed_reg : rec_concealed;
+
+    // The concealment reference counts as used when the record reader left
+    // an MB without its record.
+    wire conceal_used = conceal_copy_reg && (aborted_reg ? (rec_decoded != total_mbs) :
+        (rec_concealed != {`LV_MBADDR_W{1'b0}}));
     wire [`LV_MAX_DPB-1:0] referenced = rec_ref_used
         | (conceal_used ? ({{(`LV_MAX_DPB - 1) {1'b0}}, 1'b1} << conceal_ref_reg[`LV_DPB_W-1:0])
         : {`LV_MAX_DPB{1'b0}});
@@ -1057,7 +1094,7 @@ module lv_engine #(
     assign m_done_result    = aborted_reg ? `LV_RESULT_TIMEOUT :
         ((concealed != {`LV_MBADDR_W{1'b0}}) ? `LV_RESULT_CONCEALED : `LV_RESULT_DECODED);
     assign m_done_flags = flags;
-    assign m_done_decoded = aborted_reg ? rec_decoded : (total_mbs - rec_concealed);
+    assign m_done_decoded = aborted_reg ? abort_decoded_reg : (total_mbs - rec_concealed);
     assign m_done_concealed = concealed;
     assign m_done_cycles = cycles_reg;
     assign m_done_errmap = rec_errmap | abort_rows;

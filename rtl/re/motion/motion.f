@@ -33,4 +33,5 @@ lv_rec_mbpos.v
 lv_rec_job.v
 lv_rec_rd.v
 lv_deep_fifo.v
+lv_engine_rows.v
 lv_engine.v
