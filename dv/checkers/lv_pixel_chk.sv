@@ -506,7 +506,10 @@ module lv_wb_source_chk (
     input wire m_beat_chroma,
     input wire [`LV_TROW_W-1:0] m_beat_row,
     input wire [`LV_TROW_W-1:0] luma_done,
-    input wire [`LV_TROW_W-1:0] chroma_done
+    input wire [`LV_TROW_W-1:0] chroma_done,
+    input wire [`LV_MBADDR_W-1:0] m_beat_mb_addr,
+    input wire [`LV_MBX_W-1:0] width_mbs,
+    input wire [`LV_MBY_W-1:0] fill_first_row
 );
     // A tile beat goes to the compressor only when it is also written raw
     a_comp_with_beat: assert property (@(posedge clk) disable iff (!rst_n)
@@ -517,6 +520,12 @@ module lv_wb_source_chk (
     a_fill_row_open: assert property (@(posedge clk) disable iff (!rst_n)
         (take_fill && m_beat_kind != 2'd2) |->
         (m_beat_row >= (m_beat_chroma ? chroma_done : luma_done)));
+
+    // Every motion record that the fill writes lies in or below the first
+    // MB row whose pixels it writes, so the engine may count whole rows
+    a_fill_motion_rows: assert property (@(posedge clk) disable iff (!rst_n)
+        (take_fill && m_beat_kind == 2'd2) |->
+        (32'(m_beat_mb_addr) >= 32'(fill_first_row) * 32'(width_mbs)));
 endmodule
 
 // ----------------------------------------------------------------------------

@@ -807,6 +807,8 @@ module lv_engine #(
     wire                   wb_done_aborted;
     /* verilator lint_on UNUSEDSIGNAL */
     wire                   wb_mb_done;
+    wire                   wb_fill_rows_valid;
+    wire [  `LV_MBY_W-1:0] wb_fill_first_row;
     wire                   wb_abort = (state_reg == STATE_ABORT_FILL);
     wire                   wb_done_ready = !wb_done_reg;
     // Compressor backpressure on the write-back input, for the RWS lift
@@ -867,6 +869,8 @@ module lv_engine #(
         .m_rc_bresp        (m_rc_bresp),
         .m_rc_bid          (m_rc_bid),
         .progress          (progress),
+        .fill_rows_valid   (wb_fill_rows_valid),
+        .fill_first_row    (wb_fill_first_row),
         .mb_done           (wb_mb_done),
         .m_done_valid      (wb_done_valid),
         .m_done_ready      (wb_done_ready),
@@ -1025,11 +1029,11 @@ module lv_engine #(
     // ------------------------------------------------------------------------
     // Rows of the abort fill
     // ------------------------------------------------------------------------
-    // Every MB row from the first one that the write-back had not finished at
-    // the fill request counts as filled. A row that the write-back still
-    // finishes while it drains therefore counts as filled too, because the
-    // request is the last cycle in which the engine knows the fill has not
-    // started.
+    // Every MB row from the first one that the fill writes counts as filled.
+    // The row is taken from progress at the fill request and replaced by the
+    // write-back's own start row once its fill begins, since rows may still
+    // finish while it drains. A write-back that had finished the picture
+    // before the abort fills nothing, and the row from progress stands.
     wire [   `LV_MBY_W-1:0] fill_row;
     wire [`LV_MBADDR_W-1:0] rows_decoded;
 
@@ -1044,6 +1048,8 @@ module lv_engine #(
         .room           (rows_room),
         .progress       (progress),
         .fill_sample    (fill_request),
+        .fill_rows_valid(wb_fill_rows_valid),
+        .fill_first_row (wb_fill_first_row),
         .fill_row       (fill_row),
         .decoded        (rows_decoded),
         .settled        (rows_settled)

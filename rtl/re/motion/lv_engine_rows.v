@@ -19,9 +19,12 @@ module lv_engine_rows #(
     input  wire mb_concealed,
     output wire room,
 
-    // Write-back progress, taken as the fill boundary at fill_sample
+    // Write-back progress, taken as the fill boundary at fill_sample and
+    // replaced by the fill's own first row
     input wire [`LV_TROW_W-1:0] progress,
     input wire                  fill_sample,
+    input wire                  fill_rows_valid,
+    input wire [ `LV_MBY_W-1:0] fill_first_row,
 
     // Rows left to the fill and the decoded MBs above them
     output wire [   `LV_MBY_W-1:0] fill_row,
@@ -119,6 +122,8 @@ module lv_engine_rows #(
             if (fill_sample) begin
                 held_reg     <= 1'b1;
                 fill_row_reg <= progress_row;
+            end else if (fill_rows_valid) begin
+                fill_row_reg <= fill_first_row;
             end
         end
     end

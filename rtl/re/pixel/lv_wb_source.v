@@ -22,6 +22,8 @@ module lv_wb_source #(
     input  wire [     `LV_TROW_W-1:0] chroma_done,
     output wire                       fill_end,
     output wire                       fill_copy,
+    output wire                       fill_rows_valid,
+    output wire [      `LV_MBY_W-1:0] fill_first_row,
     output wire                       comp_wait,
     // Tiles
     input  wire                       s_tile_valid,
@@ -378,6 +380,24 @@ module lv_wb_source #(
         end
     end
 
-    assign fill_end  = (fill_phase_reg == F_END);
+    // First MB row that the fill writes, from the cycle after its start rows
+    // are taken. Motion records are left out because each one is sent ahead
+    // of the pixels of its MB.
+    reg fill_rows_valid_reg;
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            fill_rows_valid_reg <= 1'b0;
+        end else begin
+            fill_rows_valid_reg <= fill_load_reg;
+        end
+    end
+
+    wire [`LV_MBY_W:0] fill_luma_row = {1'b0, fill_luma_start_reg[`LV_TROW_W-1:2]};
+    wire [`LV_MBY_W:0] fill_chroma_row = fill_chroma_start_reg[`LV_TROW_W-1:1];
+
+    assign fill_rows_valid = fill_rows_valid_reg;
+    assign fill_first_row = (fill_chroma_row < fill_luma_row) ?
+        fill_chroma_row[`LV_MBY_W-1:0] : fill_luma_row[`LV_MBY_W-1:0];
+    assign fill_end = (fill_phase_reg == F_END);
     assign fill_copy = fill_copy_reg;
 endmodule

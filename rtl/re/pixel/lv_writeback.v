@@ -64,6 +64,8 @@ module lv_writeback #(
     input  wire [  `LV_MEM_LID_W-1:0] m_rc_bid,
     // Progress and completion
     output wire [     `LV_TROW_W-1:0] progress,
+    output wire                       fill_rows_valid,
+    output wire [      `LV_MBY_W-1:0] fill_first_row,
     output wire                       stall_rc_write,
     output wire                       mb_done,
     output wire                       m_done_valid,
@@ -218,6 +220,8 @@ module lv_writeback #(
         .chroma_done     (chroma_done),
         .fill_end        (fill_end),
         .fill_copy       (fill_copy),
+        .fill_rows_valid (fill_rows_valid),
+        .fill_first_row  (fill_first_row),
         .comp_wait       (comp_wait),
         .s_tile_valid    (s_tile_valid),
         .s_tile_ready    (s_tile_ready),
