@@ -30,7 +30,8 @@ module lv_rec_job #(
     input wire        eop_target,
     input wire        slice_target,
     input wire [16:0] slice_first_mb,
-    input wire        err_seen,
+    input wire        err_cover,
+    input wire [16:0] err_addr,
 
     // Jobs to the emitter
     output reg              job_push,
@@ -58,6 +59,7 @@ module lv_rec_job #(
     reg  [         16:0] target_reg;
     reg                  follow_reg;
     reg                  err_covered_reg;
+    reg  [         16:0] err_from_reg;
     reg  [         15:0] slice_no_reg;
     reg                  missing_reg;
     wire [`LV_MBX_W-1:0] expected_x;
@@ -66,6 +68,7 @@ module lv_rec_job #(
     wire                 conceal_go = conceal_phase && (expected != target_reg) && job_ready;
     wire                 run_done = conceal_phase && (expected == target_reg) && job_ready;
     wire                 concealed_last = (expected == total - 1'b1);
+    wire                 covered = err_covered_reg && (expected >= err_from_reg);
 
     // ------------------------------------------------------------------------
     // Job contents
@@ -110,7 +113,10 @@ module lv_rec_job #(
         };
     end
 
-    assign run_end = job_push && ((job_type == JOB_SLICE) || (job_type == JOB_END));
+    // A run is done only in the concealment phase, in which no record body is
+    // walked, so its end is taken from run_done alone, off the paths of the
+    // body checks.
+    assign run_end = run_done;
     assign missing = missing_reg;
 
     // ------------------------------------------------------------------------
@@ -142,6 +148,7 @@ module lv_rec_job #(
             target_reg      <= 17'd0;
             follow_reg      <= FOLLOW_SLICE;
             err_covered_reg <= 1'b0;
+            err_from_reg    <= 17'd0;
             slice_no_reg    <= 16'd0;
             missing_reg     <= 1'b0;
         end else if (start) begin
@@ -156,8 +163,10 @@ module lv_rec_job #(
                     slice_no_reg <= slice_no_reg + 1'b1;
                 end
             end
-            if (err_seen) begin
+            // Cover from the error record address
+            if (err_cover) begin
                 err_covered_reg <= 1'b1;
+                err_from_reg    <= err_addr;
             end
             if (slice_target) begin
                 target_reg <= slice_first_mb;
@@ -166,11 +175,11 @@ module lv_rec_job #(
                     slice_no_reg <= slice_no_reg + 1'b1;
                 end
             end
-            if (job_push && (job_type == JOB_SLICE)) begin
+            if (run_done && (follow_reg == FOLLOW_SLICE)) begin
                 slice_no_reg    <= slice_no_reg + 1'b1;
                 err_covered_reg <= 1'b0;
             end
-            if (conceal_go && !err_covered_reg) begin
+            if (conceal_go && !covered) begin
                 missing_reg <= 1'b1;
             end
         end

@@ -141,21 +141,21 @@ module lv_rec_rd (
     // ------------------------------------------------------------------------
     // Picture state
     // ------------------------------------------------------------------------
-    reg [          2:0] mode_reg;
-    reg [          1:0] phase_reg;
-    reg [`LV_TAG_W-1:0] tag_reg;
-    reg [`LV_MBX_W-1:0] width_reg;
-    reg [`LV_MBY_W-1:0] height_reg;
-    reg [         16:0] total_reg;
-    reg                 conceal_copy_reg;
-    reg [`LV_POS_W-1:0] consumed_pos_reg;
-    wire [        16:0] expected_reg;
-    reg [         16:0] mb_records_reg;
-    reg                 record_error_reg;
-    wire                missing;
-    wire [         1:0] slice_type;
-    wire [         4:0] nref0;
-    wire [         4:0] nref1;
+    reg  [          2:0] mode_reg;
+    reg  [          1:0] phase_reg;
+    reg  [`LV_TAG_W-1:0] tag_reg;
+    reg  [`LV_MBX_W-1:0] width_reg;
+    reg  [`LV_MBY_W-1:0] height_reg;
+    reg  [         16:0] total_reg;
+    reg                  conceal_copy_reg;
+    reg  [`LV_POS_W-1:0] consumed_pos_reg;
+    wire [         16:0] expected_reg;
+    reg  [         16:0] mb_records_reg;
+    reg                  record_error_reg;
+    wire                 missing;
+    wire [          1:0] slice_type;
+    wire [          4:0] nref0;
+    wire [          4:0] nref1;
 
     assign s_start_ready     = (mode_reg == MODE_IDLE);
     assign ring_consumed_pos = consumed_pos_reg;
@@ -257,15 +257,15 @@ module lv_rec_rd (
     // Block list: every block of an MB record has an entry, at most
     // LV_BLK_LIST_MAX, and a longer list fails the record. The count and the
     // writes stop at the last entry, also for the rest of a failed record.
-    reg  [5:0] list_count_reg;
-    wire       list_room_a = (list_count_reg < `LV_BLK_LIST_MAX);
-    wire       list_room_b = (list_count_reg < `LV_BLK_LIST_MAX - 1);
-    wire       list_fits = block_b_valid ? list_room_b : (!block_a_valid || list_room_a);
+    reg [5:0] list_count_reg;
+    wire list_room_a = (list_count_reg < `LV_BLK_LIST_MAX);
+    wire list_room_b = (list_count_reg < `LV_BLK_LIST_MAX - 1);
+    wire list_fits = block_b_valid ? list_room_b : (!block_a_valid || list_room_a);
     wire [5:0] list_count_next = list_count_reg + {5'd0, block_a_valid} + {5'd0, block_b_valid};
-    wire       walk_fits = walk_ok && list_fits;
-    wire       list_write = body_go && rec_store_reg && (rec_type_reg == `LV_REC_MB);
-    wire       list_write_a = list_write && block_a_valid && list_room_a;
-    wire       list_write_b = list_write && block_b_valid && list_room_b;
+    wire walk_fits = walk_ok && list_fits;
+    wire list_write = body_go && rec_store_reg && (rec_type_reg == `LV_REC_MB);
+    wire list_write_a = list_write && block_a_valid && list_room_a;
+    wire list_write_b = list_write && block_b_valid && list_room_b;
 
     // ------------------------------------------------------------------------
     // Slice and picture record checks
@@ -297,13 +297,13 @@ module lv_rec_rd (
     // walk can start with its block in hand. The entries are written a cycle
     // after the walk, as in the list, and a job can be taken in the cycle
     // they land, so the registered write is forwarded.
-    reg                          head_write_a_reg;
-    reg                          head_write_b_reg;
-    reg  [                  5:0] head_slot_reg;
-    reg  [`LV_BLK_ENTRY_W-1:0]   head_entry_a_reg;
-    reg  [`LV_BLK_ENTRY_W-1:0]   head_entry_b_reg;
-    reg  [`LV_BLK_ENTRY_W-1:0]   head_copy_reg [0:7];
-    wire [                  4:0] head_after = head_slot_reg[4:0] + 1'b1;
+    reg head_write_a_reg;
+    reg head_write_b_reg;
+    reg [5:0] head_slot_reg;
+    reg [`LV_BLK_ENTRY_W-1:0] head_entry_a_reg;
+    reg [`LV_BLK_ENTRY_W-1:0] head_entry_b_reg;
+    reg [`LV_BLK_ENTRY_W-1:0] head_copy_reg[0:7];
+    wire [4:0] head_after = head_slot_reg[4:0] + 1'b1;
     wire [3*`LV_BLK_ENTRY_W-1:0] list_heads0;
     wire [3*`LV_BLK_ENTRY_W-1:0] list_heads1;
 
@@ -344,17 +344,17 @@ module lv_rec_rd (
     endgenerate
 
     lv_rec_buf u_buf (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .write       (body_go && rec_store_reg),
-        .write_index (rec_index_reg),
-        .write_count (body_count),
-        .write_half  (rec_half_reg),
-        .beat_data   (beat_data),
-        .word_ptr    (word_ptr_reg),
-        .bank_rd_en  (bank_rd_en),
-        .bank_rd_row (bank_rd_row),
-        .bank_rd_data(bank_rd_data),
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .write             (body_go && rec_store_reg),
+        .write_index       (rec_index_reg),
+        .write_count       (body_count),
+        .write_half        (rec_half_reg),
+        .beat_data         (beat_data),
+        .word_ptr          (word_ptr_reg),
+        .bank_rd_en        (bank_rd_en),
+        .bank_rd_row       (bank_rd_row),
+        .bank_rd_data      (bank_rd_data),
         .list_write_a      (list_write_a),
         .list_write_b      (list_write_b),
         .list_write_ordinal(list_count_reg[4:0]),
@@ -377,10 +377,10 @@ module lv_rec_rd (
     // ------------------------------------------------------------------------
     // Jobs to the emitter
     // ------------------------------------------------------------------------
-    wire             job_push;
+    wire job_push;
     wire [JOB_W-1:0] job_data;
-    wire             job_ready;
-    wire             run_end;
+    wire job_ready;
+    wire run_end;
 
     // ------------------------------------------------------------------------
     // Step decision
@@ -394,13 +394,35 @@ module lv_rec_rd (
     wire scan = ring_error;
     wire header_phase = (phase_reg == PHASE_HEADER) && beat_valid
         && (mode_reg != MODE_IDLE) && (mode_reg != MODE_END);
+    // Without a checked picture record no slice of the picture is taken.
+    reg pic_failed_reg;
+    wire pic_open = (mode_reg != MODE_PIC) && !pic_failed_reg;
     wire head_stores = !discard && !scan && (((head_type == `LV_REC_PIC) && (mode_reg == MODE_PIC)
-        && pic_head_ok) || ((head_type == `LV_REC_SLICE) && (mode_reg != MODE_PIC)
+        && pic_head_ok) || ((head_type == `LV_REC_SLICE) && pic_open
         && slice_head_ok) || ((head_type == `LV_REC_MB) && (mode_reg == MODE_SLICE)
         && mb_head_ok));
     wire head_eop = (head_type == `LV_REC_EOP)
         && (!scan || ((head_len == 9'd1) && (head_word[`LV_EOP_TAG] == tag_reg)));
     wire [3:0] head_kind = ((head_type == `LV_REC_EOP) && !head_eop) ? 4'hF : head_type;
+
+    // A header whose length lies outside the range of its type, or of a type
+    // without a body, is taken as one word. Its length cannot be trusted to
+    // find the next record and could pass the end of the picture.
+    wire head_len_fits = ((head_type == `LV_REC_PIC) && (head_len == 9'd46))
+        || ((head_type == `LV_REC_SLICE) && (head_len >= 9'd5) && (head_len <= 9'd37))
+        || ((head_type == `LV_REC_MB) && (head_len >= 9'd3) && (head_len <= 9'd256));
+    wire head_walk = head_len_fits && !scan;
+
+    // Error records are checked a cycle after their header, from the held
+    // header word, to keep the checks off the header paths. The expected MB
+    // cannot move in the header cycle, and the concealment run that can use
+    // the cover starts two cycles after the header at the earliest.
+    reg err_slice_reg;
+    reg err_skip_reg;
+    wire [16:0] err_addr = rec_header_reg[`LV_ERR_MB_ADDR];
+    wire err_one_word = (rec_header_reg[`LV_REC_LEN] == 9'd1);
+    wire err_cover = err_slice_reg && err_one_word && (err_addr >= expected_reg)
+        && (err_addr <= total_reg);
 
     // A read error can zero the end-of-picture record. A word that looks like
     // the next picture's record, 32-byte aligned with another tag, then ends
@@ -435,14 +457,16 @@ module lv_rec_rd (
         && (is_pcm || (walk_next == rec_len_reg));
 
     // Picture, slice and list checks
+    wire slice_take = body_go && body_final && store_live && (rec_type_reg == `LV_REC_SLICE)
+        && slice_final_ok;
+
     lv_rec_hdr u_hdr (
         .clk          (clk),
         .rst_n        (rst_n),
         .start        (start_go),
         .pic_take     (header_go && (head_type == `LV_REC_PIC) && head_stores),
         .dpb_take     (body_go && (rec_type_reg == `LV_REC_PIC) && store_live),
-        .slice_take   (body_go && body_final && store_live && (rec_type_reg == `LV_REC_SLICE)
-            && slice_final_ok),
+        .slice_take   (slice_take),
         .head_word    (head_word),
         .head_len     (head_len),
         .expected     (expected_reg),
@@ -493,7 +517,8 @@ module lv_rec_rd (
         .eop_target     (((lost_end && !discard) || (header_go && head_eop && !discard))),
         .slice_target   (body_job && (rec_type_reg == `LV_REC_SLICE) && slice_final_ok),
         .slice_first_mb (rec_header_reg[`LV_SLC_FIRST_MB]),
-        .err_seen       (header_go && (head_type == `LV_REC_ERR) && !discard),
+        .err_cover      (err_cover),
+        .err_addr       (err_addr),
         .job_push       (job_push),
         .job_data       (job_data),
         .job_ready      (job_ready),
@@ -513,6 +538,9 @@ module lv_rec_rd (
             half_busy_reg    <= 2'b00;
             ring_eop_seen    <= 1'b0;
             record_error_reg <= 1'b0;
+            pic_failed_reg   <= 1'b0;
+            err_slice_reg    <= 1'b0;
+            err_skip_reg     <= 1'b0;
         end else begin
             ring_eop_seen <= 1'b0;
             if (start_go) begin
@@ -520,6 +548,7 @@ module lv_rec_rd (
                 phase_reg        <= PHASE_HEADER;
                 word_ptr_reg     <= 2'd0;
                 record_error_reg <= 1'b0;
+                pic_failed_reg   <= 1'b0;
                 half_busy_reg    <= 2'b00;
             end else begin
                 // An abort walks the rest of the records to the end of
@@ -548,22 +577,21 @@ module lv_rec_rd (
                         if (head_eop) begin
                             mode_reg      <= MODE_IDLE;
                             ring_eop_seen <= 1'b1;
-                        end else if ((head_span != 9'd1) && !scan) begin
+                        end else if (head_walk) begin
                             phase_reg <= PHASE_BODY;
                         end
                     end else begin
+                        if ((mode_reg == MODE_PIC) && !head_stores) begin
+                            pic_failed_reg <= 1'b1;
+                        end
                         case (head_kind)
                             `LV_REC_PIC, `LV_REC_SLICE, `LV_REC_MB: begin
-                                if ((head_span != 9'd1) && !scan) begin
+                                if (head_walk) begin
                                     phase_reg <= PHASE_BODY;
                                 end
-                                // MB records of a skipped slice are passed
-                                // over without a record error.
                                 if (!head_stores) begin
-                                    mode_reg <= MODE_SKIP;
-                                    if (!((head_type == `LV_REC_MB) && (mode_reg == MODE_SKIP))) begin
-                                        record_error_reg <= 1'b1;
-                                    end
+                                    mode_reg         <= MODE_SKIP;
+                                    record_error_reg <= 1'b1;
                                 end
                             end
                             `LV_REC_ERR: begin
@@ -572,8 +600,12 @@ module lv_rec_rd (
                                 end
                                 mode_reg <= MODE_SKIP;
                             end
+                            // An end-of-picture word that fails its checks
+                            // still ends the picture, because the walk must
+                            // end and the words after it need not be records.
                             `LV_REC_EOP: begin
-                                if ((head_word[`LV_EOP_TAG] != tag_reg) || (mode_reg == MODE_PIC)
+                                if ((head_word[`LV_EOP_TAG] != tag_reg) || (head_len != 9'd1)
+                                        || (mode_reg == MODE_PIC)
                                         || (head_word[`LV_EOP_MB_COUNT] != mb_records_reg)) begin
                                     record_error_reg <= 1'b1;
                                 end
@@ -584,7 +616,7 @@ module lv_rec_rd (
                             default: begin
                                 record_error_reg <= 1'b1;
                                 mode_reg         <= MODE_SKIP;
-                                if ((head_span != 9'd1) && !scan) begin
+                                if (head_walk) begin
                                     phase_reg <= PHASE_BODY;
                                 end
                             end
@@ -595,6 +627,18 @@ module lv_rec_rd (
                     end
                 end
 
+                // Error record check. The entropy decoder also writes an
+                // error record in place of a slice whose header failed, so a
+                // one-word error record between slices sets no flag, although
+                // it covers nothing.
+                err_slice_reg <= header_go && !discard && (head_kind == `LV_REC_ERR)
+                    && (mode_reg == MODE_SLICE);
+                err_skip_reg <= header_go && !discard && (head_kind == `LV_REC_ERR)
+                    && (mode_reg == MODE_SKIP);
+                if ((err_slice_reg && !err_cover) || (err_skip_reg && !err_one_word)) begin
+                    record_error_reg <= 1'b1;
+                end
+
                 // Record body
                 if (body_go && body_final) begin
                     phase_reg <= PHASE_HEADER;
@@ -603,6 +647,7 @@ module lv_rec_rd (
                             `LV_REC_PIC: begin
                                 mode_reg <= MODE_SKIP;
                                 if (!rec_good) begin
+                                    pic_failed_reg              <= 1'b1;
                                     record_error_reg            <= 1'b1;
                                     half_busy_reg[rec_half_reg] <= 1'b0;
                                 end
@@ -648,23 +693,23 @@ module lv_rec_rd (
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
-            tag_reg          <= {`LV_TAG_W{1'b0}};
-            width_reg        <= {`LV_MBX_W{1'b0}};
-            height_reg       <= {`LV_MBY_W{1'b0}};
-            total_reg        <= 17'd0;
-            conceal_copy_reg <= 1'b0;
-            consumed_pos_reg <= {`LV_POS_W{1'b0}};
+            tag_reg           <= {`LV_TAG_W{1'b0}};
+            width_reg         <= {`LV_MBX_W{1'b0}};
+            height_reg        <= {`LV_MBY_W{1'b0}};
+            total_reg         <= 17'd0;
+            conceal_copy_reg  <= 1'b0;
+            consumed_pos_reg  <= {`LV_POS_W{1'b0}};
             consumed_last_reg <= 3'd0;
-            mb_records_reg   <= 17'd0;
-            list_count_reg   <= 6'd0;
+            mb_records_reg    <= 17'd0;
+            list_count_reg    <= 6'd0;
         end else if (start_go) begin
-            tag_reg          <= s_start_tag;
-            width_reg        <= s_start_width_mbs;
-            height_reg       <= s_start_height_mbs;
-            conceal_copy_reg <= s_start_conceal_copy;
-            consumed_pos_reg <= s_start_pos;
+            tag_reg           <= s_start_tag;
+            width_reg         <= s_start_width_mbs;
+            height_reg        <= s_start_height_mbs;
+            conceal_copy_reg  <= s_start_conceal_copy;
+            consumed_pos_reg  <= s_start_pos;
             consumed_last_reg <= 3'd0;
-            mb_records_reg   <= 17'd0;
+            mb_records_reg    <= 17'd0;
         end else begin
             total_reg <= width_reg * height_reg;
             // The pad words after the end of picture are consumed with it, so
