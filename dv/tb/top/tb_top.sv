@@ -822,7 +822,10 @@ module tb_top #(
         st_exp[found].used = 1'b1;
         begin
             string problem;
-            problem = status_rules(seen, st_exp[found].width, st_exp[found].height);
+            // An entry that the model leaves open, such as one whose write
+            // is lost, holds older bytes and is not held to the rules
+            problem = (st_exp[found].masks == '0) ? "" :
+                status_rules(seen, st_exp[found].width, st_exp[found].height);
             if (problem == "" && u_hold.active &&
                 seen[`LV_ST_W0_RESULT] == `LV_RESULT_TIMEOUT)
                 problem = u_hold.abort_relations(seen[32*`LV_ST_WORD_DECODED+:32],
