@@ -1009,7 +1009,8 @@ record types are listed below. Bits that a record does not define are zero.
 
 A picture's records are one picture record, then for each slice one slice
 record, its MB records in increasing address order and at most one error
-record, and finally one end-of-picture record. Zero to three pad words follow
+record, and finally one end-of-picture record. A slice whose header fails its
+checks is written as its error record alone. Zero to three pad words follow
 it, up to the next 32-byte boundary, so every picture record starts on a
 32-byte boundary of the ring. A pad word is all zero and counts as a
 one-word record although its length field is zero.
@@ -1495,7 +1496,12 @@ end-of-picture records, MB addresses increasing and below W*H, reference
 indices within NREF, list entries below D_NUM_DPB and naming used entries,
 and an MB count equal to EOP_MB_COUNT. MBs that no valid MB record covers are
 concealed, and those not covered by an error record either set
-ERRF_MISSING_MB.
+ERRF_MISSING_MB. An error record covers only when it follows a valid picture
+record, is one word long and its ERR_MB_ADDR lies between the next expected MB
+and W*H. When the picture record fails, every MB of the picture is concealed.
+A header whose length lies outside the range of its type, or whose type has
+no body, is skipped as one word, and an end-of-picture word ends the picture
+even when it fails its checks.
 
 Direct prediction in a B slice reads the motion records of RefPicList1[0],
 the co-located picture. When that DPB entry names no buffer, its records are

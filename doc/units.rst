@@ -607,13 +607,12 @@ streams of sections 3.1, 3.2 and 3.8 from the buffer and then frees the half.
 
 A record that fails its checks sets ERRF_RECORD and drives no job, concealment
 target or cover. When the picture record fails, no slice of the picture is
-taken and every MB is concealed. An error record covers MBs only when it ends
-a slice whose slice and MB records passed, is one word long and holds an
-ERR_MB_ADDR from the expected MB up to W*H. It covers from ERR_MB_ADDR to the
-first MB of the next slice taken, and any other concealed MB sets
-ERRF_MISSING_MB. The entropy decoder also writes an error record in place of a
-slice whose header failed, so a one-word error record between slices covers
-nothing but sets no flag. An end-of-picture word ends the picture even when it
+taken and every MB is concealed. An error record covers MBs only when it
+follows a checked picture record, is one word long and holds an ERR_MB_ADDR
+from the expected MB up to W*H. It may end a slice or stand alone in place of
+a slice whose header failed. It
+covers from ERR_MB_ADDR to the first MB of the next slice taken, and any other
+concealed MB sets ERRF_MISSING_MB. An end-of-picture word ends the picture even when it
 fails its checks, because the walk must end. A header whose length lies
 outside the range of its type (Lobby-VDEC Interface Specification, section
 7.2), or whose type has no body, is skipped as one word. Every MB header word

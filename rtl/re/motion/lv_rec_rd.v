@@ -421,8 +421,8 @@ module lv_rec_rd (
     reg err_skip_reg;
     wire [16:0] err_addr = rec_header_reg[`LV_ERR_MB_ADDR];
     wire err_one_word = (rec_header_reg[`LV_REC_LEN] == 9'd1);
-    wire err_cover = err_slice_reg && err_one_word && (err_addr >= expected_reg)
-        && (err_addr <= total_reg);
+    wire err_cover = (err_slice_reg || (err_skip_reg && !pic_failed_reg)) && err_one_word
+        && (err_addr >= expected_reg) && (err_addr <= total_reg);
 
     // A read error can zero the end-of-picture record. A word that looks like
     // the next picture's record, 32-byte aligned with another tag, then ends
@@ -628,9 +628,9 @@ module lv_rec_rd (
                 end
 
                 // Error record check. The entropy decoder also writes an
-                // error record in place of a slice whose header failed, so a
-                // one-word error record between slices sets no flag, although
-                // it covers nothing.
+                // error record alone in place of a slice whose header failed,
+                // so a one-word error record between slices covers as one
+                // that ends a slice.
                 err_slice_reg <= header_go && !discard && (head_kind == `LV_REC_ERR)
                     && (mode_reg == MODE_SLICE);
                 err_skip_reg <= header_go && !discard && (head_kind == `LV_REC_ERR)
