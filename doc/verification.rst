@@ -535,7 +535,12 @@ The first group uses I and P pictures only. The later groups add B pictures,
 
 Each error test checks the status entries against the reference model, that
 no write leaves its buffer, and that the pictures from the next intact IDR
-match ffmpeg.
+match ffmpeg. Every top-level test also holds each status entry to the rules
+of the status entry (interface specification, section 4.4): decoded plus
+concealed MBs equal the picture's MBs, no error map bit lies at or past its
+height, and the concealed count lies between the number of map rows and the
+width times that number. An entry of a rejected or flushed descriptor must
+have words 1 to 15 zero.
 
 .. list-table:: Error and reset tests
    :header-rows: 1
@@ -664,7 +669,15 @@ match ffmpeg.
    * - err_rec_wr_lost
      - Full build with the L2 and recompression on, R_WD_LIMIT 1,000 and a 20-cycle memory. The record write burst of ED 0 at ring offset 0, which carries the first picture record of i_cabac, answers SLVERR and its data is dropped, so the ring keeps older (random) bytes there. That picture must end RESULT_CONCEALED with ERRF_AXI, ERRF_RECORD and ERRF_MISSING_MB and be mid-gray, and the two intact I pictures after it must match ffmpeg
      - make test-err_rec_wr_lost
-     - Known issue: the first picture reports ERRF_AXI and ERRF_RECORD without ERRF_MISSING_MB (interface specification, section 9.1), and the pictures after it match ffmpeg at fd63b2f. At 7b3938d compressed writes with an unknown address and length fired the memory port assertions and the run ended on the cycle watchdog
+     - Passes at 4f8de29. At efe5a29 the first picture reported ERRF_AXI and ERRF_RECORD without ERRF_MISSING_MB, because the older word at the picture record's place had type REC_ERR and was taken as an error record
+   * - err_rec_wr_err_long, edge_rec_wr_err_long
+     - As err_rec_wr_lost, with the older word 0x4CBFC0170B7ABB8C (REC_ERR, length 407) placed at ring offset 0 of ED 0 and zeros in the rest of its 256-byte block, on intra_1x1 (full build, R_WD_LIMIT 1,000) and on odd_48x32 at the reset limit with its IDR queued again intact (edge build). The damaged picture must end RESULT_CONCEALED with ERRF_AXI, ERRF_RECORD and ERRF_MISSING_MB, every MB concealed and mid-gray, and the pictures after it must match ffmpeg
+     - make test-err_rec_wr_err_long, make test-edge_rec_wr_err_long
+     - Pass at 4f8de29. At efe5a29 the picture reported RESULT_DECODED with ERRF_AXI and ERRF_RECORD: the reader took the intact slice record further on and decoded the MBs without the picture's parameters (chroma with a QP offset of 0 instead of -2)
+   * - err_rec_wr_err_word, err_rec_wr_slice_word, err_rec_wr_eop_word
+     - As err_rec_wr_err_long on the full build, with other older words at offset 0: a well-formed one-word error record from MB 0 that follows no picture record; an I-slice word of length 3 followed by that error record in the other 31 words; an end-of-picture word of tag 9, no MB records and ERRF_OVERRUN. The expectations are those of err_rec_wr_err_long, with ERRF_ENTROPY and ERRF_OVERRUN clear
+     - make test-err_rec_wr_err_word, make test-err_rec_wr_slice_word, make test-err_rec_wr_eop_word
+     - Pass at 4f8de29. At efe5a29 the first two failed as err_rec_wr_err_long did, and the end-of-picture case passed
    * - err_wd_zero_small, edge_wd_zero_small
      - 1x2 MB CABAC IDR pictures (abort_1x2_cabac) in one asynchronous context. The first runs at R_WD_LIMIT 0 and must end RESULT_TIMEOUT with ERRF_WD_RE, mid-gray. The second loses its picture record to a read error at a limit of 1,000 and must end with ERRF_AXI, by the record rule or its watchdog. The last two run at the reset limit and must match ffmpeg
      - make test-err_wd_zero_small, make test-edge_wd_zero_small
@@ -681,6 +694,14 @@ match ffmpeg.
      - Full build with the L2 and recompression on and record rings of 4,096 bytes. An intact 14x12 MB IDR (abort_skip_14x12) at the reset limit, then three mostly P_Skip pictures at R_WD_LIMIT 16, each referencing the two before it, so that RE 0 aborts in mid-picture while RE 1 is fenced on it. No write of an engine may reach a row that its published progress has released (interface specification, section 8.2), which the testbench checks in every test
      - make test-err_abort_fenced
      - Passes at fd63b2f. At 7b3938d, seed 1 at a 200-cycle memory has 28 fill writes to chroma tile row 1 of picture 1 after RE 0 published progress 5
+   * - err_abort_count
+     - Full build with the L2 and recompression on, R_WD_LIMIT 4,096 and the 1x4 MB CABAC IDR picture of one_mb_wide. The write responses of RE pixel rows from luma tile row 7 on are held past the RE's budget, so the RE aborts after it has taken every MB record and before its write-back has finished. A port monitor shows that every RE write came before the earliest abort, that the last MB's motion record was written and that progress stayed below the picture until the release. The picture must end RESULT_TIMEOUT with ERRF_WD_RE, and the concealed MBs and error map rows must be exactly those that the fill wrote after the release (interface specification, sections 4.4 and 9.4)
+     - make test-err_abort_count
+     - Passes at 2d3dcc5 (3 decoded, 1 concealed, map row 3). At efe5a29 it reported 4 decoded, 0 concealed and map rows 1 to 3
+   * - err_abort_count_wide, edge_abort_count
+     - As err_abort_count on the 5x3 MB CAVLC IDR picture of i_cavlc at R_WD_LIMIT 1,000, on the full and the edge build
+     - make test-err_abort_count_wide, make test-edge_abort_count
+     - Pass at 2d3dcc5 (full: 10 decoded, 5 concealed, map row 2; edge: 15 decoded, no map row, the fill writes nothing). At efe5a29 both reported 15 decoded, 0 concealed and map rows 1 and 2
    * - random_state
      - Start from a random state of every register, reset, then decode
      - make test-random_state

@@ -51,7 +51,7 @@ review findings and the tests that cover them.
 | Scheduler: rejection, status ring, flush, sync and async dispatch, fences, buffer reuse hold, watchdog and abort fill; a flush only of an enabled context, whose rings stay fixed until it ends; each descriptor entry read once, so software may reuse it as soon as RC_DESC_CONS passes it; buffers, bitstreams and rings ending exactly at 2^40 | Status entries match the scheduling reference model; a host that flushes a disabled context or rewrites its rings mid-flush gets no status write outside the ring | err_*, top_sync_modes, top_multi_ctx, err_flush_admit, err_flush_hostile, top_desc_reuse, err_desc_flush, err_addr_limit, `make formal` (F3-regs-flush, F3-regs-sched) |
 | Frame-parallel cases of the design review and the protocol models | Pass on two engines | top_ring_order, top_abort_drain, top_abort_order, top_same_output_pair, top_buffer_reuse, top_slot_reuse, top_async_tags, top_sync_pairs, top_held_writer_fence, top_hold_progress |
 | Fences on reference and co-located reads, write IDs and progress | A memory monitor fails any read of a watched word whose write is acknowledged only later; in every top-level test a layout monitor fails a write whose ID is not that of its section (interface specification, section 2.4) and a write by an RE to a row that its published progress has passed, abort fill included; top_missing_fence requires each synchronous pair to read its damaged partner while it is written | top_far_mv, top_p_far_mv, top_b_colfence, top_missing_fence, top_trunc_mid_mb, err_abort_fenced, err_abort_ids |
-| Errors and resets: truncated, corrupt and lost slices, slices cut at every byte of dense CABAC residual, skipped redundant slices, lost picture and end-of-picture records (scaling lists of a later picture kept its own), record read errors with per-picture scaling lists, RE aborts at a zero watchdog limit on one-MB-wide pictures and while the other engine is fenced on the aborted picture, MB records over the record length limit (ERRF_RING_LEN), AXI errors on every requester (DECERR and EXOKAY on reference reads included), damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status; intact pictures match ffmpeg; err_rec_wr_lost misses one flag (known issue 19) | err_*, reset_*, random_state, top_ref_decerr, edge_ref_decerr, top_redundant, edge_redundant, err_rec_cqm, edge_rec_cqm, err_wd_zero_small, edge_wd_zero_small, err_abort_fenced |
+| Errors and resets: truncated, corrupt and lost slices, slices cut at every byte of dense CABAC residual, skipped redundant slices, lost picture and end-of-picture records (scaling lists of a later picture kept its own), picture record writes lost over chosen older ring words, record read errors with per-picture scaling lists, RE aborts at a zero watchdog limit on one-MB-wide pictures, while the other engine is fenced on the aborted picture and after every MB record was taken with write responses held, MB records over the record length limit (ERRF_RING_LEN), AXI errors on every requester (DECERR and EXOKAY on reference reads included), damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status, and every status entry of every top-level test keeps the rules of the interface specification, section 4.4 (decoded plus concealed MBs, error map rows against the concealed count); an aborted picture counts exactly the MBs that its fill wrote as concealed; intact pictures match ffmpeg | err_*, reset_*, random_state, top_ref_decerr, edge_ref_decerr, top_redundant, edge_redundant, err_rec_cqm, edge_rec_cqm, err_wd_zero_small, edge_wd_zero_small, err_abort_fenced, edge_rec_wr_err_long, edge_abort_count |
 | Seeded corruption campaign, I, P and IBBP streams | All 2,000 corruptions ran on the final RTL: every picture returned a status, no hang, no write outside the writing picture's own buffers, no bad compressed copy, and every picture from the next intact IDR matched ffmpeg; the RTL has changed since (known issue 11) | `make campaign`, err_campaign_sample in `make test` |
 | Hostile context beside an intact one (design-review finding 4) | The hostile pictures hold both engines for their budget while the intact EDs wait on full rings, and the intact pictures match ffmpeg without a watchdog flag | err_hostile_hold |
 | Bound checkers | Bound in every top-level test, the L2 port checker and the proofs' assumption checks included | `make test` |
@@ -59,7 +59,7 @@ review findings and the tests that cover them.
 | Entropy units | Model encoders written from the standard, record for record | test-cabac, test-cavlc |
 | Deblocking, DistScaleFactor table | Independent models | test-deblock, test-mvd_dsf |
 | Protocol models (progress, fences, holds, invalidation, RWS; L2 pipeline; L1 fills in any order; the by-ID path through decompressor, L2 and L1) | No error at the sizes stated in the specification, section 8.8, and the test plan | `make model` |
-| Netlist simulation of the edge build | The CABAC P pictures of edge_p_cabac decode with the busy cycles, bins and status cycles of the RTL run, as did the I pictures of edge_i_cabac on an earlier netlist, and every control output is known after reset from an unknown start | `make gls-edge`, `make gls-reset` |
+| Netlist simulation of the edge build | At df546e2 the CABAC P pictures of edge_p_cabac decoded with the busy cycles, bins and status cycles of the RTL run, as did the I pictures of edge_i_cabac on an earlier netlist, and every control output was known after reset from an unknown start; the stream targets do not build with the current testbench (known issue 19) | `make gls-edge`, `make gls-reset` |
 
 ## Measured results
 
@@ -158,5 +158,7 @@ Each line gives the issue and its measured figure or reason.
 16. Files past the 600-line split guideline (lines of logic): lv_l2_bank (1,092), lv_rc_decomp (722), lv_cavlc (673) and lv_ref_fetch (640). lv_engine and lv_vdec_core are past it with instance wiring.
 17. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; co-located pictures in the B tests keep one list setup across their slices; a CbCr fence fault that lets a read through one row early is caught only by the F1-lane proof; err_abort_parked never saw a miss entry shared by both ports.
 18. CI time: the requirement aims at 30 minutes. The last whole check run, of 051595c, took 64 minutes on a shared 8-core machine under other load, and 89 minutes in the CI run of that landing. The whole-design Verilator models of `make coverage` are built one after another, in name order, so coverage ends last. The current tree was not put through `.ci/run` whole: a run of fd63b2f failed in `make test` on err_campaign_sample and top_rc_toggle, whose monitors still followed the ED's descriptor read, and after their mend (7e5c78c) only those tests, lint and elaboration were run again.
-19. A picture whose picture record write is lost reports ERRF_AXI and ERRF_RECORD without ERRF_MISSING_MB, although no error record covers its concealed MBs (interface specification, section 9.1); the pictures after it decode exactly (err_rec_wr_lost, listed).
+19. `make gls-edge` does not build with the current top-level testbench: its file list lacks the monitors added since the last netlist run (tb_fence_mon, tb_wr_hold), and the layout monitor reads engine progress through the RTL hierarchy, which a netlist need not keep. The netlist stream tests were not run on the current RTL.
 20. Output hold before layout (the PORT_HOLD line of every synthesis target, fast corner, ideal clocks, at c3ba6d6): every unit has outputs that miss the 50 ps hold requirement that the inputs of the next block assume, worst -18.2 ps (lv_inter), because a register can drive a port through one inverter; layout must add the delay, and no layout has been run with the new minimum output delay.
+21. Record reader weaknesses found by review and not covered by a test: an error record covers from its ERR_MB_ADDR up to the next slice that the reader takes, so MBs of a following slice whose records fail their checks count as covered (ERRF_RECORD is still set, ERRF_MISSING_MB is not); a damaged header whose length fits its type is walked by that length; no test places an error record whose ERR_MB_ADDR lies past the expected MB, or an MB record outside a slice.
+22. After an abort on the full build, the fill was seen to write the last chroma tile row again with 128 although its raw tiles had been written before the abort (err_abort_count, err_abort_count_wide; the cause was not traced). The status counts those MBs as filled, so counts and map agree with what was written, but those tiles lose their decoded samples, against the interface specification, section 9.4 ("Tiles written before the fill hold their decoded samples"). Before the fill starts, published progress can lag the rows acknowledged by up to two tile rows.
