@@ -202,6 +202,26 @@ clock in the netlist by 9.7 ps, but its estimate after layout misses by
 28 ps. The other failing units meet the clock by the estimate after layout.
 These paths were not traced further.
 
+The three units whose RTL changed with the abort counts and the record checks
+were synthesized again on the tree of commit 4f8de29, one at a time, with the
+results below. In ``lv_engine`` the worst endpoints are now ``pred_reg`` of
+``u_intra`` from its ``blk_reg``, and then ``next_reg`` of the record
+unpacker from its ``in_block_reg``, none of them in logic that changed. The
+``lv_rec_rd`` run misses from the same ``in_block_reg`` to the read address
+of a record buffer macro. The output hold of the three runs is -14.7, -15.7
+and -15.7 ps.
+
+.. table:: Unit synthesis of the changed units (make synth-unit-NAME, 4f8de29)
+
+   ================ ========= ========= ========= ========= ========= ============
+   Unit             Cells     Registers Area      Slack     Estimate  TNS
+                                        (um2)     (ps)      (ps)      (ps)
+   ================ ========= ========= ========= ========= ========= ============
+   lv_engine        633,830   117,490   143,532   -251.7    +11       -44,627
+   lv_rec_rd        40,444    6,790     7,623     -81.2     +25       -266
+   lv_writeback     83,001    18,241    14,456    +62.7     +66       0
+   ================ ========= ========= ========= ========= ========= ============
+
 The kept tiles of small windows in
 ``lv_ref_fetch`` were synthesized at seven commits from e29101d to 284e692.
 Six runs missed the clock by 48.7 to 247.1 ps, mostly on paths into the

@@ -678,6 +678,10 @@ have words 1 to 15 zero.
      - As err_rec_wr_err_long on the full build, with other older words at offset 0: a well-formed one-word error record from MB 0 that follows no picture record; an I-slice word of length 3 followed by that error record in the other 31 words; an end-of-picture word of tag 9, no MB records and ERRF_OVERRUN. The expectations are those of err_rec_wr_err_long, with ERRF_ENTROPY and ERRF_OVERRUN clear
      - make test-err_rec_wr_err_word, make test-err_rec_wr_slice_word, make test-err_rec_wr_eop_word
      - Pass at 4f8de29. At efe5a29 the first two failed as err_rec_wr_err_long did, and the end-of-picture case passed
+   * - err_slice_hdr_lone
+     - idr_slices (7x5 MBs, slices at MBs 0, 14 and 21) in six contexts. In the IDR or the first P picture one slice carries a frame_num other than D_FRAME_NUM (its top bit inverted), so its header fails and the entropy decoder writes it as its error record alone (interface specification, sections 7.2, 7.8 and 9.1): slice 1, whose error record follows slice 0's MB records, and slice 0, whose error record follows the picture record. The picture must end RESULT_CONCEALED with ERRF_SLICE_HDR alone and exactly the slice's MBs concealed, with their map rows. The same slice 1 left out of the bitstream must give ERRF_MISSING_MB alone with the same counts. The pictures after the next IDR must match ffmpeg
+     - make test-err_slice_hdr_lone
+     - Passes at 4f8de29 with the test of this row. With the record reader of c2b9b4b, which took a lone error record after the picture record as covering nothing, the two slice 0 cases report ERRF_SLICE_HDR with ERRF_MISSING_MB and the test fails
    * - err_wd_zero_small, edge_wd_zero_small
      - 1x2 MB CABAC IDR pictures (abort_1x2_cabac) in one asynchronous context. The first runs at R_WD_LIMIT 0 and must end RESULT_TIMEOUT with ERRF_WD_RE, mid-gray. The second loses its picture record to a read error at a limit of 1,000 and must end with ERRF_AXI, by the record rule or its watchdog. The last two run at the reset limit and must match ffmpeg
      - make test-err_wd_zero_small, make test-edge_wd_zero_small

@@ -25,7 +25,6 @@ errf = scenarios.errf
 prepare = scenarios.prepare
 
 CASE = "idr_slices"
-SLICE = 1
 
 
 # ----------------------------------------------------------------------------
@@ -93,14 +92,18 @@ def slice_hdr_lone(bench):
     #             is intact, so the lone error record names MB 14, the next
     #             expected MB, and covers the slice: ERRF_MISSING_MB clear
     #   ctx 2, 3  the slice NAL unit is left out: ERRF_MISSING_MB alone
+    #   ctx 4, 5  as ctx 0 and 1 on slice 0 (rows 0 and 1), so the lone error
+    #             record follows the picture record and not a slice
     #
     # Every flag and both counts are compared. The damaged picture conceals
-    # exactly MBs 14 to 20, so 28 decoded, 7 concealed and map row 2. The
+    # exactly the MBs of the damaged slice (MBs 14 to 20: 28 decoded, 7
+    # concealed and map row 2; MBs 0 to 13: 21, 14 and rows 0 and 1). The
     # pictures that reference it report ERRF_REF_ERROR as the model predicts,
     # and the second group must match ffmpeg. Only the cycle words are open.
-    plans = ((0, 0, "header"), (1, 1, "header"), (2, 1, "missing"), (3, 0, "missing"))
+    plans = ((0, 0, "header", 1), (1, 1, "header", 1), (2, 1, "missing", 1),
+             (3, 0, "missing", 1), (4, 0, "header", 0), (5, 1, "header", 0))
     damaged = []
-    for ctx, number, kind in plans:
+    for ctx, number, kind, index in plans:
         job = bench.add_job(CASE, ctx)
         prepare(job)
         pic = job.pictures[number]
@@ -109,22 +112,22 @@ def slice_hdr_lone(bench):
 
         units = [s["nal"] for s in pic.slices]
         if kind == "header":
-            units[SLICE] = flip_frame_num(pic.slices[SLICE], pic.sps)
+            units[index] = flip_frame_num(pic.slices[index], pic.sps)
             flags = errf("SLICE_HDR")
         else:
-            del units[SLICE]
+            del units[index]
             flags = errf("MISSING_MB")
         pic.bitstream = b"".join(units)
 
         job.outcomes[number] = {"result": D["RESULT_CONCEALED"], "flags": flags}
-        damaged.append((job, pic))
+        damaged.append((job, pic, index))
         bench.notes.append("ctx %d: slice %d of picture %d %s" % (
-            ctx, SLICE, number, "frame_num flipped" if kind == "header" else "removed"))
+            ctx, index, number, "frame_num flipped" if kind == "header" else "removed"))
 
     scenarios.run_all(bench)
 
-    for job, pic in damaged:
-        pin_counts(bench, job, pic, slice_mbs(pic, SLICE))
+    for job, pic, index in damaged:
+        pin_counts(bench, job, pic, slice_mbs(pic, index))
 
 
 SCENARIOS = {
