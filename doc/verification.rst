@@ -2151,6 +2151,14 @@ one after the other, in name order, and took the first 46 minutes of its
 run, so the tests of top_abort_order's model, which most top-level tests
 share, could start only after 40 minutes.
 
+A clean clone of commit 52dbbff, the current RTL, passed ``.ci/run`` in
+3,786 s (63 min) while unit synthesis ran beside it. Lint and elaboration
+took 25 s and the tests 1,323 s (142 passed, 0 failed, the model's 75 unit
+tests passed). The mutant stage ran the whole table in 1,085 s at four jobs
+with the counts of the run above, and the proofs passed 35 of 35 beside it.
+Coverage passed with its listed misses at 99.4% of lines, 98.5% of branches
+and 23 of 25 cover points.
+
 12 Coverage
 ===========
 

@@ -149,15 +149,15 @@ Each line gives the issue and its measured figure or reason.
 7. Layout (`make pnr`): lv_cavlc ends with 2 and 6 router violations at register-file pins, lv_intra with 4, lv_deblock with 52 (3 shorts) after two attempts, none of them with a slack after detailed routing. lv_ed, lv_engine whole, lv_ref_fetch, lv_rec_rd, lv_iqit, lv_cabac, lv_mvd, lv_sched, lv_regs, lv_axi_fabric and the whole builds were not laid out. Those layouts used the former minimum output delay of +50 ps, under which output hold could not fail, so their hold figures do not cover the outputs.
 8. Equivalence (`make equiv-NAME`): see `doc/implementation.rst`, section 7. lv_intra gave no answer in 1,800 s twice, and the units whose RTL changed since their proof were not run again.
 9. Formal (`make formal`, `make formal-long`): F1-progress end to end (1,800 s, abc pdr to frame 19), the tile round trip F4-roundtrip (900 s after its harness took the coder's k stage), F3-comp and F3-comp-length stay undecided in `make formal-long`, and the progress rule is composed from proved steps and one argued step. F4-enc, F4-place, F4-row and F4-row-bmc have results only from before the coder's k stage, and their harness must be brought up to it. Of the four proof assumptions, the fetch being idle at picture start is proved only for its read IDs (Lobby-VDEC Test Plan, section 7.4).
-10. Coverage (`make coverage` in `.ci/run` at 051595c): 99.3% of lines and 98.3% of branches, and 23 of 25 test-plan cover points. The two not hit cannot arise by the specification: an RWS lift on a fence (interface specification, section 8.6) and ERRF_WR_BOUNDS in a status entry (sections 5.1 and 9.1). The scheduler checker's `a_fence_clear_done0` that stopped top_b_explicit under Verilator was a wrong property (a start taken in the cycle of the other engine's completion replaces the clear) and is mended, and top_b_explicit is back in the test set; the coverage figures were not measured again on the current RTL. The listed misses are in `dv/coverage/known_misses`.
+10. Coverage (`make coverage` in `.ci/run` at 52dbbff, the current RTL): 99.4% of lines and 98.5% of branches, and 23 of 25 test-plan cover points. The two not hit cannot arise by the specification: an RWS lift on a fence (interface specification, section 8.6) and ERRF_WR_BOUNDS in a status entry (sections 5.1 and 9.1). Of the checkers' cover properties 45 of 49 are hit; c_done_wait (lv_ed_chk), c_bounds_flag (lv_pixel_chk), c_b_backpressure and c_slverr (lv_top_chk) are not. The listed misses are in `dv/coverage/known_misses`.
 11. Corruption campaign (`make campaign` on the RTL of 741aced, run in two parts into one folder): all 2,000 corruptions ran with every figure at its target. The checker assertion that failed in 2 of the 125 runs (seeds 400 to 415 and 480 to 495) was a wrong property; with it mended those two runs passed (0 assertion failures, 204 of 204 statuses, 40 of 40 pictures after the next intact IDR matching ffmpeg). The RTL has changed since (abort fill, record reader, scaling lists, descriptor copy, redundant slices, residual parser), and the campaign was not run again on it. The write and compressed-copy monitors have not been shown to fail on a planted fault.
 12. The L2 keeps six miss entries per bank, neither pooled nor sized from a 7,680-wide run. The 7,680-wide run (perf_ibbp_wide, `make perf` at aea3cab) spends 1.3 and 1.2 cycles per MB at the lanes' miss limit and 3.8 and 3.0 at the read port, but the occupancy of the L2 miss entries is not measured. No test measures how often a read to a set whose ways are all held is handed back to the fabric.
 13. Deblocking under heavy tile back-pressure runs at 128.6 cycles per MB against 124.8 before its block store moved into RAM arrays (`make test-deblock` at 056ad90), because one output job runs at a time.
-14. Mutant rows (`make mutants`, deliberate test bugs): three rows survive every test tried and are listed. Rows 90 (lv_cabac, a reset value seen only before the first operation) and 124 (lv_rec_emit, an early end-of-picture pulse, the fault of the retired row 5) are believed equivalent but unproved, because eqy cuts the design at its registers and both arguments need an invariant across them. Row 120 (lv_iqit) adds a wait cycle at some MB starts and changes no data, and no test bounds the unit's cycles per MB. Rows 9 and 20 are the two waivers. In `.ci/run` at 051595c the whole table took 1,531 s at four jobs, beside the proofs. After the mends of the current RTL the 17 rows in changed files were run again (`make mutants MUTANTS=...` at 2f121eb): 16 killed and row 124 listed as before; the whole table was not run again.
+14. Mutant rows (`make mutants`, deliberate test bugs): three rows survive every test tried and are listed. Rows 90 (lv_cabac, a reset value seen only before the first operation) and 124 (lv_rec_emit, an early end-of-picture pulse, the fault of the retired row 5) are believed equivalent but unproved, because eqy cuts the design at its registers and both arguments need an invariant across them. Row 120 (lv_iqit) adds a wait cycle at some MB starts and changes no data, and no test bounds the unit's cycles per MB. Rows 9 and 20 are the two waivers. In `.ci/run` at 52dbbff (the current RTL) the whole table of 113 rows took 1,084 s at four jobs, beside the proofs: 104 killed, 4 proved equivalent, 2 waived and 3 listed survivors.
 15. A picture whose record writes all fail ends RESULT_TIMEOUT only after the whole RE budget (err_axi_each), because the exhaustion rule of the interface specification, section 9.4, covers read errors only.
 16. Files past the 600-line split guideline (lines of logic): lv_l2_bank (1,092), lv_rc_decomp (722), lv_cavlc (673) and lv_ref_fetch (640). lv_engine and lv_vdec_core are past it with instance wiring.
 17. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; co-located pictures in the B tests keep one list setup across their slices; a CbCr fence fault that lets a read through one row early is caught only by the F1-lane proof; err_abort_parked never saw a miss entry shared by both ports.
-18. CI time: the requirement aims at 30 minutes. The last whole check run, of 051595c, took 64 minutes on a shared 8-core machine under other load, and 89 minutes in the CI run of that landing. The whole-design Verilator models of `make coverage` are built one after another, in name order, so coverage ends last. The current tree was not put through `.ci/run` whole: a run of fd63b2f failed in `make test` on err_campaign_sample and top_rc_toggle, whose monitors still followed the ED's descriptor read, and after their mend (7e5c78c) only those tests, lint and elaboration were run again.
+18. CI time: the requirement aims at 30 minutes. A clean clone of 52dbbff passed `.ci/run` in 3,786 s (63 minutes) on a shared 8-core machine while unit synthesis ran beside it; the CI run of the previous landing took 70 minutes. The whole-design Verilator models of `make coverage` are built one after another, in name order, so coverage ends last.
 19. `make gls-edge` does not build with the current top-level testbench: its file list lacks the monitors added since the last netlist run (tb_fence_mon, tb_wr_hold), and the layout monitor reads engine progress through the RTL hierarchy, which a netlist need not keep. The netlist stream tests were not run on the current RTL.
 20. Output hold before layout (the PORT_HOLD line of every synthesis target, fast corner, ideal clocks, at c3ba6d6): every unit has outputs that miss the 50 ps hold requirement that the inputs of the next block assume, worst -18.2 ps (lv_inter), because a register can drive a port through one inverter; layout must add the delay, and no layout has been run with the new minimum output delay.
 21. Record reader weaknesses found by review and not covered by a test: an error record covers from its ERR_MB_ADDR up to the next slice that the reader takes, so MBs of a following slice whose records fail their checks count as covered (ERRF_RECORD is still set, ERRF_MISSING_MB is not); a damaged header whose length fits its type is walked by that length; no test places an error record whose ERR_MB_ADDR lies past the expected MB, or an MB record outside a slice.
