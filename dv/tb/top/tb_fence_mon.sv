@@ -229,24 +229,9 @@ module tb_fence_mon #(
     longint layout_writes = 0;
     longint layout_beats = 0;
 
-    function automatic longint round_up(longint value, longint unit);
-        return (value + unit - 1) / unit * unit;
-    endfunction
-
-    // sizes of the seven buffer sections in order, each rounded to 4 KB
-    function automatic longint section_size(int section, int width, int height);
-        longint pitch;
-        longint header_pitch;
-        pitch = longint'((width + 3) / 4) * 256;
-        header_pitch = round_up(4 * width, 128);
-        case (section)
-            SEC_RAW_LUMA, SEC_CMP_LUMA:     return round_up(4 * height * pitch, 4096);
-            SEC_RAW_CHROMA, SEC_CMP_CHROMA: return round_up(2 * height * pitch, 4096);
-            SEC_HDR_LUMA:                   return round_up(4 * height * header_pitch, 4096);
-            SEC_HDR_CHROMA:                 return round_up(2 * height * header_pitch, 4096);
-            SEC_MOTION:                     return round_up(128 * width * height, 4096);
-            default:                        return 0;
-        endcase
+    // section of a picture buffer for the layout package
+    function automatic int buffer_section(int kind);
+        return kind - SEC_RAW_LUMA;
     endfunction
 
     function automatic void layout_error(string message);
@@ -280,7 +265,8 @@ module tb_fence_mon #(
                         offset = base;
                         for (int section = SEC_RAW_LUMA; section <= SEC_MOTION; section++) begin
                             area.base = offset;
-                            area.size = section_size(section, a, b);
+                            area.size = tb_layout_pkg::section_size(buffer_section(section),
+                                                                    a, b);
                             area.kind = section;
                             areas.push_back(area);
                             offset += area.size;
@@ -322,20 +308,9 @@ module tb_fence_mon #(
 
     // luma tile rows that progress must pass before a row of the section is read
     function automatic longint release_row(area_t area, longint address);
-        longint offset;
-        longint pitch;
-        longint header_pitch;
-        offset = address - area.base;
-        pitch = longint'((area.width + 3) / 4) * 256;
-        header_pitch = round_up(4 * area.width, 128);
-        case (area.kind)
-            SEC_RAW_LUMA, SEC_CMP_LUMA:     return offset / pitch;
-            SEC_RAW_CHROMA, SEC_CMP_CHROMA: return 2 * (offset / pitch) + 1;
-            SEC_HDR_LUMA:                   return offset / header_pitch;
-            SEC_HDR_CHROMA:                 return 2 * (offset / header_pitch) + 1;
-            SEC_MOTION:                     return 4 * (offset / 128 / area.width) + 3;
-            default:                        return -1;
-        endcase
+        if (area.kind < SEC_RAW_LUMA) return -1;
+        return tb_layout_pkg::release_row(buffer_section(area.kind), area.width,
+                                          address - area.base);
     endfunction
 
     // ------------------------------------------------------------------------

@@ -31,8 +31,8 @@ module tb_wr_hold #(
 );
 
     localparam int BEAT = DW / 8;
-    localparam int SECTIONS = 7;
-    localparam int MOTION = 6;
+    localparam int SECTIONS = tb_layout_pkg::SECTIONS;
+    localparam int MOTION = tb_layout_pkg::MOTION;
 
     longint cycles = 0;
     always @(posedge clk) cycles <= cycles + 1;
@@ -50,10 +50,6 @@ module tb_wr_hold #(
     longint section_base[SECTIONS+1];
     bit     filled[];
 
-    function automatic longint round_up(longint value, longint unit);
-        return (value + unit - 1) / unit * unit;
-    endfunction
-
     // Hold from now until hold_cycles have passed. The command must come before
     // the first doorbell, so that no response is in flight when the B channel
     // changes from pass-through to the queue below.
@@ -62,7 +58,6 @@ module tb_wr_hold #(
         string kind;
         longint base;
         longint size;
-        longint sizes[SECTIONS];
         int a;
         int b;
         int fd;
@@ -83,18 +78,11 @@ module tb_wr_hold #(
         if (buffers != 1)
             return $sformatf("BHOLD needs one picture buffer, layout.txt has %0d", buffers);
 
-        // sections of the picture buffer in order, each rounded to 4 KB
-        pitch = longint'((width + 3) / 4) * 256;
-        header_pitch = round_up(4 * width, 128);
-        sizes[0] = 4 * height * pitch;
-        sizes[1] = 2 * height * pitch;
-        sizes[2] = 4 * height * pitch;
-        sizes[3] = 2 * height * pitch;
-        sizes[4] = 4 * height * header_pitch;
-        sizes[5] = 2 * height * header_pitch;
-        sizes[MOTION] = 128 * width * height;
+        // sections of the picture buffer in order
+        pitch = tb_layout_pkg::tile_pitch(width);
+        header_pitch = tb_layout_pkg::header_pitch(width);
         for (int s = 0; s < SECTIONS; s++)
-            section_base[s+1] = section_base[s] + round_up(sizes[s], 4096);
+            section_base[s+1] = section_base[s] + tb_layout_pkg::section_size(s, width, height);
         filled = new[width * height];
 
         hold_row = row;
@@ -119,15 +107,9 @@ module tb_wr_hold #(
         longint offset;
         int s;
         s = section_of(address);
-        if (s < 0) return -1;
+        if (s < 0 || s == MOTION) return -1;
         offset = address - section_base[s];
-        case (s)
-            0, 2:    return offset / pitch;
-            1, 3:    return 2 * (offset / pitch) + 1;
-            4:       return offset / header_pitch;
-            5:       return 2 * (offset / header_pitch) + 1;
-            default: return -1;
-        endcase
+        return tb_layout_pkg::release_row(s, width, offset);
     endfunction
 
     // MB whose samples, header or motion record hold the byte, -1 for padding.
