@@ -11,7 +11,6 @@ ffmpeg.
 python3 dv/model/scen_desc.py --scenario NAME --out DIR
 """
 
-import argparse
 import copy
 import os
 import sys
@@ -287,15 +286,7 @@ SCENARIOS = {
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--edge", action="store_true")
-    args = parser.parse_args()
-    bench = host.Bench(edge=args.edge)
-    SCENARIOS[args.scenario](bench)
-    bench.save(args.out)
-    return 0
+    return scenarios.scenario_main(__doc__, SCENARIOS)
 
 
 if __name__ == "__main__":

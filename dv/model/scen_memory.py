@@ -10,7 +10,6 @@ counter from the eligibility rule of the L2 model.
 python3 dv/model/scen_memory.py --scenario NAME --out DIR
 """
 
-import argparse
 import os
 import sys
 
@@ -364,15 +363,7 @@ SCENARIOS = {
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--edge", action="store_true")
-    args = parser.parse_args()
-    bench = host.Bench(edge=args.edge)
-    SCENARIOS[args.scenario](bench)
-    bench.save(args.out)
-    return 0
+    return scenarios.scenario_main(__doc__, SCENARIOS)
 
 
 if __name__ == "__main__":

@@ -6,6 +6,7 @@ its mutations, and writes the register and wait commands. Expected status
 entries come from the transaction-level model and expected pictures from
 ffmpeg, or from the specification's fill value where a picture is filled."""
 
+import argparse
 import os
 import random
 import struct
@@ -661,3 +662,16 @@ SCENARIOS = {
     "mem_slow": memory(600, 30, 50, 1, "p_cavlc", "slices_cabac"),
     "mem_fast": memory(1, 100, 100, 0, "p_cabac", "one_mb_wide"),
 }
+
+
+def scenario_main(doc, table):
+    """Command line of a scenario file: --scenario NAME --out DIR [--edge]."""
+    parser = argparse.ArgumentParser(description=doc.splitlines()[0])
+    parser.add_argument("--scenario", required=True, choices=sorted(table))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--edge", action="store_true")
+    args = parser.parse_args()
+    bench = host.Bench(edge=args.edge)
+    table[args.scenario](bench)
+    bench.save(args.out)
+    return 0
