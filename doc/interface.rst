@@ -1600,9 +1600,9 @@ finish, because its own budget bounds it and the discarding frees its ring.
 10 Performance targets
 ======================
 
-The targets below are the requirements' figures. None has been measured yet.
-The tests that will measure them are listed in the test plan (Lobby-VDEC Test
-Plan, section 8).
+The targets below are the requirements' figures. Lobby-VDEC Performance,
+section 2, gives the measured figures, and the Lobby-VDEC Test Plan, section 8,
+the tests that measure them.
 
 .. list-table:: Performance targets
    :header-rows: 1
