@@ -1231,7 +1231,9 @@ coefficient stream.
 An error record ends a slice that failed. ERR_MB_ADDR (50:34) is the address
 of the first MB that the slice did not write, and ERR_CODE (15:0) has the
 ERRF bit of the failure set. The RE conceals MBs from that address up to the
-first MB of the next slice.
+first MB of the next slice. When the record that begins the next slice fails
+its checks, that MB is not known, and the error record covers the MB at
+ERR_MB_ADDR alone.
 
 The end-of-picture record holds EOP_TAG (50:47), the decode tag, EOP_MB_COUNT
 (46:30), the number of MB records written for the picture, and EOP_FLAGS
@@ -1576,13 +1578,18 @@ An ED whose budget runs out stops parsing, writes its end-of-picture record
 with ERRF_WD_ED and stops. Its RE conceals the MBs not covered.
 
 An RE whose budget runs out stops issuing reads and waits for every
-outstanding AXI response. Its write-back unit then writes every tile, segment,
-size header and motion record of the picture not yet written, with an intra
-fill of value 128: raw tiles of 128, compressed tiles stored raw with zero
-headers, and intra motion records. Only then does the RE publish full progress
-and report RESULT_TIMEOUT with ERRF_WD_RE. Filled MBs count as concealed. Tiles
-written before the fill hold their decoded samples, which may lack the
-filtering of edges shared with MBs that the abort left undecoded. No abort
+outstanding AXI response, its writes included. Its write-back unit then writes
+every tile, segment, size header and motion record of the picture not yet
+written, with an intra fill of value 128: raw tiles of 128, compressed tiles
+stored raw with zero headers, and intra motion records. No byte written before
+the fill is written again. Only then does the RE publish full progress and
+report RESULT_TIMEOUT with ERRF_WD_RE. Tiles written before the fill hold
+their decoded samples, which may lack the filtering of edges shared with MBs
+that the abort left undecoded. The compressed copy is written in segments of
+four tiles (section 6.2), so a tile whose raw copy was written before the fill
+gets a compressed copy of 128 when its segment was not complete. An MB is
+filled when the fill writes any of its raw or compressed tiles. Filled MBs
+count as concealed, and the other MBs count as before the abort. No abort
 drops an AXI transaction in flight.
 
 After an RE abort, the record reader goes on reading and discarding the

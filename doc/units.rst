@@ -610,8 +610,12 @@ target or cover. When the picture record fails, no slice of the picture is
 taken and every MB is concealed. An error record covers MBs only when it
 follows a checked picture record, is one word long and holds an ERR_MB_ADDR
 from the expected MB up to W*H. It may end a slice or stand alone in place of
-a slice whose header failed. It
-covers from ERR_MB_ADDR to the first MB of the next slice taken, and any other
+a slice whose header failed. Its cover ends at the first record after it
+other than a pad word, which begins the next slice or ends the picture. When
+that record is a checked slice record or a covering error record, the cover
+runs from ERR_MB_ADDR up to the record's first MB, and for an end-of-picture
+word up to W*H. Any other record leaves the first MB of the next slice
+unknown, so the cover is then the MB at ERR_MB_ADDR alone. Every other
 concealed MB sets ERRF_MISSING_MB. An end-of-picture word ends the picture even when it
 fails its checks, because the walk must end. A header whose length lies
 outside the range of its type (Lobby-VDEC Interface Specification, section
@@ -732,8 +736,9 @@ Deblocking sends finished tiles to the write-back unit, half a tile a beat.
    tile_last      1    Last beat of the picture
    ============== ==== =========================================================
 
-Tiles of one plane's tile row may arrive in any order. The write-back unit
-counts the tiles of every row and publishes progress ``p``, the largest value
+Tiles of one plane's tile row arrive in increasing column order, and the
+abort fill relies on it (section 3.13). The write-back unit counts the tiles
+of every row and publishes progress ``p``, the largest value
 for which luma tile rows 0 to ``p-1``, chroma tile rows 0 to ``p/2-1`` (integer
 division) and the motion records of MB rows 0 to ``p/4-1`` are all written and
 acknowledged. A luma read of tile row ``r`` therefore waits for ``p > r``, a
@@ -1196,14 +1201,30 @@ the headers of row ``r+1`` on a read of row ``r``. Header reads now fetch
 their own sector only (section 6.6 of the interface specification), and the
 rule is kept because no test yet covers progress without it.
 
-The abort fill writes the compressed slots of every row not yet counted as
-gray raw tiles, then their zero size headers, then the raw rows, then the
-missing motion records. Without a compressor (``HAS_RC`` = 0) it starts at
-the raw rows, so the edge build writes no compressed slot or header. The
-fill starts only once the burst unit and the compressor are idle, and it
-takes its first rows from the rows counted one cycle later. A row can still
-complete in the cycle of the start, and is then neither written again nor
-skipped.
+The abort fill writes only what was not written before it: the compressed
+slots of the segments not written as gray raw tiles, then their zero size
+headers, then the raw tiles not written, then the missing motion records.
+Without a compressor (``HAS_RC`` = 0) it starts at the raw tiles, so the edge
+build writes no compressed slot or header. The fill starts only once the
+burst unit and the compressor are idle, so every write issued before it is
+acknowledged. The tile counts above are kept across the start.
+Because tiles of a row arrive in column order, the tiles of tile row ``t``
+written before the fill are columns 0 to ``p(t)-1``, where ``p(t)`` is the
+row's count, and its written segments are those of its compressor count. A
+tile or motion record of which only the first beats were taken when the
+abort came is completed by the fill from its next beat. A size header beat
+of the fill carries strobes for the headers of unwritten segments only, so
+no byte written before the fill is written again.
+
+An MB is complete when its raw tiles and, with a compressed copy, the
+segments that hold them were all written before the fill. Complete MBs form
+a prefix of the picture in raster order, and every later MB has at least one
+tile that the fill writes, so it counts as filled. One cycle after the fill
+takes its start, the write-back unit raises ``fill_rows_valid`` with
+``fill_first_row``, the first MB row that holds an MB not complete, and
+``fill_first_col``, the number of complete MBs at the start of that row.
+The engine counts as decoded the MBs taken from their records that lie
+before that position, and every other MB as concealed.
 
 The compressed slots and headers of the fill leave by the copy port
 ``m_rc_*``, which the fill holds from its start while the compressor stays
