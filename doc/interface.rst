@@ -795,7 +795,9 @@ starting at a 4,096-byte boundary.
    ==================== ================ ==================================
 
 The buffer size is the sum of the seven section sizes, each rounded up by
-A(). The layout and the size do not depend on the build or on CTRL_RC_EN.
+A(). The layout and the size do not depend on the build or on CTRL_RC_EN. The
+RE writes each byte of the buffer at most once per picture, the abort fill
+included (section 9.4).
 Examples are given below.
 
 .. table:: Buffer size examples
