@@ -24,6 +24,7 @@ module lv_wb_source #(
     output wire                       fill_copy,
     output wire                       fill_rows_valid,
     output wire [      `LV_MBY_W-1:0] fill_first_row,
+    output wire [      `LV_MBX_W-1:0] fill_first_col,
     output wire                       comp_wait,
     // Tiles
     input  wire                       s_tile_valid,
@@ -398,6 +399,8 @@ module lv_wb_source #(
     assign fill_rows_valid = fill_rows_valid_reg;
     assign fill_first_row = (fill_chroma_row < fill_luma_row) ?
         fill_chroma_row[`LV_MBY_W-1:0] : fill_luma_row[`LV_MBY_W-1:0];
+    // The fill writes whole rows from its first row on
+    assign fill_first_col = {`LV_MBX_W{1'b0}};
     assign fill_end = (fill_phase_reg == F_END);
     assign fill_copy = fill_copy_reg;
 endmodule
