@@ -682,6 +682,10 @@ have words 1 to 15 zero.
      - idr_slices (7x5 MBs, slices at MBs 0, 14 and 21) in six contexts. In the IDR or the first P picture one slice carries a frame_num other than D_FRAME_NUM (its top bit inverted), so its header fails and the entropy decoder writes it as its error record alone (interface specification, sections 7.2, 7.8 and 9.1): slice 1, whose error record follows slice 0's MB records, and slice 0, whose error record follows the picture record. The picture must end RESULT_CONCEALED with ERRF_SLICE_HDR alone and exactly the slice's MBs concealed, with their map rows. The same slice 1 left out of the bitstream must give ERRF_MISSING_MB alone with the same counts. The pictures after the next IDR must match ffmpeg
      - make test-err_slice_hdr_lone
      - Passes at 4f8de29 with the test of this row. With the record reader of c2b9b4b, which took a lone error record after the picture record as covering nothing, the two slice 0 cases report ERRF_SLICE_HDR with ERRF_MISSING_MB and the test fails
+   * - err_rec_slice_lost, edge_rec_slice_lost
+     - One CABAC IDR picture of I_PCM MBs written by ``dv/model/scen_rec_cover.py``, 3x2 MBs on the full build with the L2 and recompression on and 4x2 MBs on the edge build, at R_WD_LIMIT 1,000. Slice 0 is MB 0 (full) or MBs 0 and 1 (edge) and fails at MB 0 on an mb_qp_delta of 26, so ED 0 writes the error record 0x4008000000000002 at ring offset 0x198. Slice 1 starts at MB 1 (full) or MB 2 (edge). Its slice record write, the 32-byte burst at ring offset 0x1A0, answers SLVERR and stores nothing, and the ring keeps four older words there, each of which fails its header check as one word. The error record must cover MB 0 alone (interface specification, section 7.7), so the picture must end RESULT_CONCEALED with ERRF_ENTROPY, ERRF_RECORD, ERRF_AXI and ERRF_MISSING_MB (0x0832), every MB concealed and mid-gray
+     - make test-err_rec_slice_lost, make test-edge_rec_slice_lost
+     - Fail at 7b8988b on both builds with flags 0x0032 (ERRF_MISSING_MB clear) and the counts expected, and are listed as known issues
    * - err_wd_zero_small, edge_wd_zero_small
      - 1x2 MB CABAC IDR pictures (abort_1x2_cabac) in one asynchronous context. The first runs at R_WD_LIMIT 0 and must end RESULT_TIMEOUT with ERRF_WD_RE, mid-gray. The second loses its picture record to a read error at a limit of 1,000 and must end with ERRF_AXI, by the record rule or its watchdog. The last two run at the reset limit and must match ffmpeg
      - make test-err_wd_zero_small, make test-edge_wd_zero_small
