@@ -715,9 +715,9 @@ have words 1 to 15 zero.
      - make test-random_state
      - Passes
    * - regs
-     - Access types, byte strobes, SLVERR addresses, refused configuration writes, the producer and read index rules and every case of the concurrent-access table, driven in the same cycle
+     - Full build whose memory port is never answered, because no transaction may start without an enabled context (interface specification, section 2.2). Reads and writes at 72 addresses outside the global block and the 32 context blocks must respond SLVERR, read as zero and change nothing (section 2.3). Most of them are the alias of a register under a dropped address bit, and the writes to the aliases of R_CTRL, R_PERF_CTRL and RC_CTRL set their enables and PC_CLEAR. Twelve RW registers must keep their values, R_CTRL, R_ERROR, R_IRQ_STATUS, R_STATUS, R_PERF_CTRL and the first and last context's RC_CTRL and RC_STATE their reset values, irq must stay low and R_PERF_CYCLES_LO must count from reset. Fifteen offsets inside the blocks that name no register must read as zero with OKAY and ignore writes. Three writes then have their responses held with BREADY low for at least 24 cycles while the next write offers its address and data and a read is made, for OKAY behind OKAY, OKAY behind SLVERR and SLVERR behind OKAY. The held response must keep its code, the read must see the first write and not the second (Lobby-VDEC Unit Interfaces, section 5.1), every write must get exactly one response and the second must land. The register host draws its address and data order and its stalls at random
      - make test-regs
-     - Planned
+     - Passes on seeds 1 and 2 (332 checks each). Access types, byte strobes, refused configuration writes, the index rules and the concurrent-access table are planned for this test and not written
 
 5 Corner cases of the requirements
 ==================================

@@ -50,11 +50,19 @@ module tb_axil_master #(
         logic [DW/8-1:0] strb;
         int              tag;
         bit              pair;
+        bit              held;
+        logic [AW-1:0]   next_addr;
+        logic [DW-1:0]   next_data;
+        logic [AW-1:0]   probe_addr;
+        int unsigned     hold;
     } request_t;
 
     request_t        requests[$];
     logic [DW-1:0]   pair_data;
     logic [1:0]      pair_resp;
+    logic [1:0]      held_next_resp;
+    logic [DW-1:0]   held_probe_data;
+    logic [1:0]      held_probe_resp;
     int              next_tag = 0;
     bit              done[int];
     logic [DW-1:0]   done_data[int];
@@ -97,6 +105,32 @@ module tb_axil_master #(
         done.delete(tag);
     endtask
 
+    // A write whose response is held for at least hold cycles. From the cycle
+    // after BVALID is seen, the next write offers its address and data, and
+    // once the slave has taken both, or the hold has run out, a read of
+    // probe_address is made. BREADY rises only after that read is answered,
+    // so the read shows the register before the next write may be carried out.
+    task automatic write_held(input logic [AW-1:0] address, input logic [DW-1:0] data,
+                              input logic [AW-1:0] next_address,
+                              input logic [DW-1:0] next_data,
+                              input logic [AW-1:0] probe_address, input int unsigned hold,
+                              output logic [1:0] resp, output logic [1:0] next_resp,
+                              output logic [DW-1:0] probe_data, output logic [1:0] probe_resp);
+        int tag;
+        tag = post(1'b1, address, data, '1);
+        requests[requests.size()-1].held = 1'b1;
+        requests[requests.size()-1].next_addr = next_address;
+        requests[requests.size()-1].next_data = next_data;
+        requests[requests.size()-1].probe_addr = probe_address;
+        requests[requests.size()-1].hold = hold;
+        while (!done.exists(tag)) @(posedge clk);
+        resp = done_resp[tag];
+        next_resp = held_next_resp;
+        probe_data = held_probe_data;
+        probe_resp = held_probe_resp;
+        done.delete(tag);
+    endtask
+
     // queue a request without waiting; it starts at the next clock edge
     function automatic int post(bit is_write, logic [AW-1:0] address, logic [DW-1:0] data,
                                 logic [DW/8-1:0] strobe);
@@ -107,6 +141,11 @@ module tb_axil_master #(
         request.strb = strobe;
         request.tag = next_tag++;
         request.pair = 1'b0;
+        request.held = 1'b0;
+        request.next_addr = '0;
+        request.next_data = '0;
+        request.probe_addr = '0;
+        request.hold = 0;
         requests.push_back(request);
         return request.tag;
     endfunction
@@ -127,6 +166,14 @@ module tb_axil_master #(
     bit          pair_read_done;
     bit          pair_write_done;
     logic [1:0]  pair_write_resp;
+
+    // held write: 0 before its response, 1 holding it, 2 running the next write
+    int unsigned held_phase;
+    int unsigned hold_left;
+    bit          next_aw_open;
+    bit          next_w_open;
+    int unsigned probe_phase;
+    logic [1:0]  held_first_resp;
 
     initial begin
         m_axil_awvalid = 1'b0;
@@ -188,8 +235,64 @@ module tb_axil_master #(
                 end
             end
 
-            // response phase after a random stall
-            if (resp_phase) begin
+            // held write and the write behind it
+            if (resp_phase && current.held) begin
+                if (held_phase == 0 && m_axil_bvalid) begin
+                    held_phase = 1;
+                    hold_left = current.hold;
+                    m_axil_awaddr <= current.next_addr;
+                    m_axil_wdata <= current.next_data;
+                    m_axil_wstrb <= '1;
+                    m_axil_awvalid <= 1'b1;
+                    m_axil_wvalid <= 1'b1;
+                    next_aw_open = 1'b1;
+                    next_w_open = 1'b1;
+                    probe_phase = 0;
+                end else if (held_phase != 0) begin
+                    if (next_aw_open && m_axil_awvalid && m_axil_awready) begin
+                        m_axil_awvalid <= 1'b0;
+                        next_aw_open = 1'b0;
+                    end
+                    if (next_w_open && m_axil_wvalid && m_axil_wready) begin
+                        m_axil_wvalid <= 1'b0;
+                        next_w_open = 1'b0;
+                    end
+                end
+                if (held_phase == 1) begin
+                    if (hold_left != 0) hold_left--;
+                    if (probe_phase == 0 &&
+                        (hold_left == 0 || (!next_aw_open && !next_w_open))) begin
+                        m_axil_araddr <= current.probe_addr;
+                        m_axil_arvalid <= 1'b1;
+                        probe_phase = 1;
+                    end else if (probe_phase == 1 && m_axil_arvalid && m_axil_arready) begin
+                        m_axil_arvalid <= 1'b0;
+                        m_axil_rready <= 1'b1;
+                        probe_phase = 2;
+                    end else if (probe_phase == 2 && m_axil_rvalid && m_axil_rready) begin
+                        m_axil_rready <= 1'b0;
+                        held_probe_data = m_axil_rdata;
+                        held_probe_resp = m_axil_rresp;
+                        probe_phase = 3;
+                    end
+                    if (m_axil_bvalid && m_axil_bready) begin
+                        m_axil_bready <= 1'b0;
+                        held_first_resp = m_axil_bresp;
+                        held_phase = 2;
+                    end else if (probe_phase == 3 && hold_left == 0) begin
+                        m_axil_bready <= 1'b1;
+                    end
+                end else if (held_phase == 2) begin
+                    if (m_axil_bvalid && m_axil_bready) begin
+                        m_axil_bready <= 1'b0;
+                        held_next_resp = m_axil_bresp;
+                        finish(held_first_resp, '0);
+                    end else if (!next_aw_open && !next_w_open) begin
+                        m_axil_bready <= 1'b1;
+                    end
+                end
+            end else if (resp_phase) begin
+                // response phase after a random stall
                 if (current.is_write && current.pair && m_axil_bvalid && m_axil_bready) begin
                     m_axil_bready <= 1'b0;
                     pair_write_resp = m_axil_bresp;
@@ -239,6 +342,7 @@ module tb_axil_master #(
             pair_ar_open = current.pair;
             pair_read_done = !current.pair;
             pair_write_done = 1'b0;
+            held_phase = 0;
             if (current.pair) begin
                 aw_wait = 0;
                 w_wait = 0;
