@@ -186,6 +186,11 @@ interface specification.
      - A picture record, a slice record, MB records of 3 and 241 words (the largest legal record, interface specification, section 7.5), an MB record of 300 words, then a second slice. The ring is read back from the write port. The 241-word record must be written with no error, the 300-word record must not be written and must raise ``err_record``, and the second slice record must follow. The bound cover point ``errf_each_ring_len_writer`` is compiled in through the file list
      - make test-rec_wr_ring_len
      - Passes in both simulators: ``err_record`` rose with the last word of the long record and stayed high, and the second slice was written. The entropy decoder reports it as ERRF_RING_LEN (err_ring_len)
+   * - ed_done_wait
+     - lv_ed
+     - Picture 0 of i_cavlc, the same picture again and picture 0 of i_cabac, from descriptor beats that the host model builds, with the bitstream answered in order 24 cycles late and the record ring answered at once and released as soon as it is acknowledged. The first done is taken at once. The second is held for four times a budget of twice the first picture's counted cycles, and the third for 300 cycles. While a done waits, its tag, flags, MBs, counted cycles and timeout flag, the ring's acknowledged position and both memory ports must stay still, because the picture has ended and the ED counts cycles only up to its end-of-picture record (interface specification, section 9.3). Each done must be offered once, carry its start's tag, no flag and the picture's MBs, count no more cycles than from start to done, follow one started pulse, and the held picture must write as many ring bytes as the same picture taken at once
+     - make test-ed_done_wait
+     - Passes: 3,264 counted cycles at once and held, 13,545 for i_cabac, no timeout through a 26,368-cycle wait
    * - l2_uncached
      - lv_l2
      - A picture on engine 0 with CTRL_L2_EN clear, whose four reads pass through, then a picture with it set that reads five blocks of one set at a 300-cycle memory latency. The first four allocate the four ways, so the fifth finds every way held and must reach the fabric as one burst with the uncached local ID 2 (Lobby-VDEC Unit Interfaces, section 4.5). Every read has its own ID, and every answer must carry its sector with OKAY within 20,000 cycles.
