@@ -190,7 +190,7 @@ interface specification.
      - lv_ed
      - Picture 0 of i_cavlc, the same picture again and picture 0 of i_cabac, from descriptor beats that the host model builds, with the bitstream answered in order 24 cycles late and the record ring answered at once and released as soon as it is acknowledged. The first done is taken at once. The second is held for four times a budget of twice the first picture's counted cycles, and the third for 300 cycles. While a done waits, its tag, flags, MBs, counted cycles and timeout flag, the ring's acknowledged position and both memory ports must stay still, because the picture has ended and the ED counts cycles only up to its end-of-picture record (interface specification, section 9.3). Each done must be offered once, carry its start's tag, no flag and the picture's MBs, count no more cycles than from start to done, follow one started pulse, and the held picture must write as many ring bytes as the same picture taken at once
      - make test-ed_done_wait
-     - Passes: 3,264 counted cycles at once and held, 13,545 for i_cabac, no timeout through a 26,368-cycle wait
+     - Passes in both simulators: 3,264 counted cycles at once and held, 13,545 for i_cabac, no timeout through a 26,368-cycle wait. The checker cover ``c_done_wait`` of ``lv_ed_chk`` is hit here only, because in top_sync_pairs the scheduler took each of the 35 ED dones in the cycle it was offered
    * - l2_uncached
      - lv_l2
      - A picture on engine 0 with CTRL_L2_EN clear, whose four reads pass through, then a picture with it set that reads five blocks of one set at a 300-cycle memory latency. The first four allocate the four ways, so the fifth finds every way held and must reach the fabric as one burst with the uncached local ID 2 (Lobby-VDEC Unit Interfaces, section 4.5). Every read has its own ID, and every answer must carry its sector with OKAY within 20,000 cycles.
@@ -726,7 +726,7 @@ have words 1 to 15 zero.
    * - regs
      - Full build whose memory port is never answered, because no transaction may start without an enabled context (interface specification, section 2.2). Reads and writes at 72 addresses outside the global block and the 32 context blocks must respond SLVERR, read as zero and change nothing (section 2.3). Most of them are the alias of a register under a dropped address bit, and the writes to the aliases of R_CTRL, R_PERF_CTRL and RC_CTRL set their enables and PC_CLEAR. Twelve RW registers must keep their values, R_CTRL, R_ERROR, R_IRQ_STATUS, R_STATUS, R_PERF_CTRL and the first and last context's RC_CTRL and RC_STATE their reset values, irq must stay low and R_PERF_CYCLES_LO must count from reset. Fifteen offsets inside the blocks that name no register must read as zero with OKAY and ignore writes. Three writes then have their responses held with BREADY low for at least 24 cycles while the next write offers its address and data and a read is made, for OKAY behind OKAY, OKAY behind SLVERR and SLVERR behind OKAY. The held response must keep its code, the read must see the first write and not the second (Lobby-VDEC Unit Interfaces, section 5.1), every write must get exactly one response and the second must land. The register host draws its address and data order and its stalls at random
      - make test-regs
-     - Passes on seeds 1 and 2 (332 checks each). Access types, byte strobes, refused configuration writes, the index rules and the concurrent-access table are planned for this test and not written
+     - Passes on seeds 1 and 2 in both simulators (332 checks each), and hits the checker covers ``c_slverr`` and ``c_b_backpressure`` of ``lv_regs_chk``. Its model of the whole design took 1,196 s to build for coverage. Access types, byte strobes, refused configuration writes, the index rules and the concurrent-access table are planned for this test and not written
 
 5 Corner cases of the requirements
 ==================================

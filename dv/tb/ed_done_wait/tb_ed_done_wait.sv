@@ -79,9 +79,9 @@ module tb_ed_done_wait;
     logic                           rec_wlast;
     logic [                 DW-1:0] rec_wdata;
     logic [               DW/8-1:0] rec_wstrb;
-    logic                           rec_bvalid;
+    logic                           rec_bvalid = 1'b0;
     logic                           rec_bready;
-    logic [      `LV_MEM_LID_W-1:0] rec_bid;
+    logic [      `LV_MEM_LID_W-1:0] rec_bid = '0;
 
     lv_ed u_dut (
         .clk             (clk),
@@ -195,14 +195,15 @@ module tb_ed_done_wait;
 
     assign rec_awready = rst_n;
     assign rec_wready = rst_n;
-    assign rec_bvalid = answer_ids.size() != 0;
-    assign rec_bid = answer_ids.size() != 0 ? answer_ids[0] : '0;
 
+    // The response is registered, because a simulator need not wake a
+    // continuous assignment on a change inside a queue
     always @(posedge clk) begin
         if (!rst_n) begin
             open_ids.delete();
             answer_ids.delete();
             bursts_closed = 0;
+            rec_bvalid <= 1'b0;
         end else begin
             if (rec_bvalid && rec_bready) void'(answer_ids.pop_front());
             if (rec_awvalid && rec_awready) begin
@@ -217,6 +218,8 @@ module tb_ed_done_wait;
                 answer_ids.push_back(open_ids.pop_front());
                 bursts_closed--;
             end
+            rec_bvalid <= answer_ids.size() != 0;
+            rec_bid <= answer_ids.size() != 0 ? answer_ids[0] : '0;
         end
     end
 

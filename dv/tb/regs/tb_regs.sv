@@ -275,8 +275,8 @@ module tb_regs;
     endfunction
 
     // ------------------------------------------------------------------------
-    // Addresses outside every block, each the alias of a register under a
-    // dropped address bit, so an ignored write that lands anyway is seen
+    // Addresses outside every block. Most are the alias of a register under
+    // a dropped address bit, so an ignored write that lands anyway is seen.
     // ------------------------------------------------------------------------
     logic [15:0] outside[$];
 
@@ -320,7 +320,7 @@ module tb_regs;
         foreach (kept[k]) begin
             if (kept[k].addr[5:0] == address[5:0]) return ~kept[k].value;
         end
-        return 32'hDEAD_BEEF;
+        return 32'hA5A5_A5A5;
     endfunction
 
     // Offsets inside the blocks that name no register
