@@ -392,9 +392,17 @@ module lv_writeback_chk (
     input wire                       m_wb_wvalid,
     input wire                       m_wb_wready,
     input wire [     `LV_MEM_DW-1:0] m_wb_wdata,
+    input wire [     `LV_MEM_SW-1:0] m_wb_wstrb,
     input wire                       m_wb_wlast,
     input wire                       m_wb_bvalid,
     input wire                       m_wb_bready,
+    input wire                       m_rc_awvalid,
+    input wire                       m_rc_awready,
+    input wire [     `LV_ADDR_W-1:0] m_rc_awaddr,
+    input wire [  `LV_MEM_LEN_W-1:0] m_rc_awlen,
+    input wire                       m_rc_wvalid,
+    input wire                       m_rc_wready,
+    input wire [     `LV_MEM_SW-1:0] m_rc_wstrb,
     input wire [     `LV_TROW_W-1:0] progress,
     input wire                       m_done_valid,
     input wire                       m_done_ready,
@@ -451,6 +459,68 @@ module lv_writeback_chk (
         m_wb_awvalid && m_wb_awlen == 3'd7);
     c_bounds_flag: cover property (@(posedge clk) disable iff (!rst_n)
         m_done_valid && m_done_flags[`LV_ERRF_WR_BOUNDS]);
+
+    // ------------------------------------------------------------------------
+    // Every byte written at most once a picture, on both write ports
+    // ------------------------------------------------------------------------
+    // Bursts are paired with their data beats in order on each port. A burst
+    // entry holds its address in bits 47:0 and its length above.
+    localparam int BEAT_BYTES = `LV_MEM_DW / 8;
+
+    longint                 burst_queue [2][$];
+    logic [`LV_MEM_SW-1:0]  strobe_queue[2][$];
+    logic [`LV_MEM_SW-1:0]  written     [longint];
+
+    task automatic take_writes(input int port);
+        while (burst_queue[port].size() != 0 &&
+               strobe_queue[port].size() > (burst_queue[port][0] >> 48)) begin
+            longint entry;
+            longint address;
+            entry   = burst_queue[port].pop_front();
+            address = entry & 64'h0000_ffff_ffff_ffff;
+            for (longint beat = 0; beat <= (entry >> 48); beat++) begin
+                logic [`LV_MEM_SW-1:0] strobe;
+                logic [`LV_MEM_SW-1:0] earlier;
+                longint word;
+                strobe = strobe_queue[port].pop_front();
+                word   = address / BEAT_BYTES + beat;
+                earlier = written.exists(word) ? written[word] : '0;
+                a_write_once: assert ((earlier & strobe) == '0)
+                else
+                    $error("%s port writes bytes %h of the word at %h again in one picture",
+                           port == 0 ? "raw" : "copy", earlier & strobe, word * BEAT_BYTES);
+                written[word] = earlier | strobe;
+            end
+        end
+    endtask
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            for (int port = 0; port < 2; port++) begin
+                burst_queue[port].delete();
+                strobe_queue[port].delete();
+            end
+            written.delete();
+        end else begin
+            if (s_start_valid && s_start_ready) begin
+                written.delete();
+            end
+            if (m_wb_awvalid && m_wb_awready) begin
+                burst_queue[0].push_back(longint'(m_wb_awaddr) | (longint'(m_wb_awlen) << 48));
+            end
+            if (m_wb_wvalid && m_wb_wready) begin
+                strobe_queue[0].push_back(m_wb_wstrb);
+            end
+            if (m_rc_awvalid && m_rc_awready) begin
+                burst_queue[1].push_back(longint'(m_rc_awaddr) | (longint'(m_rc_awlen) << 48));
+            end
+            if (m_rc_wvalid && m_rc_wready) begin
+                strobe_queue[1].push_back(m_rc_wstrb);
+            end
+            take_writes(0);
+            take_writes(1);
+        end
+    end
 endmodule
 
 // ----------------------------------------------------------------------------
@@ -493,24 +563,41 @@ endmodule
 // Write-back sources
 // ----------------------------------------------------------------------------
 module lv_wb_source_chk (
-    input wire clk,
-    input wire rst_n,
-    input wire m_comp_valid,
-    input wire m_comp_ready,
-    input wire m_beat_valid,
-    input wire m_beat_ready,
-    input wire tile_valid,
-    input wire tile_ready,
-    input wire take_fill,
-    input wire [1:0] m_beat_kind,
-    input wire m_beat_chroma,
-    input wire [`LV_TROW_W-1:0] m_beat_row,
-    input wire [`LV_TROW_W-1:0] luma_done,
-    input wire [`LV_TROW_W-1:0] chroma_done,
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    start,
+    input wire                    m_comp_valid,
+    input wire                    m_comp_ready,
+    input wire                    m_beat_valid,
+    input wire                    m_beat_ready,
+    input wire                    tile_valid,
+    input wire                    tile_ready,
+    input wire                    tile_plane,
+    input wire [ `LV_MBX_W-1:0]   tile_x,
+    input wire [`LV_TROW_W-1:0]   tile_row,
+    input wire                    tile_half,
+    input wire                    take_tile,
+    input wire                    take_fill,
+    input wire [           1:0]   m_beat_kind,
+    input wire [           1:0]   m_beat_section,
+    input wire                    m_beat_chroma,
+    input wire [`LV_TROW_W-1:0]   m_beat_row,
+    input wire [ `LV_MBX_W-1:0]   m_beat_x,
+    input wire                    m_beat_upper,
+    input wire [`LV_TROW_W-1:0]   luma_done,
+    input wire [`LV_TROW_W-1:0]   chroma_done,
     input wire [`LV_MBADDR_W-1:0] m_beat_mb_addr,
-    input wire [`LV_MBX_W-1:0] width_mbs,
-    input wire [`LV_MBY_W-1:0] fill_first_row
+    input wire [ `LV_MBX_W-1:0]   width_mbs,
+    input wire [ `LV_MBY_W-1:0]   height_mbs,
+    input wire                    fill_start,
+    input wire                    fill_end,
+    input wire                    fill_rows_valid,
+    input wire [ `LV_MBY_W-1:0]   fill_first_row,
+    input wire [ `LV_MBX_W-1:0]   fill_first_col
 );
+    localparam KIND_MOTION = 2'd2;
+    localparam SEC_HDR = 2'd2;
+
     // A tile beat goes to the compressor only when it is also written raw
     a_comp_with_beat: assert property (@(posedge clk) disable iff (!rst_n)
         m_comp_valid |-> (m_comp_ready && m_beat_valid && m_beat_ready && tile_valid &&
@@ -518,14 +605,101 @@ module lv_wb_source_chk (
 
     // The fill never writes a tile row that progress may already have passed
     a_fill_row_open: assert property (@(posedge clk) disable iff (!rst_n)
-        (take_fill && m_beat_kind != 2'd2) |->
+        (take_fill && m_beat_kind != KIND_MOTION) |->
         (m_beat_row >= (m_beat_chroma ? chroma_done : luma_done)));
 
-    // Every motion record that the fill writes lies in or below the first
-    // MB row whose pixels it writes, so the engine may count whole rows
-    a_fill_motion_rows: assert property (@(posedge clk) disable iff (!rst_n)
-        (take_fill && m_beat_kind == 2'd2) |->
-        (32'(m_beat_mb_addr) >= 32'(fill_first_row) * 32'(width_mbs)));
+    // Every motion record that the fill writes lies at or after the count
+    // boundary, so the engine may count the MBs before it as decoded
+    a_fill_motion_mbs: assert property (@(posedge clk) disable iff (!rst_n)
+        (take_fill && m_beat_kind == KIND_MOTION) |->
+        (32'(m_beat_mb_addr) >= 32'(fill_first_row) * 32'(width_mbs) + 32'(fill_first_col)));
+
+    // ------------------------------------------------------------------------
+    // Tile order: columns 0 up in each tile row of a plane, halves in order
+    // ------------------------------------------------------------------------
+    int next_column[int];
+    bit half_open;
+    int open_row;
+    int open_x;
+
+    always @(posedge clk) begin
+        if (!rst_n || start) begin
+            next_column.delete();
+            half_open = 1'b0;
+        end else if (take_tile && m_beat_ready) begin
+            int row;
+            int expected;
+            row = {tile_plane, tile_row};
+            expected = next_column.exists(row) ? next_column[row] : 0;
+            if (!tile_half) begin
+                a_tile_whole: assert (!half_open)
+                else $error("tile (%0d, %0d) of plane %0d starts before the second half of the last one",
+                            tile_x, tile_row, tile_plane);
+                a_tile_column: assert (int'(tile_x) == expected)
+                else $error("tile row %0d of plane %0d takes column %0d where column %0d is next",
+                            tile_row, tile_plane, tile_x, expected);
+                half_open = 1'b1;
+                open_row  = row;
+                open_x    = tile_x;
+            end else begin
+                a_tile_half: assert (half_open && open_row == row && open_x == int'(tile_x))
+                else $error("second half of tile (%0d, %0d) of plane %0d without its first half",
+                            tile_x, tile_row, tile_plane);
+                half_open = 1'b0;
+                next_column[row] = int'(tile_x) + 1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
+    // The fill writes a tile of exactly the MBs from the count boundary on
+    // ------------------------------------------------------------------------
+    bit filled[int];
+    bit boundary_seen;
+    bit fill_end_seen;
+
+    always @(posedge clk) begin
+        if (!rst_n || start) begin
+            filled.delete();
+            boundary_seen = 1'b0;
+        end else begin
+            if (fill_start) begin
+                filled.delete();
+                boundary_seen = 1'b0;
+            end
+            if (fill_rows_valid) begin
+                boundary_seen = 1'b1;
+            end
+            if (take_fill && m_beat_ready && m_beat_kind != KIND_MOTION) begin
+                int y;
+                int first;
+                y = m_beat_chroma ? int'(m_beat_row) / 2 : int'(m_beat_row) / 4;
+                if (m_beat_section == SEC_HDR) begin
+                    first = 8 * int'(m_beat_x) + (m_beat_upper ? 4 : 0);
+                    for (int x = first; x < 8 * int'(m_beat_x) + 8 && x < int'(width_mbs); x++) begin
+                        filled[y*int'(width_mbs)+x] = 1'b1;
+                    end
+                end else begin
+                    filled[y*int'(width_mbs)+int'(m_beat_x)] = 1'b1;
+                end
+            end
+            if (fill_end && !fill_end_seen) begin
+                int boundary;
+                int wrong;
+                boundary = int'(fill_first_row) * int'(width_mbs) + int'(fill_first_col);
+                wrong = -1;
+                for (int mb = 0; mb < int'(width_mbs) * int'(height_mbs); mb++) begin
+                    if (filled.exists(mb) != (mb >= boundary) && wrong < 0) wrong = mb;
+                end
+                a_fill_boundary_seen: assert (boundary_seen)
+                else $error("the fill ended before its count boundary was given");
+                a_fill_boundary: assert (wrong < 0)
+                else $error("the fill %s MB %0d, with the count boundary at MB %0d",
+                            filled.exists(wrong) ? "wrote" : "left out", wrong, boundary);
+            end
+        end
+        fill_end_seen = rst_n && fill_end;
+    end
 endmodule
 
 // ----------------------------------------------------------------------------

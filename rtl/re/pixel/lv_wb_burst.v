@@ -31,6 +31,7 @@ module lv_wb_burst #(
     input  wire [     `LV_MBX_W-1:0] s_beat_x,
     input  wire [               1:0] s_beat_index,
     input  wire                      s_beat_unit_last,
+    input  wire                      s_beat_upper,
     input  wire [    `LV_MEM_DW-1:0] s_beat_data,
     input  wire [  `LV_MBADDR_W-1:0] s_beat_mb_addr,
     // Write port
@@ -61,6 +62,11 @@ module lv_wb_burst #(
     localparam SEC_COMP = 2'd1;
     localparam SEC_HDR = 2'd2;
 
+    // Only a header beat of the abort fill leaves the lower half of its
+    // strobes clear, so the edge build carries no strobe flag.
+    localparam UPPER_W = (HAS_RC != 0) ? 1 : 0;
+    localparam WDATA_W = `LV_MEM_DW + UPPER_W;
+
     wire advance;
 
     // ------------------------------------------------------------------------
@@ -74,6 +80,7 @@ module lv_wb_burst #(
     reg [   `LV_MBX_W-1:0] i_x_reg;
     reg [             1:0] i_index_reg;
     reg                    i_unit_last_reg;
+    reg                    i_upper_reg;
     reg [  `LV_MEM_DW-1:0] i_data_reg;
     reg [`LV_MBADDR_W-1:0] i_mb_addr_reg;
 
@@ -86,6 +93,7 @@ module lv_wb_burst #(
             i_x_reg         <= s_beat_x;
             i_index_reg     <= s_beat_index;
             i_unit_last_reg <= s_beat_unit_last;
+            i_upper_reg     <= s_beat_upper;
             i_data_reg      <= s_beat_data;
             i_mb_addr_reg   <= s_beat_mb_addr;
         end
@@ -103,6 +111,7 @@ module lv_wb_burst #(
     reg [           1:0] a_kind_reg;
     reg [`LV_TROW_W-1:0] a_row_reg;
     reg                  a_unit_last_reg;
+    reg                  a_upper_reg;
     reg [`LV_MEM_DW-1:0] a_data_reg;
     reg [          31:0] a_offset_reg;
     reg [          31:0] a_row_offset_reg;
@@ -113,6 +122,7 @@ module lv_wb_burst #(
             a_kind_reg      <= i_kind_reg;
             a_row_reg       <= i_row_reg;
             a_unit_last_reg <= i_unit_last_reg;
+            a_upper_reg     <= i_upper_reg;
             a_data_reg      <= i_data_reg;
             if (i_kind_reg == KIND_MOTION) begin
                 a_offset_reg <= motion_offset + {8'd0, i_mb_addr_reg, 7'd0} +
@@ -147,6 +157,7 @@ module lv_wb_burst #(
     reg [           1:0] b_kind_reg;
     reg [`LV_TROW_W-1:0] b_row_reg;
     reg                  b_unit_last_reg;
+    reg                  b_upper_reg;
     reg [`LV_MEM_DW-1:0] b_data_reg;
     reg [`LV_ADDR_W-1:0] b_addr_reg;
     // End of the beat, one bit wider, for the bounds check
@@ -160,6 +171,7 @@ module lv_wb_burst #(
             b_kind_reg <= a_kind_reg;
             b_row_reg <= a_row_reg;
             b_unit_last_reg <= a_unit_last_reg;
+            b_upper_reg     <= a_upper_reg;
             b_data_reg <= a_data_reg;
             b_addr_reg      <= a_addr;
             b_end_reg       <= {1'b0, a_addr} + {{(`LV_ADDR_W - 5) {1'b0}}, 6'd32};
@@ -250,7 +262,7 @@ module lv_wb_burst #(
     wire [           2:0] wlen_head;
     wire                  wlen_valid;
     wire                  wlen_pop;
-    wire [`LV_MEM_DW-1:0] wdata_head;
+    wire [   WDATA_W-1:0] wdata_head;
     wire                  wdata_valid;
     wire [`LV_ADDR_W+2:0] aw_head;
     wire [    ACCT_W-1:0] acct_head;
@@ -262,15 +274,29 @@ module lv_wb_burst #(
     wire [           6:0] acct_count;
     reg  [           2:0] wbeat_reg;
 
+    wire [   WDATA_W-1:0] wdata_in;
+
+    generate
+        if (HAS_RC != 0) begin : g_upper
+            assign wdata_in = {b_upper_reg, b_data_reg};
+        end else begin : g_no_upper
+            assign wdata_in = b_data_reg;
+
+            // verilator lint_off UNUSEDSIGNAL
+            wire unused_upper = &{1'b0, b_upper_reg};
+            // verilator lint_on UNUSEDSIGNAL
+        end
+    endgenerate
+
     lv_fifo #(
-        .WIDTH(`LV_MEM_DW),
+        .WIDTH(WDATA_W),
         .DEPTH(16)
     ) u_wdata (
         .clk    (clk),
         .rst_n  (rst_n),
         .s_valid(advance && beat_write),
         .s_ready(wdata_ready),
-        .s_data (b_data_reg),
+        .s_data (wdata_in),
         .m_valid(wdata_valid),
         .m_ready(m_wb_wvalid && m_wb_wready),
         .m_data (wdata_head),
@@ -334,8 +360,17 @@ module lv_wb_burst #(
 
     // Data waits for its burst length so that wlast is known
     assign m_wb_wvalid = wdata_valid && wlen_valid;
-    assign m_wb_wdata  = wdata_head;
-    assign m_wb_wstrb  = {`LV_MEM_SW{1'b1}};
+    assign m_wb_wdata  = wdata_head[`LV_MEM_DW-1:0];
+
+    generate
+        if (HAS_RC != 0) begin : g_strobe
+            assign m_wb_wstrb = wdata_head[`LV_MEM_DW] ?
+                {{(`LV_MEM_SW / 2) {1'b1}}, {(`LV_MEM_SW / 2) {1'b0}}} : {`LV_MEM_SW{1'b1}};
+        end else begin : g_no_strobe
+            assign m_wb_wstrb = {`LV_MEM_SW{1'b1}};
+        end
+    endgenerate
+
     assign m_wb_wlast  = (wbeat_reg == wlen_head);
     assign wlen_pop    = m_wb_wvalid && m_wb_wready && m_wb_wlast;
 

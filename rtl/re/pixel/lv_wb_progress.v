@@ -11,7 +11,6 @@ module lv_wb_progress #(
     // Picture
     input  wire                  start,
     input  wire                  active,
-    input  wire                  fill_start,
     input  wire                  comp_needed,
     input  wire [ `LV_MBX_W-1:0] width_mbs,
     input  wire [ `LV_MBY_W-1:0] height_mbs,
@@ -28,6 +27,13 @@ module lv_wb_progress #(
     // Results
     output wire [`LV_TROW_W-1:0] luma_done,
     output wire [`LV_TROW_W-1:0] chroma_done,
+    // Tiles of a row written from column 0, raw and compressed
+    input  wire [`LV_TROW_W-1:0] luma_read_row,
+    output wire [ `LV_MBX_W-1:0] luma_read_raw,
+    output wire [ `LV_MBX_W-1:0] luma_read_comp,
+    input  wire [`LV_TROW_W-1:0] chroma_read_row,
+    output wire [ `LV_MBX_W-1:0] chroma_read_raw,
+    output wire [ `LV_MBX_W-1:0] chroma_read_comp,
     output wire [`LV_TROW_W-1:0] progress,
     output wire                  mb_done,
     output wire                  all_done
@@ -66,6 +72,8 @@ module lv_wb_progress #(
     wire comp_chroma = (HAS_RC != 0) && comp_done_valid && comp_done_plane;
     wire luma_comp_full;
     wire chroma_comp_full;
+    wire [`LV_MBX_W-1:0] luma_read_slot_comp;
+    wire [`LV_MBX_W-1:0] chroma_read_slot_comp;
     wire luma_row_full = (luma_count_reg[luma_slot] >= width_mbs) &&
         (luma_done_reg < luma_rows) && (!comp_needed || luma_comp_full);
     wire chroma_row_full = (chroma_count_reg[chroma_slot] >= width_mbs) &&
@@ -82,7 +90,7 @@ module lv_wb_progress #(
     wire [`LV_MBX_W:0] motion_less_two = motion_sum - motion_twice;
 
     always @(posedge clk) begin
-        if (!rst_n || start || fill_start) begin
+        if (!rst_n || start) begin
             for (k = 0; k < WINDOW; k = k + 1) begin
                 luma_count_reg[k]   <= {`LV_MBX_W{1'b0}};
                 chroma_count_reg[k] <= {`LV_MBX_W{1'b0}};
@@ -128,9 +136,11 @@ module lv_wb_progress #(
                 luma_next_ready;
             assign chroma_comp_full = (chroma_comp_count_reg[chroma_slot] >= width_mbs) &&
                 chroma_next_ready;
+            assign luma_read_slot_comp = luma_comp_count_reg[luma_read_row[3:0]];
+            assign chroma_read_slot_comp = chroma_comp_count_reg[chroma_read_row[3:0]];
 
             always @(posedge clk) begin
-                if (!rst_n || start || fill_start) begin
+                if (!rst_n || start) begin
                     for (j = 0; j < WINDOW; j = j + 1) begin
                         luma_comp_count_reg[j]   <= {`LV_MBX_W{1'b0}};
                         chroma_comp_count_reg[j] <= {`LV_MBX_W{1'b0}};
@@ -153,8 +163,10 @@ module lv_wb_progress #(
                 end
             end
         end else begin : g_no_comp_count
-            assign luma_comp_full   = 1'b1;
-            assign chroma_comp_full = 1'b1;
+            assign luma_comp_full        = 1'b1;
+            assign chroma_comp_full      = 1'b1;
+            assign luma_read_slot_comp   = {`LV_MBX_W{1'b0}};
+            assign chroma_read_slot_comp = {`LV_MBX_W{1'b0}};
 
             // verilator lint_off UNUSEDSIGNAL
             wire unused_comp = &{1'b0, comp_done_tiles, comp_done_row[3:0]};
@@ -199,6 +211,27 @@ module lv_wb_progress #(
     assign mb_done = (mb_pending_reg != 3'd0);
 
     // ------------------------------------------------------------------------
+    // Row reads
+    // ------------------------------------------------------------------------
+    // A row below the done count was written whole, and no tile of a row 16
+    // or more past it was taken, so only the rows between read their slots.
+    wire [`LV_TROW_W:0] luma_read_ahead = {1'b0, luma_read_row} - {1'b0, luma_done_reg};
+    wire [`LV_TROW_W:0] chroma_read_ahead = {1'b0, chroma_read_row} - {1'b0, chroma_done_reg};
+    wire luma_read_before = luma_read_ahead[`LV_TROW_W];
+    wire chroma_read_before = chroma_read_ahead[`LV_TROW_W];
+    wire luma_read_open = (luma_read_ahead[`LV_TROW_W:4] == {(`LV_TROW_W - 3) {1'b0}});
+    wire chroma_read_open = (chroma_read_ahead[`LV_TROW_W:4] == {(`LV_TROW_W - 3) {1'b0}});
+
+    assign luma_read_raw = luma_read_before ? width_mbs :
+        luma_read_open ? luma_count_reg[luma_read_row[3:0]] : {`LV_MBX_W{1'b0}};
+    assign luma_read_comp = luma_read_before ? width_mbs :
+        luma_read_open ? luma_read_slot_comp : {`LV_MBX_W{1'b0}};
+    assign chroma_read_raw = chroma_read_before ? width_mbs :
+        chroma_read_open ? chroma_count_reg[chroma_read_row[3:0]] : {`LV_MBX_W{1'b0}};
+    assign chroma_read_comp = chroma_read_before ? width_mbs :
+        chroma_read_open ? chroma_read_slot_comp : {`LV_MBX_W{1'b0}};
+
+    // ------------------------------------------------------------------------
     // Progress
     // ------------------------------------------------------------------------
     wire [`LV_TROW_W+1:0] chroma_bound = {1'b0, chroma_done_reg, 1'b1};
@@ -231,6 +264,7 @@ module lv_wb_progress #(
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, comp_done_row[`LV_TROW_W-1:4], motion_sum[`LV_MBX_W],
         motion_less_one[`LV_MBX_W], motion_less_two[`LV_MBX_W],
-        progress_next[`LV_TROW_W+:2], count_row[`LV_TROW_W-1:4]};
+        progress_next[`LV_TROW_W+:2], count_row[`LV_TROW_W-1:4], luma_read_ahead[3:0],
+        chroma_read_ahead[3:0]};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

@@ -20,6 +20,13 @@ module lv_wb_source #(
     input  wire [      `LV_MBY_W-1:0] height_mbs,
     input  wire [     `LV_TROW_W-1:0] luma_done,
     input  wire [     `LV_TROW_W-1:0] chroma_done,
+    // Tiles of a row written from column 0 (lv_wb_progress)
+    output wire [     `LV_TROW_W-1:0] luma_read_row,
+    input  wire [      `LV_MBX_W-1:0] luma_read_raw,
+    input  wire [      `LV_MBX_W-1:0] luma_read_comp,
+    output wire [     `LV_TROW_W-1:0] chroma_read_row,
+    input  wire [      `LV_MBX_W-1:0] chroma_read_raw,
+    input  wire [      `LV_MBX_W-1:0] chroma_read_comp,
     output wire                       fill_end,
     output wire                       fill_copy,
     output wire                       fill_rows_valid,
@@ -59,6 +66,7 @@ module lv_wb_source #(
     output reg  [      `LV_MBX_W-1:0] m_beat_x,
     output reg  [                1:0] m_beat_index,
     output reg                        m_beat_unit_last,
+    output reg                        m_beat_upper,
     output reg  [     `LV_MEM_DW-1:0] m_beat_data,
     output reg  [   `LV_MBADDR_W-1:0] m_beat_mb_addr
 );
@@ -76,7 +84,8 @@ module lv_wb_source #(
 
     // The compressed copy and headers go first, on the copy port. The raw
     // rows start only once every copy write is acknowledged, so a raw row
-    // counts only after its copy is written.
+    // counts only after its copy is written. A picture without a compressed
+    // copy starts at the raw rows.
     localparam F_COMP_LUMA = 3'd0;
     localparam F_COMP_CHROMA = 3'd1;
     localparam F_HDR_LUMA = 3'd2;
@@ -85,9 +94,6 @@ module lv_wb_source #(
     localparam F_CHROMA = 3'd5;
     localparam F_MOTION = 3'd6;
     localparam F_END = 3'd7;
-
-    // Without a compressed copy the fill starts at the raw rows
-    localparam [2:0] F_FIRST = (HAS_RC != 0) ? F_COMP_LUMA : F_LUMA;
 
     localparam WINDOW = 16;
     localparam TILE_W = `LV_TILE_BEAT_W + 1 + `LV_MBX_W + `LV_TROW_W + 1;
@@ -160,14 +166,22 @@ module lv_wb_source #(
     reg [`LV_MBY_W-1:0] mrec_row_reg;
     reg [`LV_MBADDR_W-1:0] mrec_next_reg;
 
+    // Partly taken units, completed by the fill from their next beat
+    reg [1:0] mrec_beats_reg;
+    reg tile_plane_taken_reg;
+    reg [`LV_TROW_W-1:0] tile_row_taken_reg;
+
     reg [2:0] fill_phase_reg;
     reg fill_load_reg;
     reg fill_copy_reg;
     reg [`LV_TROW_W-1:0] fill_luma_start_reg;
     reg [`LV_TROW_W-1:0] fill_chroma_start_reg;
     reg [`LV_TROW_W-1:0] fill_row_reg;
+    reg fill_open_reg;
     reg [`LV_MBX_W-1:0] fill_x_reg;
     reg [1:0] fill_beat_reg;
+    reg fill_upper_reg;
+    reg scan_reg;
 
     wire [`LV_TROW_W-1:0] luma_rows = {height_mbs, 2'b00};
     wire [`LV_TROW_W-1:0] chroma_rows = {1'b0, height_mbs, 1'b0};
@@ -187,6 +201,7 @@ module lv_wb_source #(
     // A header row of W four-byte headers takes ceil(W/8) beats
     wire [`LV_MBX_W-1:0] header_beats = {3'd0, width_mbs[8:3]} + {8'd0, |width_mbs[2:0]};
     wire tile_open = tile_valid && tile_in_window && (m_comp_ready || !rc);
+    wire fill_hold = fill_load_reg || scan_reg;
 
     always @(*) begin
         take_tile        = 1'b0;
@@ -200,6 +215,7 @@ module lv_wb_source #(
         m_beat_x         = tile_x;
         m_beat_index     = {1'b0, tile_half};
         m_beat_unit_last = tile_half;
+        m_beat_upper     = 1'b0;
         m_beat_data      = tile_data;
         m_beat_mb_addr   = mrec_mb_addr;
         if (running) begin
@@ -236,13 +252,14 @@ module lv_wb_source #(
             end else if (fill_header) begin
                 // Zero headers mark the compressed tiles as stored raw
                 m_beat_unit_last = 1'b1;
+                m_beat_upper     = fill_upper_reg;
                 m_beat_data      = {`LV_MEM_DW{1'b0}};
             end else begin
                 m_beat_unit_last = fill_beat_reg[0];
                 m_beat_data      = GRAY;
             end
-            if (!fill_load_reg && !fill_phase_done && fill_phase_reg != F_END &&
-                (fill_phase_reg == F_MOTION || fill_in_window)) begin
+            if (!fill_hold && !fill_phase_done && fill_phase_reg != F_END &&
+                (fill_phase_reg == F_MOTION || (fill_open_reg && fill_in_window))) begin
                 take_fill    = 1'b1;
                 m_beat_valid = 1'b1;
             end
@@ -278,14 +295,25 @@ module lv_wb_source #(
     end
 
     always @(posedge clk) begin
+        if (take_tile && m_beat_ready) begin
+            tile_plane_taken_reg <= tile_plane;
+            tile_row_taken_reg   <= tile_row;
+        end
+    end
+
+    always @(posedge clk) begin
         if (!rst_n || start) begin
             mrec_col_reg    <= {`LV_MBX_W{1'b0}};
             mrec_row_reg    <= {`LV_MBY_W{1'b0}};
             mrec_next_reg   <= {`LV_MBADDR_W{1'b0}};
+            mrec_beats_reg  <= 2'd0;
             lock_mrec_reg   <= 1'b0;
             lock_tile_reg   <= 1'b0;
             prefer_mrec_reg <= 1'b0;
         end else begin
+            if (take_mrec && m_beat_ready) begin
+                mrec_beats_reg <= m_beat_unit_last ? 2'd0 : mrec_beats_reg + 2'd1;
+            end
             if ((take_mrec && m_beat_ready) || (fill_step && fill_phase_reg == F_MOTION)) begin
                 lock_mrec_reg <= take_mrec && !m_beat_unit_last;
                 if (m_beat_unit_last) begin
@@ -317,10 +345,29 @@ module lv_wb_source #(
     wire [`LV_MBX_W-1:0] fill_last_x = fill_header ? header_beats - 1'b1 : width_mbs - 1'b1;
     wire [2:0] fill_next_phase = fill_phase_reg + 3'd1;
     wire fill_copy_wait = fill_copy_reg && (fill_next_phase == F_LUMA) && !writes_idle;
+    wire fill_copy_first = (HAS_RC != 0) && rc;
+
+    // Row start. Tiles of a row arrive in column order, so the tiles written
+    // before the fill are the first ones of the row, and its written segments
+    // are the first ones of its compressor count.
+    wire [`LV_MBX_W-1:0] read_raw = fill_chroma ? chroma_read_raw : luma_read_raw;
+    wire [`LV_MBX_W-1:0] read_comp = fill_chroma ? chroma_read_comp : luma_read_comp;
+    wire [`LV_MBX_W-3:0] read_segments = read_comp[`LV_MBX_W-1:2] +
+        {{(`LV_MBX_W - 3) {1'b0}}, |read_comp[1:0]};
+    wire [`LV_MBX_W-1:0] read_comp_x = {read_segments, 2'b00};
+    wire read_half = lock_tile_reg && (tile_plane_taken_reg == fill_chroma) &&
+        (tile_row_taken_reg == fill_row_reg);
+    wire [`LV_MBX_W-1:0] row_first_x = fill_header ? {3'b000, read_segments[`LV_MBX_W-3:1]} :
+        fill_comp ? read_comp_x : read_raw;
+    wire row_empty = (fill_comp || fill_header) ? (read_comp_x >= width_mbs) :
+        (read_raw >= width_mbs);
+    wire row_load = filling && !fill_hold && !fill_open_reg && !fill_phase_done &&
+        (fill_phase_reg != F_MOTION) && (fill_phase_reg != F_END);
 
     // Rows done may still move on at the edge of fill_start, since a row
-    // completes a cycle after its last count. The first rows are therefore
-    // taken a cycle later, when the cleared counters hold them.
+    // completes a cycle after its last count. The start rows are therefore
+    // taken a cycle later. A row below the done count reads as whole, so
+    // a row that completes after that is still read right.
     always @(posedge clk) begin
         if (!rst_n) begin
             fill_load_reg <= 1'b0;
@@ -331,35 +378,53 @@ module lv_wb_source #(
 
     always @(posedge clk) begin
         if (!rst_n) begin
-            fill_phase_reg        <= F_FIRST;
+            fill_phase_reg        <= F_LUMA;
             fill_row_reg          <= {`LV_TROW_W{1'b0}};
+            fill_open_reg         <= 1'b0;
             fill_luma_start_reg   <= {`LV_TROW_W{1'b0}};
             fill_chroma_start_reg <= {`LV_TROW_W{1'b0}};
             fill_x_reg            <= {`LV_MBX_W{1'b0}};
             fill_beat_reg         <= 2'd0;
+            fill_upper_reg        <= 1'b0;
         end else if (fill_start) begin
-            fill_phase_reg <= F_FIRST;
+            fill_phase_reg <= fill_copy_first ? F_COMP_LUMA : F_LUMA;
+            fill_open_reg  <= 1'b0;
             fill_x_reg     <= {`LV_MBX_W{1'b0}};
             fill_beat_reg  <= 2'd0;
+            fill_upper_reg <= 1'b0;
         end else if (fill_load_reg) begin
             fill_row_reg          <= luma_done;
             fill_luma_start_reg   <= luma_done;
             fill_chroma_start_reg <= chroma_done;
-        end else if (filling && fill_phase_done && !fill_copy_wait) begin
+        end else if (filling && !fill_hold && fill_phase_done && !fill_copy_wait) begin
             fill_phase_reg <= fill_next_phase;
             fill_row_reg   <= (fill_next_phase == F_CHROMA || fill_next_phase == F_COMP_CHROMA ||
                                fill_next_phase == F_HDR_CHROMA) ? fill_chroma_start_reg :
                 fill_luma_start_reg;
+            fill_open_reg <= 1'b0;
             fill_x_reg <= {`LV_MBX_W{1'b0}};
-            fill_beat_reg <= 2'd0;
+            fill_beat_reg <= (fill_next_phase == F_MOTION) ? mrec_beats_reg : 2'd0;
+            fill_upper_reg <= 1'b0;
+        end else if (row_load) begin
+            if (row_empty) begin
+                fill_row_reg <= fill_row_reg + 1'b1;
+            end else begin
+                fill_open_reg <= 1'b1;
+                fill_x_reg <= row_first_x;
+                fill_beat_reg <= {
+                    1'b0, (fill_phase_reg == F_LUMA || fill_phase_reg == F_CHROMA) && read_half
+                };
+                fill_upper_reg <= fill_header && read_segments[0];
+            end
         end else if (fill_step) begin
             if (fill_phase_reg == F_MOTION) begin
                 fill_beat_reg <= fill_beat_reg + 2'd1;
             end else if (fill_header || fill_beat_reg[0]) begin
-                fill_beat_reg <= 2'd0;
+                fill_beat_reg  <= 2'd0;
+                fill_upper_reg <= 1'b0;
                 if (fill_x_reg == fill_last_x) begin
-                    fill_x_reg   <= {`LV_MBX_W{1'b0}};
-                    fill_row_reg <= fill_row_reg + 1'b1;
+                    fill_open_reg <= 1'b0;
+                    fill_row_reg  <= fill_row_reg + 1'b1;
                 end else begin
                     fill_x_reg <= fill_x_reg + 1'b1;
                 end
@@ -375,32 +440,100 @@ module lv_wb_source #(
         if (!rst_n) begin
             fill_copy_reg <= 1'b0;
         end else if (fill_start) begin
-            fill_copy_reg <= (HAS_RC != 0);
-        end else if (filling && fill_phase_done && fill_next_phase == F_LUMA && writes_idle) begin
+            fill_copy_reg <= fill_copy_first;
+        end else if (filling && !fill_hold && fill_phase_done && fill_next_phase == F_LUMA &&
+                     writes_idle) begin
             fill_copy_reg <= 1'b0;
         end
     end
 
-    // First MB row that the fill writes, from the cycle after its start rows
-    // are taken. Motion records are left out because each one is sent ahead
-    // of the pixels of its MB.
+    // ------------------------------------------------------------------------
+    // Count boundary
+    // ------------------------------------------------------------------------
+    // MB row by MB row from the first one with a row not done, one luma and
+    // one CbCr tile row a step, and a fifth step for the last minimum. The
+    // fill waits for the result. An MB counts as complete when its tiles,
+    // and with a compressed copy their segments, were written.
+    localparam SCAN_LAST = 3'd4;
+
+    reg [`LV_MBY_W-1:0] scan_y_reg;
+    reg [2:0] scan_step_reg;
+    reg scan_read_reg;
+    reg [`LV_MBX_W-1:0] scan_luma_reg;
+    reg [`LV_MBX_W-1:0] scan_chroma_reg;
+    reg [`LV_MBX_W-1:0] scan_min_reg;
     reg fill_rows_valid_reg;
+    reg [`LV_MBY_W-1:0] fill_first_row_reg;
+    reg [`LV_MBX_W-1:0] fill_first_col_reg;
+
+    wire [`LV_MBY_W:0] luma_first_y = {1'b0, luma_done[`LV_TROW_W-1:2]};
+    wire [`LV_MBY_W:0] chroma_first_y = chroma_done[`LV_TROW_W-1:1];
+    wire [`LV_MBY_W:0] scan_first_y = (chroma_first_y < luma_first_y) ? chroma_first_y :
+        luma_first_y;
+
+    assign luma_read_row   = scan_reg ? {scan_y_reg, scan_step_reg[1:0]} : fill_row_reg;
+    assign chroma_read_row = scan_reg ? {1'b0, scan_y_reg, scan_step_reg[0]} : fill_row_reg;
+
+    wire [`LV_MBX_W-1:0] luma_complete = (rc && luma_read_comp < luma_read_raw) ?
+        luma_read_comp : luma_read_raw;
+    wire [`LV_MBX_W-1:0] chroma_complete = (rc && chroma_read_comp < chroma_read_raw) ?
+        chroma_read_comp : chroma_read_raw;
+    wire [`LV_MBX_W-1:0] scan_pair = (scan_chroma_reg < scan_luma_reg) ? scan_chroma_reg :
+        scan_luma_reg;
+    wire [`LV_MBX_W-1:0] scan_min = (scan_read_reg && scan_pair < scan_min_reg) ? scan_pair :
+        scan_min_reg;
+    wire scan_past = (scan_y_reg >= height_mbs);
+    wire scan_found = (scan_step_reg == SCAN_LAST) && (scan_min < width_mbs);
+    wire scan_end = scan_reg && (scan_past || scan_found);
+
     always @(posedge clk) begin
         if (!rst_n) begin
+            scan_reg            <= 1'b0;
+            scan_y_reg          <= {`LV_MBY_W{1'b0}};
+            scan_step_reg       <= 3'd0;
+            scan_read_reg       <= 1'b0;
+            scan_min_reg        <= {`LV_MBX_W{1'b0}};
             fill_rows_valid_reg <= 1'b0;
+            fill_first_row_reg  <= {`LV_MBY_W{1'b0}};
+            fill_first_col_reg  <= {`LV_MBX_W{1'b0}};
         end else begin
-            fill_rows_valid_reg <= fill_load_reg;
+            fill_rows_valid_reg <= scan_end;
+            if (fill_load_reg) begin
+                scan_reg      <= 1'b1;
+                scan_y_reg    <= scan_first_y[`LV_MBY_W-1:0];
+                scan_step_reg <= 3'd0;
+                scan_read_reg <= 1'b0;
+                scan_min_reg  <= width_mbs;
+            end else if (scan_end) begin
+                scan_reg           <= 1'b0;
+                fill_first_row_reg <= scan_y_reg;
+                fill_first_col_reg <= scan_past ? {`LV_MBX_W{1'b0}} : scan_min;
+            end else if (scan_reg) begin
+                scan_read_reg <= (scan_step_reg != SCAN_LAST);
+                if (scan_step_reg == SCAN_LAST) begin
+                    scan_y_reg    <= scan_y_reg + 1'b1;
+                    scan_step_reg <= 3'd0;
+                    scan_min_reg  <= width_mbs;
+                end else begin
+                    scan_step_reg <= scan_step_reg + 3'd1;
+                    scan_min_reg  <= scan_min;
+                end
+            end
         end
     end
 
-    wire [`LV_MBY_W:0] fill_luma_row = {1'b0, fill_luma_start_reg[`LV_TROW_W-1:2]};
-    wire [`LV_MBY_W:0] fill_chroma_row = fill_chroma_start_reg[`LV_TROW_W-1:1];
+    always @(posedge clk) begin
+        scan_luma_reg   <= luma_complete;
+        scan_chroma_reg <= chroma_complete;
+    end
 
     assign fill_rows_valid = fill_rows_valid_reg;
-    assign fill_first_row = (fill_chroma_row < fill_luma_row) ?
-        fill_chroma_row[`LV_MBY_W-1:0] : fill_luma_row[`LV_MBY_W-1:0];
-    // The fill writes whole rows from its first row on
-    assign fill_first_col = {`LV_MBX_W{1'b0}};
+    assign fill_first_row = fill_first_row_reg;
+    assign fill_first_col = fill_first_col_reg;
     assign fill_end = (fill_phase_reg == F_END);
     assign fill_copy = fill_copy_reg;
+
+    // verilator lint_off UNUSEDSIGNAL
+    wire unused = &{1'b0, scan_first_y[`LV_MBY_W]};
+    // verilator lint_on UNUSEDSIGNAL
 endmodule

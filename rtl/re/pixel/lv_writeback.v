@@ -166,6 +166,7 @@ module lv_writeback #(
     wire [      `LV_MBX_W-1:0] beat_x;
     wire [                1:0] beat_index;
     wire                       beat_unit_last;
+    wire                       beat_upper;
     wire [     `LV_MEM_DW-1:0] beat_data;
     wire [   `LV_MBADDR_W-1:0] beat_mb_addr;
 
@@ -179,6 +180,12 @@ module lv_writeback #(
 
     wire [     `LV_TROW_W-1:0] luma_done;
     wire [     `LV_TROW_W-1:0] chroma_done;
+    wire [     `LV_TROW_W-1:0] luma_read_row;
+    wire [      `LV_MBX_W-1:0] luma_read_raw;
+    wire [      `LV_MBX_W-1:0] luma_read_comp;
+    wire [     `LV_TROW_W-1:0] chroma_read_row;
+    wire [      `LV_MBX_W-1:0] chroma_read_raw;
+    wire [      `LV_MBX_W-1:0] chroma_read_comp;
     wire                       all_done;
     wire                       fill_end;
     wire                       fill_copy;
@@ -219,6 +226,12 @@ module lv_writeback #(
         .height_mbs      (height_reg),
         .luma_done       (luma_done),
         .chroma_done     (chroma_done),
+        .luma_read_row   (luma_read_row),
+        .luma_read_raw   (luma_read_raw),
+        .luma_read_comp  (luma_read_comp),
+        .chroma_read_row (chroma_read_row),
+        .chroma_read_raw (chroma_read_raw),
+        .chroma_read_comp(chroma_read_comp),
         .fill_end        (fill_end),
         .fill_copy       (fill_copy),
         .fill_rows_valid (fill_rows_valid),
@@ -254,6 +267,7 @@ module lv_writeback #(
         .m_beat_x        (beat_x),
         .m_beat_index    (beat_index),
         .m_beat_unit_last(beat_unit_last),
+        .m_beat_upper    (beat_upper),
         .m_beat_data     (beat_data),
         .m_beat_mb_addr  (beat_mb_addr)
     );
@@ -282,6 +296,7 @@ module lv_writeback #(
         .s_beat_x            (beat_x),
         .s_beat_index        (beat_index),
         .s_beat_unit_last    (beat_unit_last),
+        .s_beat_upper        (beat_upper),
         .s_beat_data         (beat_data),
         .s_beat_mb_addr      (beat_mb_addr),
         .m_wb_awvalid        (burst_awvalid),
@@ -321,32 +336,38 @@ module lv_writeback #(
     assign m_wb_wlast   = burst_wlast;
     assign m_wb_bready  = burst_bready && !fill_copy;
 
-    // A row of an RC picture also needs its compressed copy and headers,
-    // except in the abort fill, which writes those ahead of the raw rows.
+    // A row of an RC picture also needs its compressed copy and headers. The
+    // abort fill writes those ahead of its raw rows, so they are no longer
+    // needed once its copy writes are acknowledged.
     lv_wb_progress #(
         .HAS_RC(HAS_RC)
     ) u_progress (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .start          (start),
-        .active         (state_reg != S_IDLE),
-        .fill_start     (fill_start),
-        .comp_needed    (rc && (state_reg != S_FILL) && (state_reg != S_FLUSH)),
-        .width_mbs      (width_reg),
-        .height_mbs     (height_reg),
-        .count_valid    (count_valid),
-        .count_kind     (count_kind),
-        .count_row      (count_row),
-        .count_units    (count_units),
-        .comp_done_valid(comp_done_valid),
-        .comp_done_plane(comp_done_plane),
-        .comp_done_row  (comp_done_row),
-        .comp_done_tiles(comp_done_tiles),
-        .luma_done      (luma_done),
-        .chroma_done    (chroma_done),
-        .progress       (progress),
-        .mb_done        (mb_done),
-        .all_done       (all_done)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .start           (start),
+        .active          (state_reg != S_IDLE),
+        .comp_needed     (rc && !(filling && !fill_copy) && (state_reg != S_FLUSH)),
+        .width_mbs       (width_reg),
+        .height_mbs      (height_reg),
+        .count_valid     (count_valid),
+        .count_kind      (count_kind),
+        .count_row       (count_row),
+        .count_units     (count_units),
+        .comp_done_valid (comp_done_valid),
+        .comp_done_plane (comp_done_plane),
+        .comp_done_row   (comp_done_row),
+        .comp_done_tiles (comp_done_tiles),
+        .luma_done       (luma_done),
+        .chroma_done     (chroma_done),
+        .luma_read_row   (luma_read_row),
+        .luma_read_raw   (luma_read_raw),
+        .luma_read_comp  (luma_read_comp),
+        .chroma_read_row (chroma_read_row),
+        .chroma_read_raw (chroma_read_raw),
+        .chroma_read_comp(chroma_read_comp),
+        .progress        (progress),
+        .mb_done         (mb_done),
+        .all_done        (all_done)
     );
 
     // ------------------------------------------------------------------------
