@@ -736,8 +736,9 @@ Deblocking sends finished tiles to the write-back unit, half a tile a beat.
    tile_last      1    Last beat of the picture
    ============== ==== =========================================================
 
-Tiles of one plane's tile row arrive in increasing column order, and the
-abort fill relies on it (section 3.13). The write-back unit counts the tiles
+Tiles of one plane's tile row arrive in increasing column order from column
+0, the two beats of a tile back to back, and the abort fill relies on it
+(section 3.13). The write-back unit counts the tiles
 of every row and publishes progress ``p``, the largest value
 for which luma tile rows 0 to ``p-1``, chroma tile rows 0 to ``p/2-1`` (integer
 division) and the motion records of MB rows 0 to ``p/4-1`` are all written and
@@ -1202,36 +1203,49 @@ their own sector only (section 6.6 of the interface specification), and the
 rule is kept because no test yet covers progress without it.
 
 The abort fill writes only what was not written before it: the compressed
-slots of the segments not written as gray raw tiles, then their zero size
+slots of the segments not written, as gray raw tiles, then their zero size
 headers, then the raw tiles not written, then the missing motion records.
-Without a compressor (``HAS_RC`` = 0) it starts at the raw tiles, so the edge
-build writes no compressed slot or header. The fill starts only once the
-burst unit and the compressor are idle, so every write issued before it is
-acknowledged. The tile counts above are kept across the start.
+Only a picture with a compressed copy has its slots and headers filled, so
+the edge build (``HAS_RC`` = 0) and a picture started without CTRL_RC_EN
+start at the raw tiles. The fill starts once the burst unit and the
+compressor are idle, so every write issued before it is acknowledged. The
+tile counts above are kept across the start.
+
 Because tiles of a row arrive in column order, the tiles of tile row ``t``
 written before the fill are columns 0 to ``p(t)-1``, where ``p(t)`` is the
-row's count, and its written segments are those of its compressor count. A
-tile or motion record of which only the first beats were taken when the
-abort came is completed by the fill from its next beat. A size header beat
-of the fill carries strobes for the headers of unwritten segments only, so
-no byte written before the fill is written again.
+row's raw count, and its written segments are the first ``ceil(c(t)/4)``,
+where ``c(t)`` is its compressor count. A row below the done count of its
+plane reads as whole, and a row 16 or more past it as empty, because no tile
+of it was taken. The fill reads the two counts of a row once, at the row's
+start, and begins the row at column ``p(t)`` for raw tiles and at its first
+unwritten segment for compressed slots and headers. A size header beat holds
+the headers of two segments. When the first unwritten segment of a row is
+odd, the first header beat of that row has the strobes of its upper 16 bytes
+only. A tile or motion record of which only the first beats were taken when
+the abort came is completed by the fill from its next beat. No byte written
+before the fill is therefore written again.
 
 An MB is complete when its raw tiles and, with a compressed copy, the
-segments that hold them were all written before the fill. Complete MBs form
-a prefix of the picture in raster order, and every later MB has at least one
-tile that the fill writes, so it counts as filled. One cycle after the fill
-takes its start, the write-back unit raises ``fill_rows_valid`` with
-``fill_first_row``, the first MB row that holds an MB not complete, and
+segments that hold them were all written before the fill. The fill writes a
+raw or compressed tile of every MB that is not complete and of no other.
+Complete MBs form a prefix of the picture in raster order, because
+deblocking finishes the MBs in that order. Before it writes, the fill finds
+the first MB that is not complete, MB row by MB row from the first MB row
+that holds a tile row not yet done, in five cycles per MB row. It then raises
+``fill_rows_valid`` for one cycle with ``fill_first_row``, the first MB row
+that holds an MB not complete (H when there is none), and
 ``fill_first_col``, the number of complete MBs at the start of that row.
-The engine counts as decoded the MBs taken from their records that lie
-before that position, and every other MB as concealed.
+Both are held until the next fill. The engine counts as decoded the MBs
+taken from their records that lie before that position, and every other MB
+as concealed.
 
 The compressed slots and headers of the fill leave by the copy port
 ``m_rc_*``, which the fill holds from its start while the compressor stays
 idle. The raw rows start only once every copy write has been acknowledged
-and the burst unit is idle again, so a raw row of the fill counts only after
-its compressed slots and headers, and the port changes hands with no burst
-in flight.
+and the burst unit is idle again, so the port changes hands with no burst in
+flight. Until then a row of a picture with a compressed copy still waits for
+its compressor count, and from then on it counts by its raw tiles alone, so
+a raw row of the fill counts only after its compressed slots and headers.
 
 The write-back unit keeps up to 64 bursts waiting for their responses, which
 covers 200 cycles of write latency at the tile rate.
@@ -1252,14 +1266,15 @@ starts at a port, and the ready of either stream is a flop.
    ================== ==========================================================
    ``lv_wb_source``   Tile and motion record input registers, choice between
                       tile beats, motion record beats and the abort fill,
-                      record order, and the tile beats handed to the
-                      compressor
+                      record order, the tile beats handed to the compressor,
+                      and the count boundary of the fill
    ``lv_wb_burst``    Addresses of the beats (one input stage and two address
                       stages), the bounds check, bursts of up to eight beats
                       within a 256-byte block, the write port, and the units
                       of each acknowledged or dropped burst in write order
    ``lv_wb_progress`` Counts per tile row of raw tiles, compressed tiles and
-                      motion records, progress and ``mb_done``
+                      motion records, progress and ``mb_done``, and the
+                      counts of a tile row read by the fill
    ================== ==========================================================
 
 The parameter ``HAS_RC`` of ``lv_writeback``, ``lv_wb_source``,
@@ -1273,7 +1288,9 @@ header or compressed-copy offsets. Its ``m_rc_*`` outputs are held idle
 A beat passes from ``lv_wb_source`` to ``lv_wb_burst`` with a valid and a
 ready. Its fields are the kind (luma, CbCr, motion or other), the section
 (raw, compressed or header), the plane, tile row, column, beat index, the
-last-beat flag of its tile or record, the data and the MB address. Every
+last-beat flag of its tile or record, the data, the MB address and a flag
+that clears the strobes of the lower 16 bytes, which only a header beat of
+the fill sets. Every
 acknowledged or dropped burst reports its kind, tile row and number of units
 to ``lv_wb_progress`` in one cycle.
 
