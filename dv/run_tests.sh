@@ -20,7 +20,7 @@ fi
 # ----------------------------------------------------------------------------
 run_one() {
     local t=$1 dir=dv/tb/$1 out=$build/test-$1
-    local seeds=1 args=() extra=() ok=1 s log rc checks
+    local seeds=1 args=() extra=() ok=1 s log rc checks begin
     mkdir -p "$out"
     [ -f "$dir/seeds" ] && seeds=$(grep -v '^#' "$dir/seeds" | tr '\n' ' ')
     [ -f "$dir/plusargs" ] && read -r -a args < <(grep -v '^#' "$dir/plusargs" | tr '\n' ' ')
@@ -39,6 +39,7 @@ run_one() {
                 : "${SIM_RANDOM:?SIM_RANDOM must give the random-state options}"
                 read -r -a extra < <(printf -- "$SIM_RANDOM\n" "$s" "$(head -1 "$dir/random_state")")
             fi
+            begin=$(date +%s)
             timeout "${TEST_TIMEOUT:-1200}" $SIM -F "$dir/files.f" --top "tb_$t" --seed "$s" \
                 "${extra[@]+"${extra[@]}"}" "+out_dir=$out" "${args[@]+"${args[@]}"}" > "$log" 2>&1
             rc=$?
@@ -50,7 +51,7 @@ run_one() {
             elif [ $rc -ne 0 ] || [ -z "$checks" ] || [ "$checks" -eq 0 ]; then
                 echo "FAIL $t seed $s (exit $rc, checks ${checks:-none}; see $log)"; ok=0
             else
-                echo "PASS $t seed $s ($checks checks)"
+                echo "PASS $t seed $s ($checks checks, $(( $(date +%s) - begin )) s)"
             fi
         done
         if [ $ok -eq 1 ]; then
