@@ -8,7 +8,6 @@ cd "$root"
 VERILATOR=${VERILATOR:-verilator}
 cov=${BUILD:-build}/cov
 jobs=${COV_JOBS:-3}
-[ "$jobs" -gt 3 ] && jobs=3
 start=$(date +%s)
 mkdir -p "$cov"
 
@@ -64,50 +63,61 @@ VFLAGS=(--binary --timing --coverage-line --coverage-user -Wno-fatal
         -MAKEFLAGS "OPT_FAST=${COV_OPT:--O1} OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 # Models of the whole design also carry the cover points of the test plan.
+is_large() {
+    grep -q 'lv_vdec_\(full\|edge\)\.f' "dv/tb/$1/files.f" 2>/dev/null
+}
+
 build_one() {
-    local t=$1 threads=$2 obj=$cov/obj-$1 extra=()
+    local t=$1 obj=$cov/obj-$1 extra=() begin
+    begin=$(date +%s)
     mkdir -p "$obj"
     if [ ! -f "dv/tb/$t/files.f" ]; then
         echo "FAIL $t: no such test" > "$obj/build.result"; return
     fi
     is_large "$t" && extra=(dv/coverage/lv_cover_points.sv)
-    if "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$threads" -F "dv/tb/$t/files.f" \
+    if "$VERILATOR" "${VFLAGS[@]}" --build-jobs 1 -F "dv/tb/$t/files.f" \
            "${extra[@]+"${extra[@]}"}" --top-module "tb_$t" -Mdir "$obj" \
            > "$obj/build.log" 2>&1 && [ -x "$obj/Vtb_$t" ]; then
+        echo "$(( $(date +%s) - begin ))" > "$obj/build.time"
         echo ok > "$obj/build.result"
     else
         echo "FAIL $t: did not build under Verilator (see $obj/build.log)" > "$obj/build.result"
     fi
 }
 
-# Models of the whole design compile with all jobs but one in one lane, and
-# the unit models one at a time in the other. The tests of a model start as
-# soon as it is built, on the jobs that no lane holds.
-is_large() {
-    grep -q 'lv_vdec_\(full\|edge\)\.f' "dv/tb/$1/files.f" 2>/dev/null
-}
-
-large=() small=()
-for m in "${models[@]}"; do
-    rm -f "$cov/obj-$m/build.result"
-    if is_large "$m"; then
-        large+=("$m")
-    else
-        small+=("$m")
-    fi
+# ----------------------------------------------------------------------------
+# Order of builds and runs
+# ----------------------------------------------------------------------------
+# The models of the whole design build first, the one that most tests share
+# ahead of the others, and the unit models after them. The runs start in the
+# order of dv/long_tests and then in name order.
+declare -A users=()
+for t in "${tests[@]}"; do
+    users[${model_of[$t]}]=$(( ${users[${model_of[$t]}]:-0} + 1 ))
 done
-large_threads=$((jobs > 1 ? jobs - 1 : 1))
-{ for m in "${large[@]+"${large[@]}"}"; do build_one "$m" $large_threads; done; } &
-large_pid=$!
-{ for m in "${small[@]+"${small[@]}"}"; do build_one "$m" 1; done; } &
-small_pid=$!
+large=() small=()
+while read -r _ m; do
+    rm -f "$cov/obj-$m/build.result"
+    if is_large "$m"; then large+=("$m"); else small+=("$m"); fi
+done < <(for m in "${models[@]}"; do echo "${users[$m]} $m"; done | sort -k1,1nr -k2,2)
+
+order=()
+if [ -f dv/long_tests ]; then
+    while read -r t _; do
+        case "$t" in ''|\#*) continue ;; esac
+        [ -n "${model_of[$t]:-}" ] && order+=("$t")
+    done < dv/long_tests
+fi
+for t in "${tests[@]}"; do
+    printf '%s\n' "${order[@]+"${order[@]}"}" | grep -qx "$t" || order+=("$t")
+done
 
 # ----------------------------------------------------------------------------
 # Runs, with the prep inputs, seeds and plusargs of run_tests.sh
 # ----------------------------------------------------------------------------
 run_one() {
     local t=$1 dir=dv/tb/$1 out=$cov/test-$1 model=${model_of[$1]}
-    local bin=$cov/obj-$model/Vtb_$model seeds=1 args=() extra=() ok=1 s log rc checks
+    local bin=$cov/obj-$model/Vtb_$model seeds=1 args=() extra=() ok=1 s log rc checks begin
     rm -rf "$out"
     mkdir -p "$out"
     [ -f "$dir/seeds" ] && seeds=$(grep -v '^#' "$dir/seeds" | tr '\n' ' ')
@@ -125,6 +135,7 @@ run_one() {
             # only of the module that random_state names.
             extra=(+verilator+seed+$s)
             [ -f "$dir/random_state" ] && extra+=(+verilator+rand+reset+2)
+            begin=$(date +%s)
             timeout "${TEST_TIMEOUT:-1200}" "$bin" "${extra[@]}" "+out_dir=$out" \
                 "${args[@]+"${args[@]}"}" "+verilator+coverage+file+$out/seed$s.dat" \
                 > "$log" 2>&1
@@ -137,37 +148,67 @@ run_one() {
             elif [ ! -s "$out/seed$s.dat" ]; then
                 echo "FAIL $t seed $s: no coverage data"; ok=0
             else
-                echo "PASS $t seed $s ($checks checks)"
+                echo "PASS $t seed $s ($checks checks, $(( $(date +%s) - begin )) s)"
             fi
         done
         [ $ok -eq 1 ] && echo "RESULT pass" || echo "RESULT fail"
     } > "$out/result" 2>&1
 }
 
-# Dispatch each test once its model is built and a job is free
-pending=("${tests[@]}") runs=()
-while [ ${#pending[@]} -gt 0 ]; do
-    busy=0
-    kill -0 $large_pid 2> /dev/null && busy=$((busy + large_threads))
-    kill -0 $small_pid 2> /dev/null && busy=$((busy + 1))
-    alive=()
-    for pid in "${runs[@]+"${runs[@]}"}"; do
-        kill -0 "$pid" 2> /dev/null && alive+=("$pid")
+# ----------------------------------------------------------------------------
+# Builds and runs on one pool of jobs
+# ----------------------------------------------------------------------------
+# A free job takes the next build, and else the next run whose model is built.
+# Each build compiles on one job, because a model costs the same CPU time in
+# one compiler process as in several. At most COV_LARGE_BUILDS (3) models of
+# the whole design build at once, because each peaks at about 3 GB. A number
+# written to $cov/jobs replaces COV_JOBS while the run goes on, so that CI can
+# hand coverage the CPUs of the stages that have ended.
+large_max=${COV_LARGE_BUILDS:-3}
+rm -f "$cov/jobs"
+declare -A large_pid=()
+running=() next_large=0 next_small=0 pending=("${order[@]}")
+while [ $next_small -lt ${#small[@]} ] || [ ${#pending[@]} -gt 0 ]; do
+    [ -s "$cov/jobs" ] && jobs=$(cat "$cov/jobs")
+    alive=() large_running=0
+    for pid in "${running[@]+"${running[@]}"}"; do
+        kill -0 "$pid" 2> /dev/null || continue
+        alive+=("$pid")
+        [ -n "${large_pid[$pid]:-}" ] && large_running=$((large_running + 1))
     done
-    runs=("${alive[@]+"${alive[@]}"}")
+    running=("${alive[@]+"${alive[@]}"}")
+
+    while [ ${#running[@]} -lt "$jobs" ]; do
+        if [ $next_large -lt ${#large[@]} ] && [ $large_running -lt "$large_max" ]; then
+            build_one "${large[$next_large]}" &
+            large_pid[$!]=1
+            next_large=$((next_large + 1))
+            large_running=$((large_running + 1))
+        elif [ $next_small -lt ${#small[@]} ]; then
+            build_one "${small[$next_small]}" &
+            next_small=$((next_small + 1))
+        else
+            break
+        fi
+        running+=($!)
+    done
+
     later=()
-    for t in "${pending[@]}"; do
-        if [ -f "$cov/obj-${model_of[$t]}/build.result" ] && [ $((busy + ${#runs[@]})) -lt "$jobs" ]; then
+    for t in "${pending[@]+"${pending[@]}"}"; do
+        if [ ${#running[@]} -lt "$jobs" ] && [ -f "$cov/obj-${model_of[$t]}/build.result" ]; then
             run_one "$t" &
-            runs+=($!)
+            running+=($!)
         else
             later+=("$t")
         fi
     done
     pending=("${later[@]+"${later[@]}"}")
-    [ ${#pending[@]} -gt 0 ] && sleep 5
+    sleep 2
 done
 wait
+for m in "${large[@]+"${large[@]}"}" "${small[@]+"${small[@]}"}"; do
+    echo "model $m: ${users[$m]} tests, built in $(cat "$cov/obj-$m/build.time" 2> /dev/null || echo '?') s"
+done
 echo "built ${#models[@]} models and ran ${#tests[@]} tests in $(( $(date +%s) - start )) s"
 
 # ----------------------------------------------------------------------------
