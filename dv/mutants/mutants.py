@@ -346,6 +346,14 @@ def run(selected):
         seconds[row["id"]] = time.monotonic() - begin
         return outcome
 
+    # Rows on the longest tests start first, in the order of dv/long_tests
+    names = []
+    listed = os.path.join(ROOT, "dv", "long_tests")
+    if os.path.exists(listed):
+        with open(listed) as handle:
+            names = [text.split()[0] for text in handle if text.strip() and not text.startswith("#")]
+    runnable.sort(key=lambda row: names.index(row["test"]) if row["test"] in names else len(names))
+
     begin = time.monotonic()
     jobs = int(os.environ.get("JOBS", os.cpu_count() or 2))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
