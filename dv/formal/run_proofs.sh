@@ -61,9 +61,9 @@ while read -r id file task limit listed; do
 done < "$list"
 
 # ----------------------------------------------------------------------------
-# Proofs, at most $jobs at once
+# Proofs, at most $jobs at once, the longest limits first
 # ----------------------------------------------------------------------------
-for i in "${!ids[@]}"; do
+for i in $(for i in "${!ids[@]}"; do echo "${limits[$i]} $i"; done | sort -k1,1nr -k2,2n | cut -d' ' -f2); do
     rm -f "$out/${ids[$i]}.result"
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
         wait -n
