@@ -2011,7 +2011,8 @@ CI runs the targets below.
 stages. Its log is printed, and its result checked, after them. COV_JOBS is
 half the CPU count and at most three, and JOBS, the share of the other
 stages, is the rest. The stages in the foreground run in the order of the
-table below, which gives the jobs of each on eight CPUs.
+table below, which gives the jobs of each on eight CPUs. Every stage starts
+its longest work first.
 
 .. list-table:: Jobs of each stage on eight CPUs
    :header-rows: 1
@@ -2019,22 +2020,30 @@ table below, which gives the jobs of each on eight CPUs.
 
    * - Stage
      - Jobs
-     - Content
+     - Content and order
    * - coverage
-     - 3
-     - In the background from the start (section 12)
+     - 3 to 8
+     - In the background from the start (section 12). The models of the whole design build first, the one that most tests share ahead
    * - lint, elab
      - 5
      - ``make -j 5 lint elab``: two Verilator lint runs, one slang run, the register header check and two elaboration runs, each a process of its own. Both builds read one file list, so slang elaborates it once with both tops. Synthesis checks the built logic of its first top only, so each build keeps its own elaboration run
    * - test
      - 5
-     - The model's unit tests run beside the testbenches. ``dv/run_tests.sh`` starts the tests of ``dv/long_tests`` first, longest first, and then the others
+     - The model's unit tests run beside the testbenches. ``dv/run_tests.sh`` starts the tests of ``dv/long_tests`` first, in its order, and then the others
    * - mutants
      - 4
-     - Beside formal
+     - Beside formal. The rows whose test comes first in ``dv/long_tests`` start first, and the rows of unlisted tests last
    * - formal
      - 2
-     - Beside the mutants, two proofs at a time
+     - Beside the mutants, two proofs at a time, the proofs with the longest limits in ``dv/formal/proofs`` first
+
+Coverage has the most work of all stages, so it takes over the CPUs of the
+stages that end before it. When the mutants or the proofs end, ``.ci/run``
+writes the new job count to ``build/cov/jobs``, and coverage reads it before
+it starts each build or run. Coverage gets five jobs when the proofs end
+first and six when the mutants do, and all CPUs once both have ended. The
+test stage hands over nothing, because the mutants and the proofs then take
+six jobs, one more than the tests.
 
 On two CPUs coverage and the other stages get one job each, and the mutants
 run one at a time beside the proofs.
@@ -2204,12 +2213,17 @@ ran at least once. A branch is one arm of an ``if``, a ``case`` item or a
 the module. Continuous assignments carry no coverage point in Verilator and
 are not in the figures.
 
-The run builds its models in two lanes, one for the models of the whole
-design with all jobs but one, and one for the unit models. A model's tests
-start as soon as it is built, on the jobs that no lane holds. COV_JOBS sets
-the jobs (three by default and at most three). Verilator keeps the model of a
-build folder whose inputs are unchanged, so a second run in the same folder
-does not build again.
+The builds and the runs share one pool of COV_JOBS jobs (three by default),
+and a free job takes the next build before any run. Each build compiles on
+one job. The models of the whole design build in the order of the number of
+tests that run on them, most first, and at most COV_LARGE_BUILDS (three) of
+them build at once, because each takes about 3 GB. The unit models follow,
+and take a free job at once while that limit holds back the next model of the
+whole design. A test starts when its model is built and a job is free, in the
+order of ``dv/long_tests`` and then by name. A number written to
+``build/cov/jobs`` replaces COV_JOBS while the run goes on (section 11.1).
+Verilator keeps the model of a build folder whose inputs are unchanged, so a
+second run in the same folder does not build again.
 
 12.1 Test set
 -------------
