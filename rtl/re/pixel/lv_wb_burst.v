@@ -63,9 +63,11 @@ module lv_wb_burst #(
     localparam SEC_HDR = 2'd2;
 
     // Only a header beat of the abort fill leaves the lower half of its
-    // strobes clear, so the edge build carries no strobe flag.
+    // strobes clear. Such a beat always opens its burst, so the flag goes
+    // with the burst length rather than with every data beat, and the edge
+    // build carries none.
     localparam UPPER_W = (HAS_RC != 0) ? 1 : 0;
-    localparam WDATA_W = `LV_MEM_DW + UPPER_W;
+    localparam WLEN_W = 3 + UPPER_W;
 
     wire advance;
 
@@ -200,6 +202,7 @@ module lv_wb_burst #(
     reg [1:0] open_kind_reg;
     reg [`LV_TROW_W-1:0] open_row_reg;
     reg [2:0] open_units_reg;
+    reg open_upper_reg;
 
     // The address after the open burst is kept in a register, so that no adder
     // lies on the path from the burst state through the join to the queues.
@@ -207,7 +210,7 @@ module lv_wb_burst #(
     wire                  in_bounds = (b_addr_reg >= base) && (b_end_reg <= buffer_end);
     wire                  joins = open_reg && (b_addr_reg == open_next_reg) &&
         (b_addr_reg[`LV_ADDR_W-1:8] == open_addr_reg[`LV_ADDR_W-1:8]) &&
-        (b_kind_reg == open_kind_reg) && (b_row_reg == open_row_reg);
+        (b_kind_reg == open_kind_reg) && (b_row_reg == open_row_reg) && !b_upper_reg;
     wire beat_write = b_valid_reg && in_bounds;
     wire beat_drop = b_valid_reg && !in_bounds;
     wire close = open_reg && (!b_valid_reg || (beat_write && !joins));
@@ -247,6 +250,7 @@ module lv_wb_burst #(
                 open_kind_reg  <= b_kind_reg;
                 open_row_reg   <= b_row_reg;
                 open_units_reg <= {2'b00, b_unit_last_reg};
+                open_upper_reg <= b_upper_reg;
             end
         end
     end
@@ -259,10 +263,10 @@ module lv_wb_burst #(
     localparam ACCT_W = 1 + 2 + `LV_TROW_W + 3;
     localparam ACCT_DEPTH = 64;
 
-    wire [           2:0] wlen_head;
+    wire [    WLEN_W-1:0] wlen_head;
     wire                  wlen_valid;
     wire                  wlen_pop;
-    wire [   WDATA_W-1:0] wdata_head;
+    wire [`LV_MEM_DW-1:0] wdata_head;
     wire                  wdata_valid;
     wire [`LV_ADDR_W+2:0] aw_head;
     wire [    ACCT_W-1:0] acct_head;
@@ -274,29 +278,29 @@ module lv_wb_burst #(
     wire [           6:0] acct_count;
     reg  [           2:0] wbeat_reg;
 
-    wire [   WDATA_W-1:0] wdata_in;
+    wire [    WLEN_W-1:0] wlen_in;
 
     generate
         if (HAS_RC != 0) begin : g_upper
-            assign wdata_in = {b_upper_reg, b_data_reg};
+            assign wlen_in = {open_upper_reg, open_len_reg};
         end else begin : g_no_upper
-            assign wdata_in = b_data_reg;
+            assign wlen_in = open_len_reg;
 
             // verilator lint_off UNUSEDSIGNAL
-            wire unused_upper = &{1'b0, b_upper_reg};
+            wire unused_upper = &{1'b0, open_upper_reg};
             // verilator lint_on UNUSEDSIGNAL
         end
     endgenerate
 
     lv_fifo #(
-        .WIDTH(WDATA_W),
+        .WIDTH(`LV_MEM_DW),
         .DEPTH(16)
     ) u_wdata (
         .clk    (clk),
         .rst_n  (rst_n),
         .s_valid(advance && beat_write),
         .s_ready(wdata_ready),
-        .s_data (wdata_in),
+        .s_data (b_data_reg),
         .m_valid(wdata_valid),
         .m_ready(m_wb_wvalid && m_wb_wready),
         .m_data (wdata_head),
@@ -322,14 +326,14 @@ module lv_wb_burst #(
     // two beats, so a queue of four lengths stopped the tile input while
     // the data queue was half empty.
     lv_fifo #(
-        .WIDTH(3),
+        .WIDTH(WLEN_W),
         .DEPTH(16)
     ) u_wlen (
         .clk    (clk),
         .rst_n  (rst_n),
         .s_valid(advance && close),
         .s_ready(wlen_ready),
-        .s_data (open_len_reg),
+        .s_data (wlen_in),
         .m_valid(wlen_valid),
         .m_ready(wlen_pop),
         .m_data (wlen_head),
@@ -360,18 +364,18 @@ module lv_wb_burst #(
 
     // Data waits for its burst length so that wlast is known
     assign m_wb_wvalid = wdata_valid && wlen_valid;
-    assign m_wb_wdata  = wdata_head[`LV_MEM_DW-1:0];
+    assign m_wb_wdata  = wdata_head;
 
     generate
         if (HAS_RC != 0) begin : g_strobe
-            assign m_wb_wstrb = wdata_head[`LV_MEM_DW] ?
+            assign m_wb_wstrb = (wlen_head[3] && wbeat_reg == 3'd0) ?
                 {{(`LV_MEM_SW / 2) {1'b1}}, {(`LV_MEM_SW / 2) {1'b0}}} : {`LV_MEM_SW{1'b1}};
         end else begin : g_no_strobe
             assign m_wb_wstrb = {`LV_MEM_SW{1'b1}};
         end
     endgenerate
 
-    assign m_wb_wlast  = (wbeat_reg == wlen_head);
+    assign m_wb_wlast  = (wbeat_reg == wlen_head[2:0]);
     assign wlen_pop    = m_wb_wvalid && m_wb_wready && m_wb_wlast;
 
     always @(posedge clk) begin

@@ -349,20 +349,41 @@ module lv_wb_source #(
 
     // Row start. Tiles of a row arrive in column order, so the tiles written
     // before the fill are the first ones of the row, and its written segments
-    // are the first ones of its compressor count.
-    wire [`LV_MBX_W-1:0] read_raw = fill_chroma ? chroma_read_raw : luma_read_raw;
-    wire [`LV_MBX_W-1:0] read_comp = fill_chroma ? chroma_read_comp : luma_read_comp;
-    wire [`LV_MBX_W-3:0] read_segments = read_comp[`LV_MBX_W-1:2] +
-        {{(`LV_MBX_W - 3) {1'b0}}, |read_comp[1:0]};
-    wire [`LV_MBX_W-1:0] read_comp_x = {read_segments, 2'b00};
-    wire read_half = lock_tile_reg && (tile_plane_taken_reg == fill_chroma) &&
-        (tile_row_taken_reg == fill_row_reg);
-    wire [`LV_MBX_W-1:0] row_first_x = fill_header ? {3'b000, read_segments[`LV_MBX_W-3:1]} :
-        fill_comp ? read_comp_x : read_raw;
-    wire row_empty = (fill_comp || fill_header) ? (read_comp_x >= width_mbs) :
-        (read_raw >= width_mbs);
+    // are the first ones of its compressor count. The counts are registered
+    // in the first cycle and the start column is taken in the second, to keep
+    // the count read off the path into the row and column registers.
+    reg row_read_reg;
+    reg [`LV_MBX_W-1:0] row_raw_reg;
+    reg [`LV_MBX_W-1:0] row_comp_reg;
+    reg row_half_reg;
+
     wire row_load = filling && !fill_hold && !fill_open_reg && !fill_phase_done &&
         (fill_phase_reg != F_MOTION) && (fill_phase_reg != F_END);
+    wire row_check = row_load && row_read_reg;
+    wire [`LV_MBX_W-3:0] row_segments = row_comp_reg[`LV_MBX_W-1:2] +
+        {{(`LV_MBX_W - 3) {1'b0}}, |row_comp_reg[1:0]};
+    wire [`LV_MBX_W-1:0] row_comp_x = {row_segments, 2'b00};
+    wire [`LV_MBX_W-1:0] row_first_x = fill_header ? {3'b000, row_segments[`LV_MBX_W-3:1]} :
+        fill_comp ? row_comp_x : row_raw_reg;
+    wire row_empty = (fill_comp || fill_header) ? (row_comp_x >= width_mbs) :
+        (row_raw_reg >= width_mbs);
+
+    always @(posedge clk) begin
+        if (!rst_n || fill_start) begin
+            row_read_reg <= 1'b0;
+        end else if (row_load) begin
+            row_read_reg <= !row_read_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (row_load && !row_read_reg) begin
+            row_raw_reg <= fill_chroma ? chroma_read_raw : luma_read_raw;
+            row_comp_reg <= fill_chroma ? chroma_read_comp : luma_read_comp;
+            row_half_reg <= lock_tile_reg && (tile_plane_taken_reg == fill_chroma) &&
+                (tile_row_taken_reg == fill_row_reg);
+        end
+    end
 
     // Rows done may still move on at the edge of fill_start, since a row
     // completes a cycle after its last count. The start rows are therefore
@@ -405,16 +426,16 @@ module lv_wb_source #(
             fill_x_reg <= {`LV_MBX_W{1'b0}};
             fill_beat_reg <= (fill_next_phase == F_MOTION) ? mrec_beats_reg : 2'd0;
             fill_upper_reg <= 1'b0;
-        end else if (row_load) begin
+        end else if (row_check) begin
             if (row_empty) begin
                 fill_row_reg <= fill_row_reg + 1'b1;
             end else begin
                 fill_open_reg <= 1'b1;
                 fill_x_reg <= row_first_x;
                 fill_beat_reg <= {
-                    1'b0, (fill_phase_reg == F_LUMA || fill_phase_reg == F_CHROMA) && read_half
+                    1'b0, (fill_phase_reg == F_LUMA || fill_phase_reg == F_CHROMA) && row_half_reg
                 };
-                fill_upper_reg <= fill_header && read_segments[0];
+                fill_upper_reg <= fill_header && row_segments[0];
             end
         end else if (fill_step) begin
             if (fill_phase_reg == F_MOTION) begin
