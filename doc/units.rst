@@ -613,14 +613,26 @@ from the expected MB up to W*H. It may end a slice or stand alone in place of
 a slice whose header failed. Its cover ends at the first record after it
 other than a pad word, which begins the next slice or ends the picture. When
 that record is a checked slice record or a covering error record, the cover
-runs from ERR_MB_ADDR up to the record's first MB, and for an end-of-picture
-word up to W*H. Any other record leaves the first MB of the next slice
-unknown, so the cover is then the MB at ERR_MB_ADDR alone. Every other
-concealed MB sets ERRF_MISSING_MB. An end-of-picture word ends the picture even when it
-fails its checks, because the walk must end. A header whose length lies
-outside the range of its type (Lobby-VDEC Interface Specification, section
-7.2), or whose type has no body, is skipped as one word. Every MB header word
-is counted for the comparison with EOP_MB_COUNT, whether it passes or not.
+runs from ERR_MB_ADDR up to the record's first MB (the ERR_MB_ADDR of an
+error record), and for an end-of-picture word up to W*H. Any other record
+leaves the first MB of the next slice unknown, so the cover is then the MB at
+ERR_MB_ADDR alone. A picture that ends without its end-of-picture word after
+a read error counts as ending on such a record. Every other concealed MB sets
+ERRF_MISSING_MB.
+
+An end-of-picture word ends the picture even when it fails its checks,
+because the walk must end. A header whose length lies outside the range of
+its type (Lobby-VDEC Interface Specification, section 7.2), or whose type has
+no body, is skipped as one word. Every MB header word is counted for the
+comparison with EOP_MB_COUNT, whether it passes or not.
+
+Covers that close before the next concealment run are kept as one range of
+covered MBs from the expected MB on, and an MB past its first gap is not
+tracked, because that gap already sets ERRF_MISSING_MB. This is exact while
+the error records between two concealment runs rise in address, as the ED
+writes them. Otherwise the reader can set ERRF_MISSING_MB for an MB that a
+cover holds, but it never leaves the flag clear for a concealed MB that no
+cover holds.
 
 The MB position check compares the address in each MB header with the
 expected address. The expected address and the one after it are both held in

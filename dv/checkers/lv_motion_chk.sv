@@ -529,6 +529,36 @@ module lv_rec_rd_chk (
 endmodule
 
 // ----------------------------------------------------------------------------
+// Record reader jobs and covers
+// ----------------------------------------------------------------------------
+module lv_rec_job_chk (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    decoded,
+    input wire                    cover_open_reg,
+    input wire                    cover_close,
+    input wire [            16:0] cover_end_reg,
+    input wire [`LV_MBADDR_W-1:0] expected
+);
+
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
+    // No cover of an error record outlives its slice into the MBs of the
+    // next slice taken from their records
+    a_cover_decode: assert property (@(posedge clk) disable iff (!active)
+        decoded |-> (!cover_open_reg && (cover_end_reg <= expected)));
+
+    c_cover_close: cover property (@(posedge clk) disable iff (!active)
+        cover_close && cover_open_reg);
+endmodule
+
+// ----------------------------------------------------------------------------
 // Record reader rate on fully coded MBs
 // ----------------------------------------------------------------------------
 // An MB is charged the cycles from the last coefficient beat of the MB
@@ -813,6 +843,7 @@ bind lv_ref_ids lv_ref_ids_chk u_lv_ref_ids_chk (.*);
 bind lv_mvd lv_mvd_chk u_lv_mvd_chk (.*);
 bind lv_rec_rd lv_rec_rd_chk u_lv_rec_rd_chk (.*);
 bind lv_rec_rd lv_rec_rd_rate u_lv_rec_rd_rate (.*);
+bind lv_rec_job lv_rec_job_chk u_lv_rec_job_chk (.*);
 bind lv_rec_unpack lv_rec_unpack_chk u_lv_rec_unpack_chk (.*);
 bind lv_rec_ring lv_rec_ring_chk u_lv_rec_ring_chk (.*);
 bind lv_engine lv_engine_chk u_lv_engine_chk (.*);

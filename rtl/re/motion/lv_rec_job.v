@@ -32,6 +32,7 @@ module lv_rec_job #(
     input wire [16:0] slice_first_mb,
     input wire        err_cover,
     input wire [16:0] err_addr,
+    input wire        cover_close,
 
     // Jobs to the emitter
     output reg              job_push,
@@ -58,8 +59,10 @@ module lv_rec_job #(
     reg  [          2:0] job_type;
     reg  [         16:0] target_reg;
     reg                  follow_reg;
-    reg                  err_covered_reg;
-    reg  [         16:0] err_from_reg;
+    reg                  cover_open_reg;
+    reg  [         16:0] cover_from_reg;
+    reg  [         16:0] cover_last_reg;
+    reg  [         16:0] cover_end_reg;
     reg  [         15:0] slice_no_reg;
     reg                  missing_reg;
     wire [`LV_MBX_W-1:0] expected_x;
@@ -68,7 +71,9 @@ module lv_rec_job #(
     wire                 conceal_go = conceal_phase && (expected != target_reg) && job_ready;
     wire                 run_done = conceal_phase && (expected == target_reg) && job_ready;
     wire                 concealed_last = (expected == total - 1'b1);
-    wire                 covered = err_covered_reg && (expected >= err_from_reg);
+    wire                 closed_cover = (expected < cover_end_reg);
+    wire                 open_cover = cover_open_reg && (expected >= cover_from_reg);
+    wire                 covered = closed_cover || open_cover;
 
     // ------------------------------------------------------------------------
     // Job contents
@@ -141,20 +146,48 @@ module lv_rec_job #(
     );
 
     // ------------------------------------------------------------------------
+    // Error record covers
+    // ------------------------------------------------------------------------
+    // A cover is open from its error record to the next record, and
+    // covering error records in a row join it. A cover closed before the next
+    // concealment run spans its first to its last ERR_MB_ADDR. It is added
+    // to the covered MBs below cover_end_reg only when it meets them, since
+    // the first MB after a gap sets ERRF_MISSING_MB anyway.
+    wire [16:0] cover_next = cover_last_reg + 1'b1;
+    wire cover_joins = (cover_from_reg <= cover_end_reg) || (cover_from_reg == expected);
+
+    always @(posedge clk) begin
+        if (!rst_n || start || (run_done && (follow_reg == FOLLOW_SLICE))) begin
+            cover_open_reg <= 1'b0;
+            cover_from_reg <= 17'd0;
+            cover_last_reg <= 17'd0;
+            cover_end_reg  <= 17'd0;
+        end else if (err_cover) begin
+            cover_open_reg <= 1'b1;
+            cover_last_reg <= err_addr;
+            if (!cover_open_reg || (err_addr < cover_from_reg)) begin
+                cover_from_reg <= err_addr;
+            end
+        end else if (cover_close && cover_open_reg) begin
+            cover_open_reg <= 1'b0;
+            if (cover_joins && (cover_next > cover_end_reg)) begin
+                cover_end_reg <= cover_next;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------------
     // Concealment target and slice number
     // ------------------------------------------------------------------------
     always @(posedge clk) begin
         if (!rst_n) begin
-            target_reg      <= 17'd0;
-            follow_reg      <= FOLLOW_SLICE;
-            err_covered_reg <= 1'b0;
-            err_from_reg    <= 17'd0;
-            slice_no_reg    <= 16'd0;
-            missing_reg     <= 1'b0;
+            target_reg   <= 17'd0;
+            follow_reg   <= FOLLOW_SLICE;
+            slice_no_reg <= 16'd0;
+            missing_reg  <= 1'b0;
         end else if (start) begin
-            err_covered_reg <= 1'b0;
-            slice_no_reg    <= 16'd0;
-            missing_reg     <= 1'b0;
+            slice_no_reg <= 16'd0;
+            missing_reg  <= 1'b0;
         end else begin
             if (eop_target) begin
                 target_reg <= total;
@@ -162,11 +195,6 @@ module lv_rec_job #(
                 if (expected != total) begin
                     slice_no_reg <= slice_no_reg + 1'b1;
                 end
-            end
-            // Cover from the error record address
-            if (err_cover) begin
-                err_covered_reg <= 1'b1;
-                err_from_reg    <= err_addr;
             end
             if (slice_target) begin
                 target_reg <= slice_first_mb;
@@ -176,8 +204,7 @@ module lv_rec_job #(
                 end
             end
             if (run_done && (follow_reg == FOLLOW_SLICE)) begin
-                slice_no_reg    <= slice_no_reg + 1'b1;
-                err_covered_reg <= 1'b0;
+                slice_no_reg <= slice_no_reg + 1'b1;
             end
             if (conceal_go && !covered) begin
                 missing_reg <= 1'b1;

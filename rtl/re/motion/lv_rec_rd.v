@@ -424,6 +424,18 @@ module lv_rec_rd (
     wire err_cover = (err_slice_reg || (err_skip_reg && !pic_failed_reg)) && err_one_word
         && (err_addr >= expected_reg) && (err_addr <= total_reg);
 
+    // The first record after a covering error record, pad words aside,
+    // closes its cover unless it is a checked slice record, a covering error
+    // record or an end-of-picture word. The close lands a cycle late, which a
+    // concealment run starting then cannot tell, because an open and a closed
+    // cover treat its first MB alike.
+    reg other_head_reg;
+    reg slice_failed_reg;
+    reg lost_end_reg;
+    wire head_pad = (head_word == {WORD_W{1'b0}});
+    wire cover_close = other_head_reg || slice_failed_reg || lost_end_reg
+        || ((err_slice_reg || err_skip_reg) && !err_cover);
+
     // A read error can zero the end-of-picture record. A word that looks like
     // the next picture's record, 32-byte aligned with another tag, then ends
     // this picture without being consumed.
@@ -519,6 +531,7 @@ module lv_rec_rd (
         .slice_first_mb (rec_header_reg[`LV_SLC_FIRST_MB]),
         .err_cover      (err_cover),
         .err_addr       (err_addr),
+        .cover_close    (cover_close),
         .job_push       (job_push),
         .job_data       (job_data),
         .job_ready      (job_ready),
@@ -541,6 +554,9 @@ module lv_rec_rd (
             pic_failed_reg   <= 1'b0;
             err_slice_reg    <= 1'b0;
             err_skip_reg     <= 1'b0;
+            other_head_reg   <= 1'b0;
+            slice_failed_reg <= 1'b0;
+            lost_end_reg     <= 1'b0;
         end else begin
             ring_eop_seen <= 1'b0;
             if (start_go) begin
@@ -638,6 +654,13 @@ module lv_rec_rd (
                 if ((err_slice_reg && !err_cover) || (err_skip_reg && !err_one_word)) begin
                     record_error_reg <= 1'b1;
                 end
+
+                // Cover ends
+                other_head_reg <= header_go && !discard && !head_pad && !head_eop
+                    && (head_kind != `LV_REC_ERR) && !((head_type == `LV_REC_SLICE) && head_stores);
+                slice_failed_reg <= body_go && body_final && store_live
+                    && (rec_type_reg == `LV_REC_SLICE) && !slice_final_ok;
+                lost_end_reg <= lost_end && !discard;
 
                 // Record body
                 if (body_go && body_final) begin
