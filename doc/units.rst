@@ -498,6 +498,17 @@ and resolves the fence of each entry in the cycle it writes it
 (``ref_wr_fenced``). A picture of the other engine whose done handshake
 falls in that cycle counts as finished, so the entry is not fenced.
 
+After a watchdog abort the engine reports as decoded the MBs that deblocking
+took from their records and that lie before the write-back's fill boundary
+(``fill_first_row``, ``fill_first_col``, section 3.13) in raster order. Every
+other MB counts as concealed, and the error map marks every row that holds a
+concealed or filled MB. The engine keeps a decoded count for each of the up
+to 16 MB rows that deblocking has passed ahead of the write-back, and one
+decoded bit per MB of those rows in a 64-bit-wide RAM. Whole rows before the
+boundary row are added from their counts. The first ``fill_first_col`` bits
+of the boundary row are read a word a cycle and counted, and the done
+handshake waits until that count has been added.
+
 3.1 MB information stream
 -------------------------
 

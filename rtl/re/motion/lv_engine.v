@@ -809,6 +809,7 @@ module lv_engine #(
     wire                   wb_mb_done;
     wire                   wb_fill_rows_valid;
     wire [  `LV_MBY_W-1:0] wb_fill_first_row;
+    wire [  `LV_MBX_W-1:0] wb_fill_first_col;
     wire                   wb_abort = (state_reg == STATE_ABORT_FILL);
     wire                   wb_done_ready = !wb_done_reg;
     // Compressor backpressure on the write-back input, for the RWS lift
@@ -871,6 +872,7 @@ module lv_engine #(
         .progress          (progress),
         .fill_rows_valid   (wb_fill_rows_valid),
         .fill_first_row    (wb_fill_first_row),
+        .fill_first_col    (wb_fill_first_col),
         .mb_done           (wb_mb_done),
         .m_done_valid      (wb_done_valid),
         .m_done_ready      (wb_done_ready),
@@ -1029,15 +1031,19 @@ module lv_engine #(
     // ------------------------------------------------------------------------
     // Rows of the abort fill
     // ------------------------------------------------------------------------
-    // Every MB row from the first one that the fill writes counts as filled.
-    // The row is taken from progress at the fill request and replaced by the
-    // write-back's own start row once its fill begins, since rows may still
-    // finish while it drains. A write-back that had finished the picture
-    // before the abort fills nothing, and the row from progress stands.
+    // Every MB from the write-back's first incomplete one on counts as
+    // filled, and every row that holds one is marked. The boundary is taken
+    // from progress at the fill request, as whole rows, and replaced by the
+    // write-back's own row and column once its fill begins, since rows may
+    // still finish while it drains. A write-back that had finished the
+    // picture before the abort fills nothing, and the row from progress
+    // stands.
     wire [   `LV_MBY_W-1:0] fill_row;
     wire [`LV_MBADDR_W-1:0] rows_decoded;
 
-    lv_engine_rows u_rows (
+    lv_engine_rows #(
+        .MAX_WIDTH_MBS(MAX_WIDTH_MBS)
+    ) u_rows (
         .clk            (clk),
         .rst_n          (rst_n),
         .start          (start_go),
@@ -1050,6 +1056,7 @@ module lv_engine #(
         .fill_sample    (fill_request),
         .fill_rows_valid(wb_fill_rows_valid),
         .fill_first_row (wb_fill_first_row),
+        .fill_first_col (wb_fill_first_col),
         .fill_row       (fill_row),
         .decoded        (rows_decoded),
         .settled        (rows_settled)
