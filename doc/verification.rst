@@ -690,11 +690,11 @@ have words 1 to 15 zero.
    * - err_rec_slice_lost, edge_rec_slice_lost
      - One CABAC IDR picture of I_PCM MBs written by ``dv/model/scen_rec_cover.py``, 3x2 MBs on the full build with the L2 and recompression on and 4x2 MBs on the edge build, at R_WD_LIMIT 1,000. Slice 0 is MB 0 (full) or MBs 0 and 1 (edge) and fails at MB 0 on an mb_qp_delta of 26, so ED 0 writes the error record 0x4008000000000002 at ring offset 0x198. Slice 1 starts at MB 1 (full) or MB 2 (edge). Its slice record write, the 32-byte burst at ring offset 0x1A0, answers SLVERR and stores nothing, and the ring keeps four older words there, each of which fails its header check as one word. The error record must cover MB 0 alone (interface specification, section 7.7), so the picture must end RESULT_CONCEALED with ERRF_ENTROPY, ERRF_RECORD, ERRF_AXI and ERRF_MISSING_MB (0x0832), every MB concealed and mid-gray
      - make test-err_rec_slice_lost, make test-edge_rec_slice_lost
-     - Fail at 7b8988b on both builds with flags 0x0032 (ERRF_MISSING_MB clear) and the counts expected, and are listed as known issues
+     - Pass at 2fd9aa0. At 7b8988b both builds reported flags 0x0032 (ERRF_MISSING_MB clear) with the counts expected
    * - err_rec_cover
      - Eleven 4x2 MB CABAC IDR pictures of I_PCM MBs from ``dv/model/scen_rec_cover.py``, one at a time on the full build with the L2 and recompression on, at R_WD_LIMIT 1,000. A slice fails at an MB of mb_qp_delta 26 or on a frame_num other than D_FRAME_NUM, and the record writes of chosen records answer SLVERR over older words that each fail their header check as one word. The rest of every 256-byte block that such a burst can reach is written beforehand with the words that the entropy decoder writes there (sections 7.4 to 7.7), so the loss does not depend on how the record writer groups its beats. The cases are: a lost slice record after an error, followed by an intact slice; a lost lone error record after an error; a lost slice record after a lone error record; an error record that is the last record before the end-of-picture record; two slices in error in a row, with the second ending in an error record, standing as a lone error record, or losing its slice record; an error record whose ERR_MB_ADDR lies two MBs past the expected MB because two MB records were lost; MB records after a lost slice record and before the first slice record; and an intact picture. Each picture must report exactly the MBs decoded that the rules of sections 7.7 and 9.1 give, with their error map rows, its flags, and its intact MBs equal to their PCM samples and the others 128
      - make test-err_rec_cover
-     - Fails at 7b8988b and is listed as a known issue: pictures 0 to 2 report ERRF_MISSING_MB clear, and picture 5 (an error record followed by a lone error record) reports ERRF_MISSING_MB. The other seven pass
+     - Passes at 2fd9aa0, and with the same record reader at 40% ready and a 60-cycle memory and under Verilator. At 7b8988b pictures 0 to 2 reported ERRF_MISSING_MB clear, and picture 5 (an error record followed by a lone error record) reported ERRF_MISSING_MB, with the other seven passing. The same scenario on the edge build, which has no test of its own, gave the same results at both commits
    * - err_wd_zero_small, edge_wd_zero_small
      - 1x2 MB CABAC IDR pictures (abort_1x2_cabac) in one asynchronous context. The first runs at R_WD_LIMIT 0 and must end RESULT_TIMEOUT with ERRF_WD_RE, mid-gray. The second loses its picture record to a read error at a limit of 1,000 and must end with ERRF_AXI, by the record rule or its watchdog. The last two run at the reset limit and must match ffmpeg
      - make test-err_wd_zero_small, make test-edge_wd_zero_small
