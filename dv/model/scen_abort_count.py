@@ -48,7 +48,8 @@ def held_abort(bench, case, limit, row):
     bench.global_setup(wd_limit=limit)
     pic = job.pictures[0]
     budget = limit * pic.mbs
-    bench.commands.append("BHOLD %d %d" % (row, 4 * budget + RELEASE_MARGIN))
+    bench.commands.append("BHOLD %d %d 1" % (row, 4 * budget + RELEASE_MARGIN))
+    bench.commands.append("FILL 0")
     job.outcomes[0] = {"result": D["RESULT_TIMEOUT"], "flags": errf("WD_RE"), "loose": True}
     pic.check = "written"
     bench.produce(job)

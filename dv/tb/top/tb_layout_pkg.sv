@@ -50,4 +50,67 @@ package tb_layout_pkg;
         endcase
     endfunction
 
+    function automatic string section_name(int section);
+        case (section)
+            RAW_LUMA:   return "raw luma";
+            RAW_CHROMA: return "raw CbCr";
+            CMP_LUMA:   return "compressed luma";
+            CMP_CHROMA: return "compressed CbCr";
+            HDR_LUMA:   return "luma size headers";
+            HDR_CHROMA: return "CbCr size headers";
+            MOTION:     return "motion";
+            default:    return "no section";
+        endcase
+    endfunction
+
+    // Tile row of a plane, header row or MB row of a byte at this offset of
+    // the section
+    function automatic longint plane_row(int section, int width, longint offset);
+        case (section)
+            RAW_LUMA, RAW_CHROMA, CMP_LUMA, CMP_CHROMA: return offset / tile_pitch(width);
+            HDR_LUMA, HDR_CHROMA:                       return offset / header_pitch(width);
+            MOTION:                                     return offset / 128 / width;
+            default:                                    return -1;
+        endcase
+    endfunction
+
+    // Tile column, or MB column for motion records. A compressed slot is
+    // taken as stored raw, so tile j of segment s lies at 64j and is column
+    // 4s + j, as in the raw planes.
+    function automatic longint column(int section, int width, longint offset);
+        case (section)
+            RAW_LUMA, RAW_CHROMA, CMP_LUMA, CMP_CHROMA:
+                return (offset % tile_pitch(width)) / 64;
+            HDR_LUMA, HDR_CHROMA: return (offset % header_pitch(width)) / 4;
+            MOTION:               return (offset / 128) % width;
+            default:              return -1;
+        endcase
+    endfunction
+
+    // MB whose samples, header or motion record hold the byte, -1 for padding
+    function automatic int mb_of(int section, int width, int height, longint offset);
+        longint x;
+        longint y;
+        x = column(section, width, offset);
+        y = plane_row(section, width, offset);
+        case (section)
+            RAW_LUMA, CMP_LUMA, HDR_LUMA:       y = y / 4;
+            RAW_CHROMA, CMP_CHROMA, HDR_CHROMA: y = y / 2;
+            default: ;
+        endcase
+        if (x < 0 || x >= width || y >= height) return -1;
+        return int'(y * width + x);
+    endfunction
+
+    function automatic string describe(int section, int width, longint offset);
+        if (section == MOTION)
+            return $sformatf("motion record of MB %0d byte %0d", offset / 128, offset % 128);
+        if (section == CMP_LUMA || section == CMP_CHROMA)
+            return $sformatf("%s row %0d slot %0d byte %0d", section_name(section),
+                             plane_row(section, width, offset),
+                             (offset % tile_pitch(width)) / 256, offset % 256);
+        return $sformatf("%s row %0d column %0d", section_name(section),
+                         plane_row(section, width, offset), column(section, width, offset));
+    endfunction
+
 endpackage

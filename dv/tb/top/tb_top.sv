@@ -407,6 +407,25 @@ module tb_top #(
         .progress1(re_progress[1])
     );
 
+    tb_write_once #(
+        .AW(AW),
+        .IW(IW),
+        .DW(DW)
+    ) u_once (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .awvalid  (m_axi_awvalid),
+        .awready  (m_axi_awready),
+        .awaddr   (m_axi_awaddr),
+        .awlen    (m_axi_awlen),
+        .awid     (m_axi_awid),
+        .wvalid   (m_axi_wvalid),
+        .wready   (m_axi_wready),
+        .wstrb    (m_axi_wstrb),
+        .progress0(re_progress[0]),
+        .progress1(re_progress[1])
+    );
+
     // Write responses pass straight through unless a script holds them
     tb_wr_hold #(
         .AW(AW),
@@ -420,9 +439,6 @@ module tb_top #(
         .awaddr    (m_axi_awaddr),
         .awlen     (m_axi_awlen),
         .awid      (m_axi_awid),
-        .wvalid    (m_axi_wvalid),
-        .wready    (m_axi_wready),
-        .wstrb     (m_axi_wstrb),
         .mem_bvalid(mem_bvalid),
         .mem_bready(mem_bready),
         .mem_bid   (mem_bid),
@@ -433,6 +449,34 @@ module tb_top #(
         .dut_bresp (m_axi_bresp),
         .progress0 (re_progress[0]),
         .progress1 (re_progress[1])
+    );
+
+    tb_fill_mon #(
+        .AW(AW),
+        .IW(IW),
+        .DW(DW)
+    ) u_fill (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .arvalid(m_axi_arvalid),
+        .arready(m_axi_arready),
+        .arid   (m_axi_arid),
+        .rvalid (m_axi_rvalid),
+        .rready (m_axi_rready),
+        .rid    (m_axi_rid),
+        .rlast  (m_axi_rlast),
+        .awvalid(m_axi_awvalid),
+        .awready(m_axi_awready),
+        .awaddr (m_axi_awaddr),
+        .awlen  (m_axi_awlen),
+        .awid   (m_axi_awid),
+        .wvalid (m_axi_wvalid),
+        .wready (m_axi_wready),
+        .wstrb  (m_axi_wstrb),
+        .wdata  (m_axi_wdata),
+        .bvalid (m_axi_bvalid),
+        .bready (m_axi_bready),
+        .bid    (m_axi_bid)
     );
 
     // ------------------------------------------------------------------------
@@ -826,9 +870,9 @@ module tb_top #(
             // is lost, holds older bytes and is not held to the rules
             problem = (st_exp[found].masks == '0) ? "" :
                 status_rules(seen, st_exp[found].width, st_exp[found].height);
-            if (problem == "" && u_hold.active &&
+            if (problem == "" && u_fill.active &&
                 seen[`LV_ST_W0_RESULT] == `LV_RESULT_TIMEOUT)
-                problem = u_hold.abort_relations(seen[32*`LV_ST_WORD_DECODED+:32],
+                problem = u_fill.abort_relations(seen[32*`LV_ST_WORD_DECODED+:32],
                                                  seen[32*`LV_ST_WORD_CONCEALED+:32],
                                                  seen[32*`LV_ST_WORD_MAP0+:320]);
             if (problem != "")
@@ -1310,11 +1354,21 @@ module tb_top #(
             end else if (command == "DRAMCLR") begin
                 u_dram.clear_errors();
             end else if (command == "BHOLD") begin
-                // BHOLD row cycles: hold the responses of RE writes to late rows
-                count = $fscanf(fd, "%d %d", a, b);
+                // BHOLD row cycles records: hold the responses of RE writes to late rows
+                count = $fscanf(fd, "%d %d %d", a, b, c);
                 begin
                     string problem;
-                    problem = u_hold.start(int'(a), longint'(b), doorbell_seen);
+                    problem = u_hold.start(int'(a), longint'(b), c[0], doorbell_seen);
+                    if (count != 3) problem = "BHOLD needs a row, cycles and a records flag";
+                    if (problem != "") fail(problem);
+                end
+            end else if (command == "FILL") begin
+                // FILL need: watch the abort fill of the one picture buffer
+                count = $fscanf(fd, "%d", a);
+                begin
+                    string problem;
+                    problem = u_fill.start(int'(a), doorbell_seen);
+                    if (count != 1) problem = "FILL needs its requirement bits";
                     if (problem != "") fail(problem);
                 end
             end else if (command == "AXIL") begin
@@ -1378,10 +1432,15 @@ module tb_top #(
             fail($sformatf("%0d writes with the wrong requester or after progress passed them (%0d after progress)",
                            u_layout.layout_errors, u_layout.progress_errors));
         else if (u_layout.layout_beats > 0) pass();
+        if (u_once.errors != 0)
+            fail($sformatf("%0d picture buffer bytes written twice in one picture",
+                           u_once.errors));
+        else if (u_once.bytes_checked > 0) pass();
         if (fetch_errors != 0) fail($sformatf("%0d bad descriptor or status transfers",
                                               fetch_errors));
         else if (fetches > 0) pass();
         u_hold.finish(first_prod_cycle, wd_limit_value);
+        u_fill.finish();
         if (total_mbs > 0 && first_prod_cycle >= 0)
             $display("PERF cycles=%0d mbs=%0d cycles_per_mb=%0.1f read_beats=%0d write_beats=%0d",
                      last_status_cycle - first_prod_cycle, total_mbs,

@@ -15,9 +15,6 @@ module tb_wr_hold #(
     input  logic [AW-1:0] awaddr,
     input  logic [   7:0] awlen,
     input  logic [IW-1:0] awid,
-    input  logic          wvalid,
-    input  logic          wready,
-    input  logic [DW/8-1:0] wstrb,
     input  logic          mem_bvalid,
     output logic          mem_bready,
     input  logic [IW-1:0] mem_bid,
@@ -47,13 +44,15 @@ module tb_wr_hold #(
     int     height = 0;
     longint pitch = 0;
     longint header_pitch = 0;
+    bit     records = 1'b0;
     longint section_base[SECTIONS+1];
-    bit     filled[];
 
     // Hold from now until hold_cycles have passed. The command must come before
     // the first doorbell, so that no response is in flight when the B channel
-    // changes from pass-through to the queue below.
-    function automatic string start(int row, longint hold_cycles, bit doorbell_seen);
+    // changes from pass-through to the queue below. With all_records the
+    // picture must have had every MB record taken before the abort.
+    function automatic string start(int row, longint hold_cycles, bit all_records,
+                                    bit doorbell_seen);
         string out_dir;
         string kind;
         longint base;
@@ -83,9 +82,9 @@ module tb_wr_hold #(
         header_pitch = tb_layout_pkg::header_pitch(width);
         for (int s = 0; s < SECTIONS; s++)
             section_base[s+1] = section_base[s] + tb_layout_pkg::section_size(s, width, height);
-        filled = new[width * height];
 
         hold_row = row;
+        records = all_records;
         release_cycle = cycles + hold_cycles;
         active = 1'b1;
         $display("[%0d] BHOLD: responses of RE pixel writes from luma tile row %0d held until cycle %0d",
@@ -112,41 +111,11 @@ module tb_wr_hold #(
         return tb_layout_pkg::release_row(s, width, offset);
     endfunction
 
-    // MB whose samples, header or motion record hold the byte, -1 for padding.
-    // The fill stores compressed tiles raw, so tile j of a segment lies at
-    // 64j as in the raw planes.
     function automatic int mb_of(longint address);
-        longint offset;
         int s;
-        int x;
-        int y;
         s = section_of(address);
         if (s < 0) return -1;
-        offset = address - section_base[s];
-        case (s)
-            0, 2: begin
-                x = int'((offset % pitch) / 64);
-                y = int'(offset / pitch / 4);
-            end
-            1, 3: begin
-                x = int'((offset % pitch) / 64);
-                y = int'(offset / pitch / 2);
-            end
-            4: begin
-                x = int'((offset % header_pitch) / 4);
-                y = int'(offset / header_pitch / 4);
-            end
-            5: begin
-                x = int'((offset % header_pitch) / 4);
-                y = int'(offset / header_pitch / 2);
-            end
-            default: begin
-                x = int'(offset / 128) % width;
-                y = int'(offset / 128) / width;
-            end
-        endcase
-        if (x >= width || y >= height) return -1;
-        return y * width + x;
+        return tb_layout_pkg::mb_of(s, width, height, address - section_base[s]);
     endfunction
 
     function automatic bit engine_write(logic [IW-1:0] id);
@@ -228,52 +197,13 @@ module tb_wr_hold #(
         end
     end
 
-    // ------------------------------------------------------------------------
-    // Fill writes: every RE write to the buffer issued after the release
-    // ------------------------------------------------------------------------
-    // The fill waits for every outstanding response, held ones included, so
-    // it starts after the release, and the abort came long before it.
-    typedef struct {
-        longint addr;
-        int     beats;
-        bit     fill;
-    } burst_t;
-
-    burst_t          bursts[$];
-    logic [DW/8-1:0] strobes[$];
-    int              fill_bursts = 0;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            bursts.delete();
-            strobes.delete();
-        end else if (active) begin
-            if (awvalid && awready) begin
-                burst_t burst;
-                burst.addr = longint'(awaddr);
-                burst.beats = int'(awlen) + 1;
-                burst.fill = released && engine_write(awid);
-                if (burst.fill) fill_bursts++;
-                bursts.push_back(burst);
-            end
-            if (wvalid && wready) strobes.push_back(wstrb);
-            while (bursts.size() > 0 && strobes.size() >= bursts[0].beats) begin
-                burst_t burst;
-                burst = bursts.pop_front();
-                for (int beat = 0; beat < burst.beats; beat++) begin
-                    logic [DW/8-1:0] strobe;
-                    strobe = strobes.pop_front();
-                    if (!burst.fill) continue;
-                    for (int b = 0; b < BEAT; b++) begin
-                        int mb;
-                        if (!strobe[b]) continue;
-                        mb = mb_of(burst.addr + BEAT * beat + b);
-                        if (mb >= 0) filled[mb] = 1'b1;
-                    end
-                end
-            end
-        end
-    end
+    // Late responses queued and not yet passed on
+    function automatic int late_waiting();
+        int count;
+        count = 0;
+        foreach (waiting[i]) count += waiting[i].late;
+        return count;
+    endfunction
 
     // ------------------------------------------------------------------------
     // Progress and the last MB's motion record while the responses were held
@@ -301,15 +231,16 @@ module tb_wr_hold #(
     end
 
     // The RE counts at most one cycle per cycle from its start, so it aborts a
-    // budget or more after the doorbell. No RE write between then and the
-    // release makes every write before the release one of the decode, and
-    // every write after it one of the fill. The write-back had not finished
-    // at the release, so not at the abort either, and the motion record of the
-    // last MB shows that its record was taken before the abort.
+    // budget or more after the doorbell. With every MB record taken, no RE
+    // write between then and the release shows that the write-back had not
+    // finished at the abort, and the motion record of the last MB that its
+    // record was taken before it.
     task automatic finish(longint doorbell, longint unsigned limit);
         longint budget;
         if (!active) return;
         budget = longint'(limit) * width * height;
+        $display("write hold: %0d responses held, progress %0d, last motion record at cycle %0d, last write at %0d, earliest abort at %0d",
+                 held, held_progress, last_motion, last_write, doorbell + budget);
         if (!released)
             u_top.fail($sformatf("write hold: never released, release at cycle %0d",
                                  release_cycle));
@@ -317,75 +248,12 @@ module tb_wr_hold #(
         else if (held_progress >= 4 * height)
             u_top.fail($sformatf("write hold: progress %0d of %0d rows before the release",
                                  held_progress, 4 * height));
-        else if (last_motion < 0)
+        else if (records && last_motion < 0)
             u_top.fail("write hold: no motion record write of the last MB before the release");
-        else if (last_write >= doorbell + budget)
+        else if (records && last_write >= doorbell + budget)
             u_top.fail($sformatf("write hold: an RE write at cycle %0d, after the earliest abort at %0d",
                                  last_write, doorbell + budget));
-        else begin
-            string rows;
-            rows = "";
-            for (int r = 0; r < height; r++) begin
-                int count;
-                count = 0;
-                for (int x = 0; x < width; x++) count += filled[r*width+x];
-                rows = {rows, $sformatf(" %0d", count)};
-            end
-            $display("write hold: %0d responses held, progress %0d, last motion record at cycle %0d, last write at %0d, earliest abort at %0d",
-                     held, held_progress, last_motion, last_write, doorbell + budget);
-            $display("write hold: %0d fill bursts, filled MBs per row:%s", fill_bursts, rows);
-            u_top.pass();
-        end
+        else u_top.pass();
     endtask
-
-    // ------------------------------------------------------------------------
-    // Counts and map of the held picture
-    // ------------------------------------------------------------------------
-    // Every MB of an intact picture whose record was taken is decoded unless
-    // the fill wrote it. The fill writes what the write-back had not, in row
-    // order, so its MBs are whole rows at the bottom of the picture.
-    function automatic string abort_relations(logic [31:0] decoded, logic [31:0] concealed,
-                                              logic [319:0] map);
-        int first;
-        int rows;
-        int count;
-        bit row_filled[];
-        first = height;
-        for (int r = 0; r < 320; r++) begin
-            if (map[r]) begin
-                first = r;
-                break;
-            end
-        end
-        for (int r = 0; r < 320; r++) begin
-            if (map[r] != (r >= first && r < height))
-                return $sformatf("error map bits 63:0 %h are not rows %0d to %0d, the last of %0d",
-                                 map[63:0], first, height - 1, height);
-        end
-        rows = height - first;
-        if (concealed != width * rows)
-            return $sformatf("concealed %0d, width %0d times %0d error map rows is %0d",
-                             concealed, width, rows, width * rows);
-        if (decoded != width * first)
-            return $sformatf("decoded %0d, width %0d times the %0d rows above the map is %0d",
-                             decoded, width, first, width * first);
-
-        count = 0;
-        row_filled = new[height];
-        for (int mb = 0; mb < width * height; mb++) begin
-            if (!filled[mb]) continue;
-            count++;
-            row_filled[mb / width] = 1'b1;
-        end
-        for (int r = 0; r < height; r++) begin
-            if (map[r] != row_filled[r])
-                return $sformatf("error map row %0d is %0d, but the fill %s it (%0d MBs filled in all)",
-                                 r, map[r], row_filled[r] ? "wrote MBs of" : "wrote nothing of",
-                                 count);
-        end
-        if (concealed != count)
-            return $sformatf("concealed %0d, the fill wrote %0d MBs", concealed, count);
-        return "";
-    endfunction
 
 endmodule
