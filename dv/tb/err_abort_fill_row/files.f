@@ -1,0 +1,3 @@
+-F ../../../rtl/lv_vdec_full.f
+-F ../top/top.f
+tb_err_abort_fill_row.sv
