@@ -104,6 +104,7 @@ module lv_wb_burst_formal (
         .s_beat_x            (s_beat_x),
         .s_beat_index        (s_beat_index),
         .s_beat_unit_last    (s_beat_unit_last),
+        .s_beat_upper        (1'b0),
         .s_beat_data         ({`LV_MEM_DW{1'b0}}),
         .s_beat_mb_addr      (s_beat_mb_addr),
         .m_wb_awvalid        (m_wb_awvalid),

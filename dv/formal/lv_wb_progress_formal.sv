@@ -11,7 +11,9 @@ module lv_wb_progress_formal (
     input wire                  count_valid,
     input wire [           1:0] count_kind,
     input wire [`LV_TROW_W-1:0] count_row,
-    input wire [           2:0] count_units
+    input wire [           2:0] count_units,
+    input wire [`LV_TROW_W-1:0] luma_read_row,
+    input wire [`LV_TROW_W-1:0] chroma_read_row
 );
     localparam MAX_WIDTH_MBS = 4;
     localparam MAX_HEIGHT_MBS = 3;
@@ -55,32 +57,41 @@ module lv_wb_progress_formal (
     // ------------------------------------------------------------------------
     wire [`LV_TROW_W-1:0] luma_done;
     wire [`LV_TROW_W-1:0] chroma_done;
+    wire [ `LV_MBX_W-1:0] luma_read_raw;
+    wire [ `LV_MBX_W-1:0] luma_read_comp;
+    wire [ `LV_MBX_W-1:0] chroma_read_raw;
+    wire [ `LV_MBX_W-1:0] chroma_read_comp;
     wire [`LV_TROW_W-1:0] progress;
     wire                  mb_done;
     wire                  all_done;
 
     lv_wb_progress u_dut (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .start          (start),
-        .active         (active),
-        .fill_start     (1'b0),
-        .comp_needed    (1'b0),
-        .width_mbs      (width_reg),
-        .height_mbs     (height_reg),
-        .count_valid    (count_valid && age_reg >= 2'd2),
-        .count_kind     (count_kind),
-        .count_row      (count_row),
-        .count_units    (count_units),
-        .comp_done_valid(1'b0),
-        .comp_done_plane(1'b0),
-        .comp_done_row  ({`LV_TROW_W{1'b0}}),
-        .comp_done_tiles(3'd0),
-        .luma_done      (luma_done),
-        .chroma_done    (chroma_done),
-        .progress       (progress),
-        .mb_done        (mb_done),
-        .all_done       (all_done)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .start           (start),
+        .active          (active),
+        .comp_needed     (1'b0),
+        .width_mbs       (width_reg),
+        .height_mbs      (height_reg),
+        .count_valid     (count_valid && age_reg >= 2'd2),
+        .count_kind      (count_kind),
+        .count_row       (count_row),
+        .count_units     (count_units),
+        .comp_done_valid (1'b0),
+        .comp_done_plane (1'b0),
+        .comp_done_row   ({`LV_TROW_W{1'b0}}),
+        .comp_done_tiles (3'd0),
+        .luma_done       (luma_done),
+        .chroma_done     (chroma_done),
+        .luma_read_row   (luma_read_row),
+        .luma_read_raw   (luma_read_raw),
+        .luma_read_comp  (luma_read_comp),
+        .chroma_read_row (chroma_read_row),
+        .chroma_read_raw (chroma_read_raw),
+        .chroma_read_comp(chroma_read_comp),
+        .progress        (progress),
+        .mb_done         (mb_done),
+        .all_done        (all_done)
     );
 
     // ------------------------------------------------------------------------
@@ -171,6 +182,21 @@ module lv_wb_progress_formal (
         end
     end
 
+    // ------------------------------------------------------------------------
+    // F1: the fill's read of a row gives the units counted for it
+    // ------------------------------------------------------------------------
+    always @(*) begin
+        if (rst_n && age_reg >= 2'd2) begin
+            if (luma_read_row < {height_reg, 2'b00}) begin
+                f1_read_luma: assert (luma_read_raw == {5'd0, luma_units_reg[luma_read_row]});
+            end
+            if (chroma_read_row < {1'b0, height_reg, 1'b0}) begin
+                f1_read_chroma: assert (chroma_read_raw ==
+                                        {5'd0, chroma_units_reg[chroma_read_row]});
+            end
+        end
+    end
+
 `ifdef LV_FORMAL_PROGRESS_REACH
     always @(*) begin
         if (rst_n && age_reg >= 2'd2) begin
@@ -184,7 +210,7 @@ module lv_wb_progress_formal (
     // ------------------------------------------------------------------------
     // Strengthening invariants: the unit's counters against the harness
     // ------------------------------------------------------------------------
-    wire [`LV_TROW_W+1:0] chroma_bound = {1'b0, u_dut.chroma_done_reg, 1'b1};
+    wire [`LV_TROW_W+1:0] chroma_bound = {1'b0, chroma_done, 1'b1};
     wire [`LV_TROW_W+1:0] motion_bound = {2'b00, u_dut.motion_rows_reg, 2'b11};
 
     genvar slot;
@@ -192,22 +218,28 @@ module lv_wb_progress_formal (
         for (slot = 0; slot < 16; slot = slot + 1) begin : g_slot
             always @(*) begin
                 if (rst_n && age_reg >= 2'd2) begin
-                    if (slot < LUMA_ROWS && slot >= u_dut.luma_done_reg) begin
+                    if (slot < LUMA_ROWS && slot >= luma_done) begin
                         i_luma_count: assert (u_dut.luma_count_reg[slot] ==
                                               {5'd0, luma_units_reg[slot]});
                     end else begin
                         i_luma_clear: assert (u_dut.luma_count_reg[slot] == 9'd0);
                     end
-                    if (slot < CHROMA_ROWS && slot >= u_dut.chroma_done_reg) begin
+                    if (slot < CHROMA_ROWS && slot >= chroma_done) begin
                         i_chroma_count: assert (u_dut.chroma_count_reg[slot] ==
                                                 {5'd0, chroma_units_reg[slot]});
                     end else begin
                         i_chroma_clear: assert (u_dut.chroma_count_reg[slot] == 9'd0);
                     end
-                    if (slot < LUMA_ROWS && slot < u_dut.luma_done_reg) begin
+                    if (slot < LUMA_ROWS) begin
+                        i_luma_units: assert (luma_units_reg[slot] <= width_reg);
+                    end
+                    if (slot < CHROMA_ROWS) begin
+                        i_chroma_units: assert (chroma_units_reg[slot] <= width_reg);
+                    end
+                    if (slot < LUMA_ROWS && slot < luma_done) begin
                         i_luma_full: assert (luma_units_reg[slot] >= width_reg);
                     end
-                    if (slot < CHROMA_ROWS && slot < u_dut.chroma_done_reg) begin
+                    if (slot < CHROMA_ROWS && slot < chroma_done) begin
                         i_chroma_full: assert (chroma_units_reg[slot] >= width_reg);
                     end
                 end
@@ -217,18 +249,18 @@ module lv_wb_progress_formal (
 
     always @(*) begin
         if (rst_n && age_reg >= 2'd2) begin
-            i_luma_done: assert (u_dut.luma_done_reg <= {height_reg, 2'b00});
-            i_chroma_done: assert (u_dut.chroma_done_reg <= {1'b0, height_reg, 1'b0});
+            i_luma_done: assert (luma_done <= {height_reg, 2'b00});
+            i_chroma_done: assert (chroma_done <= {1'b0, height_reg, 1'b0});
             i_motion: assert ({2'd0, u_dut.motion_rows_reg} * {2'd0, width_reg} +
                               {4'd0, u_dut.motion_col_reg} == {6'd0, motion_units_reg} &&
                               u_dut.motion_col_reg < width_reg);
-            i_progress: assert ({2'd0, progress} <= {2'd0, u_dut.luma_done_reg} &&
+            i_progress: assert ({2'd0, progress} <= {2'd0, luma_done} &&
                                 {2'd0, progress} <= chroma_bound &&
                                 {2'd0, progress} <= motion_bound);
         end
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    wire unused = &{1'b0, luma_done, chroma_done, mb_done, all_done};
+    wire unused = &{1'b0, luma_read_comp, chroma_read_comp, mb_done, all_done};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

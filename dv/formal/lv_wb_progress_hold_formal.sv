@@ -8,7 +8,6 @@ module lv_wb_progress_hold_formal (
     input wire                  rst_n,
     input wire                  start,
     input wire                  active,
-    input wire                  fill_start,
     input wire                  comp_needed,
     input wire [ `LV_MBX_W-1:0] width_in,
     input wire [ `LV_MBY_W-1:0] height_in,
@@ -73,27 +72,32 @@ module lv_wb_progress_hold_formal (
     wire                  all_done;
 
     lv_wb_progress u_dut (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .start          (start),
-        .active         (active),
-        .fill_start     (fill_start),
-        .comp_needed    (comp_needed),
-        .width_mbs      (width_reg),
-        .height_mbs     (height_reg),
-        .count_valid    (count_valid),
-        .count_kind     (count_kind),
-        .count_row      (count_row),
-        .count_units    (count_units),
-        .comp_done_valid(comp_done_valid),
-        .comp_done_plane(comp_done_plane),
-        .comp_done_row  (comp_done_row),
-        .comp_done_tiles(comp_done_tiles),
-        .luma_done      (luma_done),
-        .chroma_done    (chroma_done),
-        .progress       (progress),
-        .mb_done        (mb_done),
-        .all_done       (all_done)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .start           (start),
+        .active          (active),
+        .comp_needed     (comp_needed),
+        .width_mbs       (width_reg),
+        .height_mbs      (height_reg),
+        .count_valid     (count_valid),
+        .count_kind      (count_kind),
+        .count_row       (count_row),
+        .count_units     (count_units),
+        .comp_done_valid (comp_done_valid),
+        .comp_done_plane (comp_done_plane),
+        .comp_done_row   (comp_done_row),
+        .comp_done_tiles (comp_done_tiles),
+        .luma_done       (luma_done),
+        .chroma_done     (chroma_done),
+        .luma_read_row   ({`LV_TROW_W{1'b0}}),
+        .luma_read_raw   (),
+        .luma_read_comp  (),
+        .chroma_read_row ({`LV_TROW_W{1'b0}}),
+        .chroma_read_raw (),
+        .chroma_read_comp(),
+        .progress        (progress),
+        .mb_done         (mb_done),
+        .all_done        (all_done)
     );
 
     // ------------------------------------------------------------------------
@@ -159,15 +163,15 @@ module lv_wb_progress_hold_formal (
     // ------------------------------------------------------------------------
     // Strengthening invariants
     // ------------------------------------------------------------------------
-    wire [12:0] luma_bound = {2'b00, u_dut.luma_done_reg};
-    wire [12:0] chroma_bound = {1'b0, u_dut.chroma_done_reg, 1'b1};
+    wire [12:0] luma_bound = {2'b00, luma_done};
+    wire [12:0] chroma_bound = {1'b0, chroma_done, 1'b1};
     wire [12:0] motion_bound = {2'b00, u_dut.motion_rows_reg, 2'b11};
 
     always @(*) begin
         if (init_reg) begin
             i_picture: assert (!picture_reg || width_reg != {`LV_MBX_W{1'b0}});
-            i_luma_rows: assert (u_dut.luma_done_reg <= {height_reg, 2'b00});
-            i_chroma_rows: assert (u_dut.chroma_done_reg <= {1'b0, height_reg, 1'b0});
+            i_luma_rows: assert (luma_done <= {height_reg, 2'b00});
+            i_chroma_rows: assert (chroma_done <= {1'b0, height_reg, 1'b0});
             i_motion_rows: assert (u_dut.motion_rows_reg == mb_row_reg &&
                                    u_dut.motion_col_reg == mb_col_reg &&
                                    mb_row_reg <= height_reg &&
@@ -187,6 +191,6 @@ module lv_wb_progress_hold_formal (
 `endif
 
     // verilator lint_off UNUSEDSIGNAL
-    wire unused = &{1'b0, luma_done, chroma_done, mb_done, all_done};
+    wire unused = &{1'b0, mb_done, all_done};
     // verilator lint_on UNUSEDSIGNAL
 endmodule

@@ -98,6 +98,7 @@ module lv_wb_source_formal (
     wire [      `LV_MBX_W-1:0] m_beat_x;
     wire [                1:0] m_beat_index;
     wire                       m_beat_unit_last;
+    wire                       m_beat_upper;
     wire [     `LV_MEM_DW-1:0] m_beat_data;
     wire [       MBADDR_W-1:0] m_beat_mb_addr;
 
@@ -117,8 +118,17 @@ module lv_wb_source_formal (
         .height_mbs      (height_reg),
         .luma_done       (luma_done),
         .chroma_done     (chroma_done),
+        .luma_read_row   (),
+        .luma_read_raw   ({`LV_MBX_W{1'b0}}),
+        .luma_read_comp  ({`LV_MBX_W{1'b0}}),
+        .chroma_read_row (),
+        .chroma_read_raw ({`LV_MBX_W{1'b0}}),
+        .chroma_read_comp({`LV_MBX_W{1'b0}}),
         .fill_end        (fill_end),
         .fill_copy       (fill_copy),
+        .fill_rows_valid (),
+        .fill_first_row  (),
+        .fill_first_col  (),
         .comp_wait       (comp_wait),
         .s_tile_valid    (s_tile_valid),
         .s_tile_ready    (s_tile_ready),
@@ -149,6 +159,7 @@ module lv_wb_source_formal (
         .m_beat_x        (m_beat_x),
         .m_beat_index    (m_beat_index),
         .m_beat_unit_last(m_beat_unit_last),
+        .m_beat_upper    (m_beat_upper),
         .m_beat_data     (m_beat_data),
         .m_beat_mb_addr  (m_beat_mb_addr)
     );
@@ -279,7 +290,7 @@ module lv_wb_source_formal (
     always @(*) begin
         if (rst_n && m_beat_valid) begin
             f1_running: assert (running);
-            f1_raw: assert (m_beat_section == 2'd0 && m_beat_kind != 2'd3);
+            f1_raw: assert (m_beat_section == 2'd0 && m_beat_kind != 2'd3 && !m_beat_upper);
             f1_plane: assert (beat_motion || m_beat_chroma == (m_beat_kind == KIND_CHROMA));
             if (!beat_motion) begin
                 f1_tile_x: assert (m_beat_x < width_reg);

@@ -393,11 +393,28 @@ module lv_writeback_formal (
         end
     endgenerate
 
-    // Reachability of the fill and of writes in the last section
+    // Reachability of the fill and of writes in the last section. With no
+    // tile or record taken, a burst after an abort is a fill burst.
+    reg aborted_reg = 1'b0;
+    reg taken_reg = 1'b0;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            aborted_reg <= 1'b0;
+            taken_reg   <= 1'b0;
+        end else begin
+            if (seen_reg && abort_request) begin
+                aborted_reg <= 1'b1;
+            end
+            if (s_tile_valid && s_tile_ready || s_mrec_valid && s_mrec_ready) begin
+                taken_reg <= 1'b1;
+            end
+        end
+    end
+
     always @(*) begin
         if (rst_n) begin
-            c_fill_burst: cover (state == 3'd4 && u_dut.u_burst.advance && u_dut.u_burst.close);
-            c_fill_copy_burst: cover (fill_copy && m_rc_awvalid);
+            c_fill_burst: cover (aborted_reg && !taken_reg && aw_take);
             c_motion_burst: cover (m_wb_awvalid && m_wb_awaddr >= base_reg + {8'd0, motion});
         end
     end

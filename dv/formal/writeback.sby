@@ -10,7 +10,7 @@ vcd_sim on
 bounds: mode prove
 bounds: depth 2
 bounds_reach: mode cover
-bounds_reach: depth 24
+bounds_reach: depth 32
 progress: mode prove
 acct: mode prove
 acct: depth 2
