@@ -722,11 +722,11 @@ have words 1 to 15 zero.
    * - err_abort_fill_row, edge_abort_fill_row
      - The 7x5 MB CAVLC IDR picture of slices_cavlc at R_WD_LIMIT 400 with reads answered after 1,500 cycles and writes after 20, on the full build with the L2 and recompression on and on the edge build. The RE runs out in MB row 1, and the test fails unless a raw tile row was written in part at the fill start (four of seven tiles of luma tile rows 7 to 10). No byte written before the fill may be written again, the fill must write 128 in the raw planes and compressed slots and zero in size headers and motion records, and the counts and error map must match the MBs whose raw or compressed tiles the fill wrote (interface specification, sections 4.4, 5.1 and 9.4)
      - make test-err_abort_fill_row, make test-edge_abort_fill_row
-     - Known issue on both builds at f582ef8: 7 decoded and 28 concealed MBs, but the fill writes tiles of 24 MBs. At 7b8988b the fill also wrote 2,432 raw bytes (full) and 1,536 (edge) that were written before it
+     - Pass on both builds at 22bc7f1: 11 decoded, 24 concealed, map rows 1 to 4. At f582ef8 both reported 7 decoded and 28 concealed while the fill wrote tiles of 24 MBs, and at 7b8988b the fill also wrote 2,432 raw bytes (full) and 1,536 (edge) that were written before it
    * - err_abort_fill_held, edge_abort_fill_held
      - As err_abort_fill_row at the default memory timing, with the write responses of every RE pixel write held until four budgets after the doorbell, so that the write-back stops in MB row 1 and the RE runs out with responses outstanding. The test fails unless responses were held at the earliest abort and released after the latest, and a raw tile row was written in part at the fill start
      - make test-err_abort_fill_held, make test-edge_abort_fill_held
-     - Known issue on both builds at f582ef8: 0 decoded and 35 concealed MBs, but the fill writes tiles of 31 MBs. At 7b8988b the fill also wrote 2,624 raw bytes (full) and 1,728 (edge) that were written before it
+     - Pass on both builds at 22bc7f1: 4 decoded, 31 concealed, map rows 0 to 4, 81 (full) and 53 (edge) responses held at the earliest abort. At f582ef8 both reported 0 decoded and 35 concealed while the fill wrote tiles of 31 MBs, and at 7b8988b the fill also wrote 2,624 raw bytes (full) and 1,728 (edge) that were written before it
    * - random_state
      - Start from a random state of every register, reset, then decode
      - make test-random_state
