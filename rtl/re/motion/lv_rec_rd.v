@@ -426,14 +426,22 @@ module lv_rec_rd (
 
     // The first record after a covering error record, pad words aside,
     // closes its cover unless it is a checked slice record, a covering error
-    // record or an end-of-picture word. The close lands a cycle late, which a
-    // concealment run starting then cannot tell, because an open and a closed
-    // cover treat its first MB alike.
-    reg other_head_reg;
-    reg slice_failed_reg;
-    reg lost_end_reg;
-    wire head_pad = (head_word == {WORD_W{1'b0}});
-    wire cover_close = other_head_reg || slice_failed_reg || lost_end_reg
+    // record or an end-of-picture word. Each close is found a cycle late from
+    // the registers of the record, to keep it off the header and walk paths.
+    // A concealment run starting then cannot tell, because an open and a
+    // closed cover treat its first MB alike.
+    reg header_taken_reg;
+    reg body_phase_reg;
+    reg end_mode_reg;
+    wire end_entered = (mode_reg == MODE_END) && !end_mode_reg;
+    wire other_taken = header_taken_reg && (rec_header_reg != {WORD_W{1'b0}})
+        && (rec_type_reg != `LV_REC_ERR) && !((rec_type_reg == `LV_REC_SLICE) && rec_store_reg)
+        && (mode_reg != MODE_END);
+    // A checked slice record always moves on to its concealment run
+    wire slice_failed = body_phase_reg && (phase_reg == PHASE_HEADER)
+        && (rec_type_reg == `LV_REC_SLICE) && rec_store_reg && (mode_reg == MODE_SKIP);
+    wire lost_closed = end_entered && !header_taken_reg;
+    wire cover_close = other_taken || slice_failed || lost_closed
         || ((err_slice_reg || err_skip_reg) && !err_cover);
 
     // A read error can zero the end-of-picture record. A word that looks like
@@ -554,9 +562,9 @@ module lv_rec_rd (
             pic_failed_reg   <= 1'b0;
             err_slice_reg    <= 1'b0;
             err_skip_reg     <= 1'b0;
-            other_head_reg   <= 1'b0;
-            slice_failed_reg <= 1'b0;
-            lost_end_reg     <= 1'b0;
+            header_taken_reg <= 1'b0;
+            body_phase_reg   <= 1'b0;
+            end_mode_reg     <= 1'b0;
         end else begin
             ring_eop_seen <= 1'b0;
             if (start_go) begin
@@ -656,11 +664,9 @@ module lv_rec_rd (
                 end
 
                 // Cover ends
-                other_head_reg <= header_go && !discard && !head_pad && !head_eop
-                    && (head_kind != `LV_REC_ERR) && !((head_type == `LV_REC_SLICE) && head_stores);
-                slice_failed_reg <= body_go && body_final && store_live
-                    && (rec_type_reg == `LV_REC_SLICE) && !slice_final_ok;
-                lost_end_reg <= lost_end && !discard;
+                header_taken_reg <= header_go && !discard;
+                body_phase_reg   <= (phase_reg == PHASE_BODY);
+                end_mode_reg     <= (mode_reg == MODE_END);
 
                 // Record body
                 if (body_go && body_final) begin
