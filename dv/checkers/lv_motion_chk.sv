@@ -782,6 +782,40 @@ module lv_engine_chk (
 endmodule
 
 // ----------------------------------------------------------------------------
+// Decoded MBs ahead of the abort fill
+// ----------------------------------------------------------------------------
+module lv_engine_rows_chk #(
+    parameter DEPTH = 16
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   held_reg,
+    input wire [  `LV_MBY_W-1:0] follow_row_reg,
+    input wire [  `LV_MBY_W-1:0] fill_row_reg,
+    input wire [$clog2(DEPTH):0] count_reg,
+    input wire                   ones_valid_reg,
+    input wire [            6:0] ones_reg
+);
+
+    // A synchronous reset takes effect at the edge after it is seen, so
+    // checks wait one more cycle.
+    reg  rst_seen_reg;
+    wire active = rst_n && rst_seen_reg;
+    always @(posedge clk) begin
+        rst_seen_reg <= rst_n;
+    end
+
+    // The boundary row is never passed, so its bits stay in their slot
+    a_boundary_kept: assert property (@(posedge clk) disable iff (!active)
+        held_reg |-> (follow_row_reg <= fill_row_reg));
+    a_rows_held: assert property (@(posedge clk) disable iff (!active)
+        count_reg <= DEPTH);
+
+    c_partial_row: cover property (@(posedge clk) disable iff (!active)
+        ones_valid_reg && (ones_reg != 7'd0));
+endmodule
+
+// ----------------------------------------------------------------------------
 // FIFO in a RAM
 // ----------------------------------------------------------------------------
 module lv_deep_fifo_chk #(
@@ -847,6 +881,7 @@ bind lv_rec_job lv_rec_job_chk u_lv_rec_job_chk (.*);
 bind lv_rec_unpack lv_rec_unpack_chk u_lv_rec_unpack_chk (.*);
 bind lv_rec_ring lv_rec_ring_chk u_lv_rec_ring_chk (.*);
 bind lv_engine lv_engine_chk u_lv_engine_chk (.*);
+bind lv_engine_rows lv_engine_rows_chk #(.DEPTH(DEPTH)) u_lv_engine_rows_chk (.*);
 bind lv_deep_fifo lv_deep_fifo_chk #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),
