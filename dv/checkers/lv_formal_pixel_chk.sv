@@ -216,3 +216,109 @@ module lv_formal_rc_comp_chk (
 endmodule
 
 bind lv_rc_comp lv_formal_rc_comp_chk u_lv_formal_rc_comp_chk (.*);
+
+// ============================================================================
+// F8: every buffer byte written at most once per picture
+// ============================================================================
+module lv_formal_wb_once_chk (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     s_start_valid,
+    input wire                     s_start_ready,
+    input wire                     m_wb_awvalid,
+    input wire                     m_wb_awready,
+    input wire [   `LV_ADDR_W-1:0] m_wb_awaddr,
+    input wire [`LV_MEM_LEN_W-1:0] m_wb_awlen,
+    input wire                     m_wb_wvalid,
+    input wire                     m_wb_wready,
+    input wire [   `LV_MEM_SW-1:0] m_wb_wstrb,
+    input wire                     m_wb_wlast,
+    input wire                     m_rc_awvalid,
+    input wire                     m_rc_awready,
+    input wire [   `LV_ADDR_W-1:0] m_rc_awaddr,
+    input wire [`LV_MEM_LEN_W-1:0] m_rc_awlen,
+    input wire                     m_rc_wvalid,
+    input wire                     m_rc_wready,
+    input wire [   `LV_MEM_SW-1:0] m_rc_wstrb,
+    input wire                     m_rc_wlast
+);
+    // ------------------------------------------------------------------------
+    // Lanes written in the picture, per 32-byte beat address
+    // ------------------------------------------------------------------------
+    typedef struct {
+        longint addr;
+        int     beats;
+    } burst_t;
+
+    typedef struct {
+        bit [`LV_MEM_SW-1:0] strobes;
+        bit                  last;
+    } beat_t;
+
+    bit     [`LV_MEM_SW-1:0] written      [longint];
+    burst_t                  bursts       [2]       [$];
+    beat_t                   beats        [2]       [$];
+    int                      beat_index   [2];
+    bit                      double_write;
+    bit                      length_error;
+    longint                  double_addr;
+
+    // Beats of one port paired with their burst addresses, data before,
+    // with or after the address
+    function automatic void pair(input int port);
+        while (bursts[port].size() != 0 && beats[port].size() != 0) begin
+            beat_t  beat;
+            longint at;
+            beat = beats[port].pop_front();
+            at   = bursts[port][0].addr + 32 * beat_index[port];
+            if (written.exists(at) && (written[at] & beat.strobes) != '0) begin
+                double_write = 1'b1;
+                double_addr  = at;
+            end
+            written[at] = (written.exists(at) ? written[at] : '0) | beat.strobes;
+            if (beat.last != (beat_index[port] + 1 == bursts[port][0].beats)) begin
+                length_error = 1'b1;
+            end
+            beat_index[port]++;
+            if (beat.last) begin
+                void'(bursts[port].pop_front());
+                beat_index[port] = 0;
+            end
+        end
+    endfunction
+
+    always @(posedge clk) begin
+        double_write = 1'b0;
+        length_error = 1'b0;
+        if (!rst_n || (s_start_valid && s_start_ready)) begin
+            written.delete();
+            for (int port = 0; port < 2; port++) begin
+                bursts[port].delete();
+                beats[port].delete();
+                beat_index[port] = 0;
+            end
+        end else begin
+            if (m_wb_awvalid && m_wb_awready) begin
+                bursts[0].push_back('{m_wb_awaddr, m_wb_awlen + 1});
+            end
+            if (m_wb_wvalid && m_wb_wready) begin
+                beats[0].push_back('{m_wb_wstrb, m_wb_wlast});
+            end
+            if (m_rc_awvalid && m_rc_awready) begin
+                bursts[1].push_back('{m_rc_awaddr, m_rc_awlen + 1});
+            end
+            if (m_rc_wvalid && m_rc_wready) begin
+                beats[1].push_back('{m_rc_wstrb, m_rc_wlast});
+            end
+            pair(0);
+            pair(1);
+        end
+    end
+
+    a_f8_once: assert property (@(posedge clk) disable iff (!rst_n) !double_write)
+    else $error("F8: beat at 0x%0h written a second time in the picture", double_addr);
+    a_f8_length: assert property (@(posedge clk) disable iff (!rst_n) !length_error)
+    else $error("F8: write data not ended by its last beat at the burst length");
+endmodule
+
+bind lv_writeback lv_formal_wb_once_chk u_lv_formal_wb_once_chk (.*);
