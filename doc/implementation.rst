@@ -222,6 +222,26 @@ and -15.7 ps.
    lv_writeback     83,001    18,241    14,456    +62.7     +66       0
    ================ ========= ========= ========= ========= ========= ============
 
+The units whose RTL changed with the abort fill and the error record covers
+were synthesized again on the tree of commit 36f1bcb (``lv_writeback`` at
+c72f602, with the same write-back RTL), one at a time, with the results
+below. In ``lv_engine`` the worst endpoint is the chroma sum register of
+inter prediction from ``s0_select8_high_reg``, and in ``lv_rec_rd`` the
+picture record walk from ``next_block_reg``, neither in logic that changed.
+The worst path of ``lv_writeback`` lies in the compressor, and the fill's new
+paths have 96.7 ps or more to spare.
+
+.. table:: Unit synthesis of the changed units (make synth-unit-NAME, 36f1bcb)
+
+   ================ ========= ========= ========= ========= ========= ============
+   Unit             Cells     Registers Area      Slack     Estimate  TNS
+                                        (um2)     (ps)      (ps)      (ps)
+   ================ ========= ========= ========= ========= ========= ============
+   lv_engine        638,616   118,123   144,282   -277.4    +24       -62,021
+   lv_rec_rd        41,013    6,835     7,654     -39.6     0         -1,268
+   lv_writeback     84,627    18,365    14,597    +55.3     +27       0
+   ================ ========= ========= ========= ========= ========= ============
+
 The kept tiles of small windows in
 ``lv_ref_fetch`` were synthesized at seven commits from e29101d to 284e692.
 Six runs missed the clock by 48.7 to 247.1 ps, mostly on paths into the

@@ -144,7 +144,7 @@ Each line gives the issue and its measured figure or reason.
 2. Narrow partitions: the reference fetch alone takes 139.7 cycles per bi-predicted B_8x8 MB of 4x4 sub-partitions against 96 (`make test-ref_fetch` at 7d10eab), because such an MB needs about 100 tile reads per lane and each lane checks and reads one tile a cycle. Keeping the fetched tiles of small windows for the windows after them took it to 78.7 cycles and passed every fetch and stream test, but missed the clock by 48.7 ps (284e692), so it was taken back (Lobby-VDEC Unit Interfaces, section 3.9.1).
 3. Residual: a fully coded MB takes 52.2 and 51.3 cycles in the record reader and 49.2 and 49.1 in lv_iqit on top_qp18 (RE 0 and RE 1, `make test-top_qp18` at db2801b), against 48 each. Such an MB is 49 beats of the coefficient stream (51 as Intra 16x16) and both units move one beat a cycle, so 48 needs a stream of 48 beats, for example with each chroma DC level carried in its AC block; this is not built (`doc/performance.rst`, section 3.8).
 4. Entropy supply: four EDs on CABAC I pictures at QP 26 delivered an MB every 53.2 cycles against 48, limited by one regular bin a cycle (`make perf`, measured before the by-ID work and not again). The CABAC MB parser spends one bin-less cycle on each non-skipped inter MB, which perf_bins_qp18 (I MBs only) does not show.
-5. Clock, units (`make synth-unit-NAME` at 2,350 ps, at c3ba6d6 unless named): lv_engine misses by -251.7 ps at 4f8de29 (-88.4 at fd63b2f), its worst paths in intra prediction (blk_reg to pred_reg of lv_intra) and then the record unpacker, whose RTL did not change; none of the 301 listed endpoints lies in the abort counting or the record checks added since. lv_rec_rd misses by -81.2 at 4f8de29, from the unpacker's in_block_reg to the read address of the record buffer macro (unchanged RTL), and lv_writeback meets it by +62.7 at 4f8de29. lv_ed misses by -123.4 (the CABAC regular bin path, -110.2 at aea3cab), lv_ref_fetch by -103.3, lv_l2 by -80.5 and lv_iqit by -11.9, and the other units meet it, lv_cabac by +9.5. Synthesis trades any time left against its own estimate after layout for area, so shortening one path moves the netlist slack of paths that did not change (`doc/implementation.rst`, section 4).
+5. Clock, units (`make synth-unit-NAME` at 2,350 ps, at c3ba6d6 unless named): lv_engine misses by -277.4 ps at 36f1bcb (-251.7 at 4f8de29), its worst path in inter prediction (u_inter.s0_select8_high_reg to the chroma sum register), whose RTL did not change; none of its listed endpoints lies in the abort count or the record cover logic changed since. lv_rec_rd misses by -39.6 at 36f1bcb (-81.2 at 4f8de29), from next_block_reg to the picture record walk (unchanged RTL), and lv_writeback meets it by +55.3 at c72f602, its worst path in the compressor (unchanged RTL), the new fill paths at +96.7 or more. lv_ed misses by -123.4 (the CABAC regular bin path, -110.2 at aea3cab), lv_ref_fetch by -103.3, lv_l2 by -80.5 and lv_iqit by -11.9, and the other units meet it, lv_cabac by +9.5. Synthesis trades any time left against its own estimate after layout for area, so shortening one path moves the netlist slack of paths that did not change (`doc/implementation.rst`, section 4).
 6. Clock, whole builds: the edge build misses by -404.7 ps of netlist slack at c3ba6d6 (`make synth-edge`, 797,979 cells, TNS -336,629 ps, estimate after layout +2 ps), from -200.0 at aea3cab, its worst paths now in the CABAC residual parser from resid_read0_reg, which the overrun mend changed; this was not traced further. The full build was not synthesized on this RTL (it was ended by the out-of-memory killer three times before); it was last synthesized at a810d88, at -360.4 ps.
 7. Layout (`make pnr`): lv_cavlc ends with 2 and 6 router violations at register-file pins, lv_intra with 4, lv_deblock with 52 (3 shorts) after two attempts, none of them with a slack after detailed routing. lv_ed, lv_engine whole, lv_ref_fetch, lv_rec_rd, lv_iqit, lv_cabac, lv_mvd, lv_sched, lv_regs, lv_axi_fabric and the whole builds were not laid out. Those layouts used the former minimum output delay of +50 ps, under which output hold could not fail, so their hold figures do not cover the outputs.
 8. Equivalence (`make equiv-NAME`): see `doc/implementation.rst`, section 7. lv_intra gave no answer in 1,800 s twice, and the units whose RTL changed since their proof were not run again.
