@@ -159,6 +159,6 @@ Each line gives the issue and its measured figure or reason.
 17. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; co-located pictures in the B tests keep one list setup across their slices; a CbCr fence fault that lets a read through one row early is caught only by the F1-lane proof; err_abort_parked never saw a miss entry shared by both ports.
 18. CI time: the requirement aims at 30 minutes. A clean clone of 52dbbff passed `.ci/run` in 3,786 s (63 minutes) on a shared 8-core machine while unit synthesis ran beside it; the CI run of the previous landing took 70 minutes. The whole-design Verilator models of `make coverage` are built one after another, in name order, so coverage ends last.
 19. `make gls-edge` does not build with the current top-level testbench: its file list lacks the monitors added since the last netlist run (tb_layout_pkg, tb_fence_mon, tb_wr_hold, tb_write_once, tb_fill_mon), and the layout monitor reads engine progress through the RTL hierarchy, which a netlist need not keep. The netlist stream tests were not run on the current RTL.
-20. Output hold before layout (the PORT_HOLD line of every synthesis target, fast corner, ideal clocks, at c3ba6d6): every unit has outputs that miss the 50 ps hold requirement that the inputs of the next block assume, worst -18.2 ps (lv_inter), because a register can drive a port through one inverter; layout must add the delay, and no layout has been run with the new minimum output delay.
+20. Output hold before layout (the PORT_HOLD line of every synthesis target, fast corner, ideal clocks, at c3ba6d6): every unit has outputs that miss the 50 ps hold requirement that the inputs of the next block assume, worst -18.8 ps (lv_writeback at c72f602; -18.2 ps in lv_inter at c3ba6d6), because a register can drive a port through one inverter; layout must add the delay, and no layout has been run with the new minimum output delay.
 21. Record reader weaknesses found by review and not covered by a test: a damaged header whose length fits its type is walked by that length. Cases on which the interface specification is silent and no test decides: whether an error record after the skipped records of a slice whose slice record failed covers, whether a skipped MB record moves the next expected MB, whether an all-zero word inside a picture fails the record checks, and whether an end-of-picture word that fails its own checks ends a cover at W*H. The covers of error records are exact while the error records between two concealment runs rise in address, which the entropy decoder's record order gives.
 22. Abort fill paths checked only by assertions and reasoning: no test aborts while a tile or a motion record is half taken, so the fill's completion of such a unit from its next beat is not run. After the change to the fill, err_abort_count, err_abort_count_wide and edge_abort_count end with every MB written before the fill (nothing left to fill), so the fill itself is shown by err_abort_fill_row, err_abort_fill_held, their edge versions and the mid-picture aborts of err_watchdog, err_abort_fenced, top_abort_drain and top_abort_order. The testbench infers the fill's start from the writes (the first RE write issued with none outstanding after the budget), which holds only while the write-back is idle before the fill. Samples written before the fill are not compared with ffmpeg, because they may lack filtering at edges shared with filled MBs.
