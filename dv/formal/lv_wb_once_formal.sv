@@ -121,21 +121,21 @@ module lv_wb_once_port (
     // ------------------------------------------------------------------------
     always @(*) begin
         if (rst_n) begin
-            h_ring : assert (aw_lead < RING || w_lead < RING);
+            h_ring: assert (aw_lead < RING || w_lead < RING);
             if (m_awvalid) begin
-                h_aligned : assert (m_awaddr[4:0] == 5'd0);
+                h_aligned: assert (m_awaddr[4:0] == 5'd0);
             end
             if (w_take && address_known) begin
-                h_last : assert (m_wlast == (w_beat_reg == length_reg[w_slot]));
+                h_last: assert (m_wlast == (w_beat_reg == length_reg[w_slot]));
             end
             if (w_take && !address_known && w_now_paired) begin
-                h_last_paired : assert (m_wlast == (w_beat_reg == m_awlen));
+                h_last_paired: assert (m_wlast == (w_beat_reg == m_awlen));
             end
             if (aw_take && aw_count_reg == w_count_reg) begin
-                h_early_part : assert (w_beat_reg <= m_awlen);
+                h_early_part: assert (w_beat_reg <= m_awlen);
             end
             if (aw_take && data_ahead) begin
-                h_early_length : assert (sent_reg[aw_slot] == {1'b0, m_awlen} + 4'd1);
+                h_early_length: assert (sent_reg[aw_slot] == {1'b0, m_awlen} + 4'd1);
             end
         end
     end
@@ -532,29 +532,49 @@ module lv_wb_once_formal (
         end
     end
 
+`ifdef LV_FORMAL_SMALL
+    // ------------------------------------------------------------------------
+    // Short case: one MB, luma tile row 1 only, memory at full speed
+    // ------------------------------------------------------------------------
+    // A row written ahead of the rows below it is the case where a fill from
+    // the rows done writes a tile again. Narrowing the run to it reaches the
+    // fill that follows.
+    always @(*) begin
+        if (s_start_valid) begin
+            assume (s_start_base == 40'h10000);
+            assume (s_start_width_mbs == 9'd1 && s_start_height_mbs == 9'd1);
+        end
+        if (s_tile_valid) begin
+            assume (!s_tile_plane && s_tile_row == 11'd1);
+        end
+        assume (!s_mrec_valid);
+        assume (m_wb_awready && m_wb_wready && m_rc_awready && m_rc_wready);
+        assume (m_wb_bvalid == wb_b_allowed && m_rc_bvalid == rc_b_allowed);
+        assume (m_wb_bresp == 2'd0 && m_rc_bresp == 2'd0);
+    end
+`endif
+
     // ------------------------------------------------------------------------
     // F8: the watched byte written at most once
     // ------------------------------------------------------------------------
     reg written_reg;
-    reg written_copy_reg;
     wire [2:0] hits = {1'b0, wb_hits} + {1'b0, rc_hits};
 
     always @(posedge clk) begin
         if (!rst_n) begin
             written_reg <= 1'b0;
         end else if (hits != 3'd0) begin
-            written_reg      <= 1'b1;
-            written_copy_reg <= rc_hits != 2'd0;
+            written_reg <= 1'b1;
         end
     end
 
     always @(*) begin
         if (rst_n) begin
-            f8_once : assert (hits == 3'd0 || !written_reg && hits == 3'd1);
+            f8_once: assert (hits == 3'd0 || !written_reg && hits == 3'd1);
             if (!seen_reg) begin
-                f8_idle : assert (!m_wb_awvalid && !m_wb_wvalid && !m_rc_awvalid && !m_rc_wvalid);
+                f8_idle: assert (!m_wb_awvalid && !m_wb_wvalid && !m_rc_awvalid && !m_rc_wvalid);
             end
-            f8_ids : assert (!m_wb_awvalid || m_wb_awid == 2'd0);
+            f8_ids: assert (!m_wb_awvalid || m_wb_awid == 2'd0);
         end
     end
 
@@ -575,19 +595,17 @@ module lv_wb_once_formal (
 
     always @(*) begin
         if (rst_n) begin
-            c_fill_partial :
-            cover (aborted_reg && wb_hits != 2'd0 && in_raw_luma &&
+            c_fill_partial: cover (aborted_reg && wb_hits != 2'd0 && in_raw_luma &&
                                    watch_offset_reg[5] && watch_row_tiles != 3'd0 &&
                                    {1'b0, watch_col} == watch_row_tiles);
-            c_fill_copy :
-            cover (aborted_reg && rc_reg && rc_hits != 2'd0 && in_comp_luma &&
+            c_fill_copy: cover (aborted_reg && rc_reg && rc_hits != 2'd0 && in_comp_luma &&
                                 tiles_reg != 7'd0 && watch_row_tiles < width_reg);
-            c_done : cover (done_take && m_done_aborted && rc_reg && tiles_reg != 7'd0);
+            c_done: cover (done_take && m_done_aborted && rc_reg && tiles_reg != 7'd0);
         end
     end
 
     // verilator lint_off UNUSEDSIGNAL
     wire unused = &{1'b0, m_wb_wdata, m_rc_wdata, m_rc_awid, progress, fill_rows_valid,
-        fill_first_row, stall_rc_write, mb_done, m_done_flags, written_copy_reg};
+        fill_first_row, stall_rc_write, mb_done, m_done_flags};
     // verilator lint_on UNUSEDSIGNAL
 endmodule
