@@ -76,8 +76,17 @@ if [ -f dv/long_tests ]; then
         printf '%s\n' "${tests[@]}" | grep -qx "$t" && order+=("$t")
     done < dv/long_tests
 fi
-for t in "${tests[@]}"; do
-    printf '%s\n' "${order[@]+"${order[@]}"}" | grep -qx "$t" || order+=("$t")
+# The others follow, those of the whole design ahead of the unit tests, which
+# are all short.
+for kind in large unit; do
+    for t in "${tests[@]}"; do
+        printf '%s\n' "${order[@]+"${order[@]}"}" | grep -qx "$t" && continue
+        if grep -q 'lv_vdec_\(full\|edge\)\.f' "dv/tb/$t/files.f" 2> /dev/null; then
+            [ $kind = large ] && order+=("$t")
+        else
+            [ $kind = unit ] && order+=("$t")
+        fi
+    done
 done
 
 for t in "${order[@]}"; do

@@ -90,7 +90,8 @@ build_one() {
 # ----------------------------------------------------------------------------
 # The models of the whole design build first, the one that most tests share
 # ahead of the others, and the unit models after them. The runs start in the
-# order of dv/long_tests and then in name order.
+# order of dv/long_tests, then the other tests of the whole design and last
+# the unit tests, which are all short.
 declare -A users=()
 for t in "${tests[@]}"; do
     users[${model_of[$t]}]=$(( ${users[${model_of[$t]}]:-0} + 1 ))
@@ -108,8 +109,15 @@ if [ -f dv/long_tests ]; then
         [ -n "${model_of[$t]:-}" ] && order+=("$t")
     done < dv/long_tests
 fi
-for t in "${tests[@]}"; do
-    printf '%s\n' "${order[@]+"${order[@]}"}" | grep -qx "$t" || order+=("$t")
+for kind in large unit; do
+    for t in "${tests[@]}"; do
+        printf '%s\n' "${order[@]+"${order[@]}"}" | grep -qx "$t" && continue
+        if is_large "$t"; then
+            [ $kind = large ] && order+=("$t")
+        else
+            [ $kind = unit ] && order+=("$t")
+        fi
+    done
 done
 
 # ----------------------------------------------------------------------------

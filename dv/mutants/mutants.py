@@ -346,13 +346,20 @@ def run(selected):
         seconds[row["id"]] = time.monotonic() - begin
         return outcome
 
-    # Rows on the longest tests start first, in the order of dv/long_tests
+    # Rows on the longest tests start first, in the order of dv/long_tests, and
+    # those of the unit tests, which are short, last
     names = []
     listed = os.path.join(ROOT, "dv", "long_tests")
     if os.path.exists(listed):
         with open(listed) as handle:
             names = [text.split()[0] for text in handle if text.strip() and not text.startswith("#")]
-    runnable.sort(key=lambda row: names.index(row["test"]) if row["test"] in names else len(names))
+
+    def unit(test):
+        with open(os.path.join(ROOT, "dv", "tb", test, "files.f")) as handle:
+            return not re.search(r"lv_vdec_(full|edge)\.f", handle.read())
+
+    runnable.sort(key=lambda row: (names.index(row["test"]) if row["test"] in names else len(names),
+                                   unit(row["test"])))
 
     begin = time.monotonic()
     jobs = int(os.environ.get("JOBS", os.cpu_count() or 2))
