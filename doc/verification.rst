@@ -2189,6 +2189,98 @@ with the counts of the run above, and the proofs passed 35 of 35 beside it.
 Coverage passed with its listed misses at 99.4% of lines, 98.5% of branches
 and 23 of 25 cover points.
 
+11.4 Measured parts of the schedule
+-----------------------------------
+
+The parts below were timed at commit 0a6eece, within three CPUs of the
+eight-CPU machine (``taskset -c 5-7``), while other work held the one-minute
+load average between 5 and 48. ``make BUILD=build_ci coverage`` with
+COV_JOBS=3 ran under ``time``, and the build and run times come from its log
+and the times of its result files. Single builds ran as the script builds a
+model, under ``/usr/bin/time -v``, and single simulator runs under ``time``.
+The whole of ``.ci/run`` was not run, and neither were ``make test``, ``make
+mutants`` and ``make formal`` in full under the new order.
+
+Coverage built 32 models, 11 of them of the whole design, and ran 143 tests
+in 8,212 s, with 19,160 s of CPU. 141 tests passed. top_l2_fills and
+err_trunc_cabac_sweep reached TEST_TIMEOUT under this load and failed, and
+the run failed on them. Over the other 141 the figures were those of
+52dbbff: 99.4% of lines, 98.5% of branches and 23 of 25 cover points, with
+the two listed misses. The builds took 14,275 s of job time (12,398 s for
+the models of the whole design) and the runs 9,521 s, so the models of the
+whole design are half of the stage's work. The builds of the whole design
+are given in the table below, with three at a time on one job each.
+
+.. list-table:: Builds of the whole-design coverage models (make coverage, 0a6eece)
+   :header-rows: 1
+   :widths: 30 12 18 40
+
+   * - Model
+     - Tests
+     - Build time
+     - Note
+   * - err_abort_count
+     - 96
+     - 1,072 s
+     - Built first. Alone, 871 s of wall time and 856 s of CPU, 3.1 GB at most
+   * - edge_abort_count
+     - 12
+     - 310 s
+     - Edge build
+   * - top_one_re_bypass
+     - 4
+     - 903 s
+     - One RE
+   * - err_desc_flush
+     - 2
+     - 1,272 s
+     -
+   * - err_abort_parked, err_campaign_sample, err_hostile_hold, err_rec_lookalike, err_ring_len
+     - 1 each
+     - 1,361 to 1,539 s
+     -
+   * - top_fence_at_done, top_abort_order
+     - 1 each
+     - 1,138 s, 495 s
+     -
+
+The model of err_abort_count took 903 to 907 s of CPU when Verilator split
+its code into 2, 4 or 8 files, against 856 s in one, and at most 2.5, 2.1 and
+2.0 GB. Each build therefore compiles on one job, and three builds of about
+3 GB each fit beside the other stages in 23 GB. The 21 unit models took 24 to
+184 s each. The longest runs were those of top_l2_fills and
+err_trunc_cabac_sweep (1,200 s, the limit), err_rec_cqm (539 s),
+top_w1c_status (513 s), top_fence_at_done (355 s) and top_multi_ctx (330 s).
+Every unit test took 53 s or less, so unlisted tests of the whole design
+start ahead of the unit tests in every stage.
+
+In the simulator, seed 1 of err_abort_parked took 140 s of wall time and
+136 s of CPU on one thread (``--threads 1 --build-threads 1``), and 83 s and
+155 s with the simulator's default threads on three CPUs. The runs of
+``make test`` use the default, so five of them at once spend about 12% more
+CPU than needed. A compile cache (``--cache``) that an earlier run had
+filled cut top_p_cabac from 124 s to 90 s of CPU. Neither option is used in
+CI yet.
+
+11.5 Expected CI time
+---------------------
+
+The estimate is built from the measured parts above and from the stage times
+of the 52dbbff run (section 11.3), whose foreground stages ended 2,433 s
+after the start. That run built the same 11 models of the whole design one
+after another on two jobs within its 3,786 s, so its jobs were about twice
+as fast as those of the coverage run above, and the coverage work is about
+11,900 job-seconds there. Coverage does about 7,300 of them on three jobs
+until the foreground stages end, and the rest on six to eight jobs, so it is
+expected to end about 2,900 to 3,400 s after the start (48 to 57 min),
+against 3,786 s before. The foreground stages and coverage together take
+about 24,000 job-seconds, or 50 min on eight CPUs, so no order of the present
+work reaches the 30 minutes of the requirement. The work itself must shrink
+for that, for example with one simulator thread a run, the compile cache, or
+fewer models of the whole design for monitors that only read the design.
+The order of the mutants and the proofs was not measured, and the estimate
+takes their stage times from the 52dbbff run.
+
 12 Coverage
 ===========
 
@@ -2239,10 +2331,12 @@ second run in the same folder does not build again.
 The run covers every test that has a file list and no ``KNOWN_ISSUE`` file,
 unit tests included. Testbenches that differ only in their name share one
 model, and the tests listed in ``dv/coverage/shared`` run on the model of
-top_p_cabac, because their testbenches add only a monitor to it. Three models
-of the whole design are built: the full build, the full build with one RE
-(top_one_re_l2, top_one_re_bypass and their random start variants, which set
-the testbench's NUM_RE parameter) and the edge build. Differences from the
+top_p_cabac, because their testbenches add only a monitor to it. At 0a6eece
+11 models of the whole design are built: the full build (err_abort_count,
+on which 96 tests run), the edge build (edge_abort_count, 12 tests), the full
+build with one RE (top_one_re_bypass, 4 tests, for the tests that set the
+testbench's NUM_RE parameter), and eight testbenches whose own monitors or
+injections keep them apart (section 11.4). Differences from the
 simulator runs are listed below.
 
 .. list-table:: Differences from the simulator runs
