@@ -2066,9 +2066,9 @@ shorter, and nice acts only inside a session.
 11.2 Time limits
 ----------------
 
-Every seed of a test runs under a wall-clock limit of TEST_TIMEOUT (1,200 s)
-in ``make test``, ``make coverage`` and ``make mutants``, and a seed that
-reaches it fails. A mutant run that reaches it is not a kill. The proofs have
+Every seed of a test runs under a wall-clock limit of TEST_TIMEOUT, 1,200 s
+in ``make test`` and ``make mutants`` and 2,400 s in ``make coverage``, whose
+models run slower, and a seed that reaches it fails. A mutant run that reaches it is not a kill. The proofs have
 the limits of ``dv/formal/proofs``. err_campaign_sample and err_corrupt
 reached TEST_TIMEOUT in earlier CI runs under a load average near 55. They
 and err_axi_each, three of the six longest tests, now run shorter

@@ -144,7 +144,11 @@ run_one() {
             extra=(+verilator+seed+$s)
             [ -f "$dir/random_state" ] && extra+=(+verilator+rand+reset+2)
             begin=$(date +%s)
-            timeout "${TEST_TIMEOUT:-1200}" "$bin" "${extra[@]}" "+out_dir=$out" \
+            # The testbench's cycle watchdog bounds every run. The wall-clock
+            # limit is only a guard, twice that of the simulator runs, because
+            # a coverage model runs slower and shares the machine with up to
+            # eight jobs.
+            timeout "${TEST_TIMEOUT:-2400}" "$bin" "${extra[@]}" "+out_dir=$out" \
                 "${args[@]+"${args[@]}"}" "+verilator+coverage+file+$out/seed$s.dat" \
                 > "$log" 2>&1
             rc=$?
