@@ -944,10 +944,14 @@ The harnesses are given in the table below.
      - ``lv_writeback`` with ``lv_wb_source``, ``lv_wb_burst``, ``lv_wb_progress`` and ``lv_buf_layout``, compressed copy off
      - Compressor (free outputs)
      - Any tile coordinates, record addresses, abort and memory timing, one picture of 1 to 4 by 1 to 3 MBs at any 4,096-byte aligned base. The progress task has each tile once and records in order.
+   * - ``lv_wb_once_formal``
+     - ``lv_writeback`` with ``lv_wb_source``, ``lv_wb_burst``, ``lv_wb_progress`` and ``lv_buf_layout``, with a compressor (``HAS_RC`` = 1) or without (``HAS_RC`` = 0, F8-once-edge and F8-once-small)
+     - Compressor, replaced by a stand-in of whole segments (``lv_rc_comp_model.v``). It takes tile beats at any time until a flush and writes each complete segment once, as a data burst of 1 to 2W beats at its slot with any bytes in the last beat and one header beat on the 4 bytes of each tile. It reports the segment on ``done_*`` once both are acknowledged, drains complete segments in any order one at a time, and is idle when no segment is queued and none is open, or after a flush
+     - One picture of 1 to 4 by 1 to 3 MBs at any 4,096-byte aligned base, compressed copy off (F8-once-off), on (F8-once-on) or either (F8-once-reach). Tiles each once, half 0 then half 1, the tiles of each tile row in column order from column 0, ``tile_last`` on the last beat. Records in MB address order, beats 0 to 3. Offers held with their payload until taken, except after an abort. Any abort time, memory ready and response timing, a response only for a burst whose address and data were all taken, held until taken. F8-once-small narrows this as given in section 7.4
    * - ``lv_wb_progress_formal``
      - ``lv_wb_progress``
      - None
-     - One picture of 1 to 4 by 1 to 3 MBs, any counts of acknowledged units of the rows of the picture, each unit of a row once, motion counts of one or two records of one MB row, compressed copy off, no abort fill
+     - One picture of 1 to 4 by 1 to 3 MBs, any counts of acknowledged units of the rows of the picture, each unit of a row once, motion counts of one or two records of one MB row, compressed copy off, any row read by the fill's count port
    * - ``lv_wb_burst_formal``
      - ``lv_wb_burst``
      - Write-back source (free beats), sample data (zero)
@@ -955,7 +959,7 @@ The harnesses are given in the table below.
    * - ``lv_wb_progress_hold_formal``
      - ``lv_wb_progress``
      - None
-     - Any resets, starts, luma and CbCr counts, compressed-copy counts and abort fills. Counts only in a started picture of at least one MB each way, motion counts of at most two records that never pass the end of their MB row or of the picture
+     - Any resets, starts, luma and CbCr counts and compressed-copy counts. Counts only in a started picture of at least one MB each way, motion counts of at most two records that never pass the end of their MB row or of the picture
    * - ``lv_sched_formal``
      - ``lv_sched`` with two engines, two EDs and two contexts, and in F2-tags and F3-regs-sched ``lv_sched_admit`` with its descriptor reader
      - Admission (except in F2-tags), status writer, reference table RAM
@@ -1068,9 +1072,9 @@ The results are given in the table below.
      - 113 s
      - Proved
    * - F1-source
-     - Every beat the write-back source hands to the burst unit while it runs is raw and of the picture, a tile beat with its second half marked last and a record beat with the row and column of its MB and beat 3 marked last, and no tile half or record beat is handed on twice or before it was taken. Any one tile half and record beat are watched, so the result holds for every one
+     - Every beat the write-back source hands to the burst unit while it runs is raw and of the picture, with no header strobe flag, a tile beat with its second half marked last and a record beat with the row and column of its MB and beat 3 marked last, and no tile half or record beat is handed on twice or before it was taken. Any one tile half and record beat are watched, so the result holds for every one
      - k-induction, depth 2, yices
-     - c4ab649, ``make formal``
+     - 22bc7f1, ``make formal``
      - 2 s
      - Proved
    * - F1-progress
@@ -1080,22 +1084,22 @@ The results are given in the table below.
      - 1,800 s, stopped at its limit at frame 19
      - Listed failure, undecided (section 7.4)
    * - F1-progress-unit
-     - The progress unit (``lv_wb_progress``) never publishes progress past the leading luma rows, 2c+1 past the leading CbCr rows c, or 4y+3 past the leading MB rows y, whose units it has counted in full, when each unit of a row is counted once, a motion count holds at most two records of one MB row, the compressed copy is off and no abort fill runs
+     - The progress unit (``lv_wb_progress``) never publishes progress past the leading luma rows, 2c+1 past the leading CbCr rows c, or 4y+3 past the leading MB rows y, whose units it has counted in full, when each unit of a row is counted once, a motion count holds at most two records of one MB row and the compressed copy is off. The raw count it gives the abort fill for any luma or CbCr row of the picture is the number of units counted for that row
      - k-induction, depth 2, yices
-     - c4ab649, ``make formal``
-     - 5 s
+     - 22bc7f1, ``make formal``
+     - 6 s
      - Proved
    * - F1-acct
      - Every count of the burst unit is made in the cycle in which a write response is taken, with the kind and row of the burst that response acknowledges and as many units as that burst holds tile halves or record beats marked last. Every burst lies in one row of its section and in one 256-byte block, and no beat of the picture is dropped. Any one burst is watched from its close, so the result holds for every burst
      - k-induction, depth 2, yices
-     - eb75e68, ``make formal-long``
-     - 259 s
+     - 22bc7f1, ``make formal-long``
+     - 169 s
      - Proved
    * - F7-progress-hold
-     - The progress unit's progress never falls except at a reset or at a start, for any luma, CbCr and compressed-copy counts and any abort fill
+     - The progress unit's progress never falls except at a reset or at a start, for any luma, CbCr and compressed-copy counts. The unit has no fill input, and its counts are kept across the fill
      - k-induction, depth 2, yices
-     - c4ab649, ``make formal``
-     - 7 s
+     - 22bc7f1, ``make formal``
+     - 5 s
      - Proved
    * - F7-engine
      - The engine's published progress never falls except at a reset or at a picture start it takes from the scheduler, and its fence-active flag is set by a start with the fence flag and cleared by the scheduler's clear, as the flag of F7-fence0 and F7-fence1, with the progress unit's register held only to the result of F7-progress-hold
@@ -1148,9 +1152,39 @@ The results are given in the table below.
    * - F3-bounds
      - Every burst of the write-back lies inside its picture's buffer (interface specification, section 5.1), the abort fill of every section included
      - k-induction, depth 2, bitwuzla
-     - c4ab649, ``make formal``
-     - 21 s
+     - 22bc7f1, ``make formal``
+     - 38 s
      - Proved
+   * - F8-once-off
+     - No byte of the picture's buffer is written twice by any strobe of any beat on either write port of the write-back, from reset through the picture and its abort fill (interface specification, sections 5.1 and 9.4), compressed copy off. One free byte is watched, so the result holds for every byte. The port rules the pairing relies on (32-byte aligned addresses, data ended by its last beat at the burst length, data at most 8 bursts ahead of or behind the addresses) are asserted as well
+     - Bounded, depth 24, smtbmc bitwuzla
+     - 8ffb3b1, sby as ``make formal-long`` runs it
+     - 1,157 s
+     - No counterexample in 24 steps
+   * - F8-once-on
+     - F8-once-off with the compressed copy on, the stand-in compressor writing complete segments and the fill the slots and headers of the others
+     - Bounded, depth 23, smtbmc bitwuzla
+     - 8ffb3b1, sby as ``make formal-long`` runs it
+     - 1,211 s, the first 23 steps of a run at depth 24 stopped at 3,600 s
+     - No counterexample in 23 steps
+   * - F8-once-edge
+     - F8-once-off for the edge build's write-back (``HAS_RC`` = 0)
+     - Bounded, depth 24, smtbmc bitwuzla
+     - 8ffb3b1, sby as ``make formal-long`` runs it
+     - 1,429 s
+     - No counterexample in 24 steps
+   * - F8-once-small
+     - F8-once-edge for one MB, luma tile row 1 only, no motion records and memory at full speed (section 7.4), deep enough to reach the fill after a row written ahead of the rows below it
+     - Bounded, depth 32, smtbmc bitwuzla
+     - 964852d, sby as ``make formal-long`` runs it
+     - 174 s
+     - No counterexample in 32 steps (counterexample at step 28 on the write-back files of 7b8988b, section 7.4)
+   * - F8-once-reach
+     - Cover task of the F8 harness, compressed copy free: a fill write beside a tile written before the abort, raw or compressed, and a done handshake after an abort
+     - Cover, depth 24, smtbmc bitwuzla
+     - 964852d, ``make formal-long``
+     - 2,610 s
+     - Listed failure, no cover reached within 24 steps (section 7.4)
    * - F3-status
      - Every status entry is written inside its context's status ring, at base + 64 * (index mod size) (interface specification, section 3.3)
      - k-induction, depth 2, yices
@@ -1254,7 +1288,9 @@ entry leaving the tag check after the fence held the walk (step 7), a CbCr
 window of list 1 on the watched entry and a fenced CbCr miss of the watched
 entry on the fetch's read port (steps 13 and 4), a
 fence against the other engine's picture for the watched pair (step 27), a
-fill burst and a motion section burst (steps 18 and 16), a status entry in
+fill burst and a motion section burst (steps 18 and 16, and at 22bc7f1 a fill
+burst with no tile or record taken at step 27 of depth 32, 39 s), a status
+entry in
 the last slot of a ring of more than one entry (step 6) and a record burst
 (step 5). They took 3, 11, 31, 11, 2 and 2 s in the run above.
 F1-source-reach reaches a second tile half and a last record beat handed on
@@ -1370,6 +1406,12 @@ Each assumption of a harness and what discharges it is listed below.
    * - Each tile once per picture inside it, half 0 then half 1, records in MB address order
      - F1-progress, F1-source
      - Deblocking and MV unit order, not proved
+   * - The tiles of each tile row in column order from column 0, each tile's halves back to back, offers into the write-back held until taken before an abort
+     - F8-once-off, F8-once-on, F8-once-edge, F8-once-small
+     - Deblocking order, not proved. The source checker (``lv_pixel_chk``) asserts the tile order in every test
+   * - A compressor that writes each complete segment once at its slot and header beat, reports it on ``done_*`` only once both bursts are acknowledged, drops the open segments at a flush and is then idle
+     - F8-once-on
+     - Not discharged. F3-comp-address places the compressor's bursts at segment slots and header beats. The SVA twin ``a_f8_once`` checks the real compressor's writes together with the fill's in every top-level test
    * - Each unit of a tile row counted once, in a count of the row it belongs to, and a motion count of at most two records of one MB row
      - F1-progress-unit
      - F1-acct for the burst unit and F1-source for the source, which hands on each tile half and record beat once (section 7.5). SVA ``a_f1_luma``, ``a_f1_chroma`` and ``a_f1_motion``
@@ -1473,6 +1515,40 @@ The tasks below stay listed failures of ``make formal`` or
   in 22 steps (610 s) with an earlier coder stand-in of four valid stages,
   one fewer than the coder has, and was not run again.
 
+- F8-once-off and F8-once-edge are bounded runs from reset at depth 24,
+  and F8-once-on at depth 23. Each step past 20 takes two to three times
+  as long as the one before it, and a run of F8-once-on at depth 24 was
+  stopped at its limit of 3,600 s in its last step. At that depth they
+  check every write before an abort, the drain and the start of a fill,
+  but no fill write beside a tile written before the abort. The first
+  fill burst of a picture with no tile taken comes at step 27
+  (F3-reach), and F8-once-reach shows that none is reachable within its
+  depth of 24: its covers of a fill write of the second half of the
+  first tile not taken in a row with tiles taken, of a fill write of a
+  compressed slot of such a row, and of a done handshake after an abort
+  are all unreached (2,610 s at 964852d, ``make formal-long``), so it
+  stays a listed failure. F8-once-small reaches the fill by narrowing
+  the environment to one MB at base 0x10000, tiles of luma tile row 1
+  only, no motion records, memory always ready and every write response
+  in the first cycle it is allowed, with the watched byte and the abort
+  time still free. On the write-back files of 7b8988b, before the fill
+  kept its row counts, it fails at step 28 (150 s). Tile (0, 1) is
+  written, the abort comes, and the fill, which starts at the rows done,
+  writes tile (0, 1) a second time. At 964852d it finds no failure to
+  step 32. A run of abc pdr on the F8-once-off harness, on the tree
+  before 4bccdb0 and before the ``splitcells`` step of the script,
+  reached frame 14 in 9 minutes and was stopped, and one on F8-once-edge
+  held to one MB at a fixed base ran 10 minutes, past frame 16, and was
+  stopped, so no F8 task is proved. At 4 MBs wide every tile row is one
+  segment, so no size header beat holds the headers of two segments and
+  the rule that a fill header beat carries strobes for unwritten
+  segments only is not exercised by these tasks. The SVA twins
+  ``a_f8_once`` and ``a_f8_length`` (``lv_formal_pixel_chk.sv``, bound
+  into every ``lv_writeback``) passed err_abort_count and
+  edge_abort_count at 07cf231, and ``a_f8_once`` alone passed
+  err_abort_count_wide and top_rc at c72f602. On the write-back files of
+  7b8988b, err_abort_count failed ``a_f8_once`` four times.
+
 F3 covers the raw write-back, its motion records, the abort fill of every
 section, the status entries, the record rings and the ring registers. The
 compressor's writes of the compressed copy and its size headers are proved
@@ -1481,7 +1557,7 @@ lengths only to the depth of F3-comp-bmc, with row lengths of 26 to 176 bits
 as the row format gives them (interface specification, section 6.1), which
 the coder proofs do not yet discharge. The abort fill of the compressed
 sections with the compressed copy on, and a start of a second picture while
-bursts of the first are still queued, are outside the harnesses. Bound
+bursts of the first are still queued, are outside the F3 harnesses. Bound
 checks of the compressor's writes also run in simulation.
 
 Two further properties are planned and have no harness: the ED never

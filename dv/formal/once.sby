@@ -10,7 +10,7 @@ vcd_sim on
 off: mode bmc
 off: depth 24
 on: mode bmc
-on: depth 24
+on: depth 23
 edge: mode bmc
 edge: depth 24
 reach: mode cover
