@@ -20,7 +20,7 @@ fi
 # ----------------------------------------------------------------------------
 run_one() {
     local t=$1 dir=dv/tb/$1 out=$build/test-$1
-    local seeds=1 args=() extra=() ok=1 s log rc checks begin
+    local seeds=1 args=() extra=() serial=() ok=1 s log rc checks begin
     mkdir -p "$out"
     [ -f "$dir/seeds" ] && seeds=$(grep -v '^#' "$dir/seeds" | tr '\n' ' ')
     [ -f "$dir/plusargs" ] && read -r -a args < <(grep -v '^#' "$dir/plusargs" | tr '\n' ' ')
@@ -39,6 +39,10 @@ run_one() {
                 : "${SIM_RANDOM:?SIM_RANDOM must give the random-state options}"
                 read -r -a extra < <(printf -- "$SIM_RANDOM\n" "$s" "$(head -1 "$dir/random_state")")
             fi
+            # Runs in parallel take one thread each, because a run's own
+            # threads then only add to the load.
+            [ "$jobs" -gt 1 ] && [ -n "${SIM_SERIAL:-}" ] && read -r -a serial <<< "$SIM_SERIAL" \
+                && extra+=("${serial[@]}")
             begin=$(date +%s)
             timeout "${TEST_TIMEOUT:-1200}" $SIM -F "$dir/files.f" --top "tb_$t" --seed "$s" \
                 "${extra[@]+"${extra[@]}"}" "+out_dir=$out" "${args[@]+"${args[@]}"}" > "$log" 2>&1
