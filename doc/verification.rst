@@ -2331,12 +2331,12 @@ Every unit test took 53 s or less, so unlisted tests of the whole design
 start ahead of the unit tests in every stage.
 
 In the simulator, seed 1 of err_abort_parked took 140 s of wall time and
-136 s of CPU on one thread (``--threads 1 --build-threads 1``), and 83 s and
-155 s with the simulator's default threads on three CPUs. The runs of
-``make test`` use the default, so five of them at once spend about 12% more
-CPU than needed. A compile cache (``--cache``) that an earlier run had
-filled cut top_p_cabac from 124 s to 90 s of CPU. Neither option is used in
-CI yet.
+136 s of CPU on one thread, and 83 s and 155 s with the simulator's default
+threads on three CPUs. When ``make test`` runs tests in parallel, each run
+therefore takes one thread (SIM_SERIAL of the tools' make include). A compile
+cache that an earlier run had filled cut top_p_cabac from 124 s to 90 s of
+CPU. It is not used, because several runs writing one cache at once were not
+tried.
 
 11.5 Expected CI time
 ---------------------
