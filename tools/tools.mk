@@ -11,7 +11,7 @@ ELAB_LINT    ?= gatesyn lint --rules chip --no-latches
 SIM_GATE     ?= -nospecify --timescale 1ns/1ps
 # Mutant runs stop at the 100th error. A mutant that breaks an asserted
 # protocol every cycle otherwise logs until the wall-clock limit, which is no kill.
-SIM_MUTANT   ?= $(SIM) --stop-after-errors 100
+SIM_MUTANT   ?= $(SIM) $(SIM_SERIAL) --stop-after-errors 100
 # One thread a run, for runs that share the machine with other runs
 SIM_SERIAL   ?= --threads 1 --build-threads 1
 export SIM SIM_RANDOM SIM_BUILD_ERROR SIM_MUTANT SIM_SERIAL
