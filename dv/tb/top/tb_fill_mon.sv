@@ -54,29 +54,14 @@ module tb_fill_mon #(
     bit     filled[];
 
     function automatic string start(int need_bits, bit doorbell_seen);
-        string out_dir;
-        string kind;
-        longint base;
-        longint size;
-        int a;
-        int b;
-        int fd;
-        int buffers;
+        tb_layout_pkg::buffer_t buffers[$];
         if (doorbell_seen) return "FILL after the first doorbell";
-        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
-        fd = $fopen({out_dir, "/layout.txt"}, "r");
-        if (fd == 0) return "FILL: no layout.txt";
-        buffers = 0;
-        while ($fscanf(fd, "%s %h %h %d %d", kind, base, size, a, b) == 5) begin
-            if (kind != "B") continue;
-            buffers++;
-            width = a;
-            height = b;
-            section_base[0] = base;
-        end
-        $fclose(fd);
-        if (buffers != 1)
-            return $sformatf("FILL needs one picture buffer, layout.txt has %0d", buffers);
+        if (!tb_layout_pkg::read_buffers(buffers)) return "FILL: no layout.txt";
+        if (buffers.size() != 1)
+            return $sformatf("FILL needs one picture buffer, layout.txt has %0d", buffers.size());
+        width = buffers[0].width;
+        height = buffers[0].height;
+        section_base[0] = buffers[0].base;
         for (int s = 0; s < SECTIONS; s++)
             section_base[s+1] = section_base[s] + section_size(s, width, height);
         mbs = width * height;

@@ -13,6 +13,32 @@ package tb_layout_pkg;
     localparam int MOTION = 6;
     localparam int SECTIONS = 7;
 
+    // Picture buffers, the lines of kind B of the test's layout.txt
+    typedef struct {
+        longint base;
+        longint size;
+        int     width;
+        int     height;
+    } buffer_t;
+
+    function automatic bit read_buffers(output buffer_t buffers[$]);
+        string out_dir;
+        string kind;
+        longint base;
+        longint size;
+        int a;
+        int b;
+        int fd;
+        buffers = {};
+        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
+        fd = $fopen({out_dir, "/layout.txt"}, "r");
+        if (fd == 0) return 1'b0;
+        while ($fscanf(fd, "%s %h %h %d %d", kind, base, size, a, b) == 5)
+            if (kind == "B") buffers.push_back('{base, size, a, b});
+        $fclose(fd);
+        return 1'b1;
+    endfunction
+
     function automatic longint round_up(longint value, longint unit);
         return (value + unit - 1) / unit * unit;
     endfunction

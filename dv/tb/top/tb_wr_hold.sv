@@ -53,29 +53,14 @@ module tb_wr_hold #(
     // picture must have had every MB record taken before the abort.
     function automatic string start(int row, longint hold_cycles, bit all_records,
                                     bit doorbell_seen);
-        string out_dir;
-        string kind;
-        longint base;
-        longint size;
-        int a;
-        int b;
-        int fd;
-        int buffers;
+        tb_layout_pkg::buffer_t buffers[$];
         if (doorbell_seen) return "BHOLD after the first doorbell";
-        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
-        fd = $fopen({out_dir, "/layout.txt"}, "r");
-        if (fd == 0) return "BHOLD: no layout.txt";
-        buffers = 0;
-        while ($fscanf(fd, "%s %h %h %d %d", kind, base, size, a, b) == 5) begin
-            if (kind != "B") continue;
-            buffers++;
-            width = a;
-            height = b;
-            section_base[0] = base;
-        end
-        $fclose(fd);
-        if (buffers != 1)
-            return $sformatf("BHOLD needs one picture buffer, layout.txt has %0d", buffers);
+        if (!tb_layout_pkg::read_buffers(buffers)) return "BHOLD: no layout.txt";
+        if (buffers.size() != 1)
+            return $sformatf("BHOLD needs one picture buffer, layout.txt has %0d", buffers.size());
+        width = buffers[0].width;
+        height = buffers[0].height;
+        section_base[0] = buffers[0].base;
 
         // sections of the picture buffer in order
         pitch = tb_layout_pkg::tile_pitch(width);

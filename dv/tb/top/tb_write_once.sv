@@ -33,32 +33,9 @@ module tb_write_once #(
     // ------------------------------------------------------------------------
     // Picture buffers of layout.txt
     // ------------------------------------------------------------------------
-    typedef struct {
-        longint base;
-        longint size;
-        int     width;
-        int     height;
-    } buffer_t;
+    tb_layout_pkg::buffer_t buffers[$];
 
-    buffer_t buffers[$];
-
-    initial begin
-        string out_dir;
-        string kind;
-        longint base;
-        longint size;
-        int a;
-        int b;
-        int fd;
-        if (!$value$plusargs("out_dir=%s", out_dir)) out_dir = ".";
-        fd = $fopen({out_dir, "/layout.txt"}, "r");
-        if (fd != 0) begin
-            while ($fscanf(fd, "%s %h %h %d %d", kind, base, size, a, b) == 5) begin
-                if (kind == "B") buffers.push_back('{base, size, a, b});
-            end
-            $fclose(fd);
-        end
-    end
+    initial void'(tb_layout_pkg::read_buffers(buffers));
 
     function automatic int buffer_of(longint address);
         foreach (buffers[i])
