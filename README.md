@@ -51,9 +51,10 @@ review findings and the tests that cover them.
 | Scheduler: rejection, status ring, flush, sync and async dispatch, fences, buffer reuse hold, watchdog and abort fill; a flush only of an enabled context, whose rings stay fixed until it ends; each descriptor entry read once, so software may reuse it as soon as RC_DESC_CONS passes it; buffers, bitstreams and rings ending exactly at 2^40 | Status entries match the scheduling reference model; a host that flushes a disabled context or rewrites its rings mid-flush gets no status write outside the ring | err_*, top_sync_modes, top_multi_ctx, err_flush_admit, err_flush_hostile, top_desc_reuse, err_desc_flush, err_addr_limit, `make formal` (F3-regs-flush, F3-regs-sched) |
 | Frame-parallel cases of the design review and the protocol models | Pass on two engines | top_ring_order, top_abort_drain, top_abort_order, top_same_output_pair, top_buffer_reuse, top_slot_reuse, top_async_tags, top_sync_pairs, top_held_writer_fence, top_hold_progress |
 | Fences on reference and co-located reads, write IDs and progress | A memory monitor fails any read of a watched word whose write is acknowledged only later; in every top-level test a layout monitor fails a write whose ID is not that of its section (interface specification, section 2.4) and a write by an RE to a row that its published progress has passed, abort fill included; top_missing_fence requires each synchronous pair to read its damaged partner while it is written | top_far_mv, top_p_far_mv, top_b_colfence, top_missing_fence, top_trunc_mid_mb, err_abort_fenced, err_abort_ids |
-| Errors and resets: truncated, corrupt and lost slices, slices cut at every byte of dense CABAC residual, skipped redundant slices, lost picture and end-of-picture records (scaling lists of a later picture kept its own), picture record writes lost over chosen older ring words, record read errors with per-picture scaling lists, RE aborts at a zero watchdog limit on one-MB-wide pictures, while the other engine is fenced on the aborted picture and after every MB record was taken with write responses held, MB records over the record length limit (ERRF_RING_LEN), AXI errors on every requester (DECERR and EXOKAY on reference reads included), damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status, and every status entry of every top-level test keeps the rules of the interface specification, section 4.4 (decoded plus concealed MBs, error map rows against the concealed count); an aborted picture counts exactly the MBs that its fill wrote as concealed; intact pictures match ffmpeg | err_*, reset_*, random_state, top_ref_decerr, edge_ref_decerr, top_redundant, edge_redundant, err_rec_cqm, edge_rec_cqm, err_wd_zero_small, edge_wd_zero_small, err_abort_fenced, edge_rec_wr_err_long, edge_abort_count |
+| Errors and resets: truncated, corrupt and lost slices, slices cut at every byte of dense CABAC residual, skipped redundant slices, lost picture and end-of-picture records (scaling lists of a later picture kept its own), picture record writes lost over chosen older ring words, record read errors with per-picture scaling lists, RE aborts at a zero watchdog limit on one-MB-wide pictures, while the other engine is fenced on the aborted picture and after every MB record was taken with write responses held, RE aborts with a tile row written in part and with every pixel write response held, error records followed by lost slice or error record writes, error records past the expected MB and MB records outside a slice, MB records over the record length limit (ERRF_RING_LEN), AXI errors on every requester (DECERR and EXOKAY on reference reads included), damaged compressed copies, reset in mid-decode, first access after reset, random start state | Every picture returns a status, and every status entry of every top-level test keeps the rules of the interface specification, section 4.4 (decoded plus concealed MBs, error map rows against the concealed count); no byte of a picture buffer is written twice in a picture, abort fill included, and an aborted picture counts exactly the MBs of which its fill wrote any byte as concealed; intact pictures match ffmpeg | err_*, reset_*, err_abort_fill_row, err_abort_fill_held, edge_abort_fill_row, edge_abort_fill_held, err_rec_slice_lost, edge_rec_slice_lost, err_rec_cover, random_state, top_ref_decerr, edge_ref_decerr, top_redundant, edge_redundant, err_rec_cqm, edge_rec_cqm, err_wd_zero_small, edge_wd_zero_small, err_abort_fenced, edge_rec_wr_err_long, edge_abort_count |
 | Seeded corruption campaign, I, P and IBBP streams | All 2,000 corruptions ran on the final RTL: every picture returned a status, no hang, no write outside the writing picture's own buffers, no bad compressed copy, and every picture from the next intact IDR matched ffmpeg; the RTL has changed since (known issue 11) | `make campaign`, err_campaign_sample in `make test` |
 | Hostile context beside an intact one (design-review finding 4) | The hostile pictures hold both engines for their budget while the intact EDs wait on full rings, and the intact pictures match ffmpeg without a watchdog flag | err_hostile_hold |
+| Register port and entropy decoder handshakes | Unmapped addresses answer SLVERR, read zero and change nothing, unnamed offsets read zero, a held write response keeps its code while the next write waits, and an ED whose done is held keeps its outputs and its watchdog still | regs, ed_done_wait |
 | Bound checkers | Bound in every top-level test, the L2 port checker and the proofs' assumption checks included | `make test` |
 | Formal proofs | Fence rule of the reference fetch on the shared L1, wait order and the 29-cycle dispatch bound, tags never reused in flight, the fence flags of both engines, progress over counted rows in the progress unit, write bounds of write-back (abort fill included), compressor burst addresses, status entries, record rings and ring registers, the Golomb-Rice step of the round trip, the engine's start on an idle fetch | `make formal` (in CI), `make formal-long` |
 | Entropy units | Model encoders written from the standard, record for record | test-cabac, test-cavlc |
@@ -148,7 +149,7 @@ Each line gives the issue and its measured figure or reason.
 6. Clock, whole builds: the edge build misses by -404.7 ps of netlist slack at c3ba6d6 (`make synth-edge`, 797,979 cells, TNS -336,629 ps, estimate after layout +2 ps), from -200.0 at aea3cab, its worst paths now in the CABAC residual parser from resid_read0_reg, which the overrun mend changed; this was not traced further. The full build was not synthesized on this RTL (it was ended by the out-of-memory killer three times before); it was last synthesized at a810d88, at -360.4 ps.
 7. Layout (`make pnr`): lv_cavlc ends with 2 and 6 router violations at register-file pins, lv_intra with 4, lv_deblock with 52 (3 shorts) after two attempts, none of them with a slack after detailed routing. lv_ed, lv_engine whole, lv_ref_fetch, lv_rec_rd, lv_iqit, lv_cabac, lv_mvd, lv_sched, lv_regs, lv_axi_fabric and the whole builds were not laid out. Those layouts used the former minimum output delay of +50 ps, under which output hold could not fail, so their hold figures do not cover the outputs.
 8. Equivalence (`make equiv-NAME`): see `doc/implementation.rst`, section 7. lv_intra gave no answer in 1,800 s twice, and the units whose RTL changed since their proof were not run again.
-9. Formal (`make formal`, `make formal-long`): F1-progress end to end (1,800 s, abc pdr to frame 19), the tile round trip F4-roundtrip (900 s after its harness took the coder's k stage), F3-comp and F3-comp-length stay undecided in `make formal-long`, and the progress rule is composed from proved steps and one argued step. F4-enc, F4-place, F4-row and F4-row-bmc have results only from before the coder's k stage, and their harness must be brought up to it. Of the four proof assumptions, the fetch being idle at picture start is proved only for its read IDs (Lobby-VDEC Test Plan, section 7.4).
+9. Formal (`make formal`, `make formal-long`): F1-progress end to end (1,800 s, abc pdr to frame 19), the tile round trip F4-roundtrip (900 s after its harness took the coder's k stage), F3-comp and F3-comp-length stay undecided in `make formal-long`, and the progress rule is composed from proved steps and one argued step. F4-enc, F4-place, F4-row and F4-row-bmc have results only from before the coder's k stage, and their harness must be brought up to it. Of the four proof assumptions, the fetch being idle at picture start is proved only for its read IDs (Lobby-VDEC Test Plan, section 7.4). The rule that each picture buffer byte is written at most once (F8, `make formal-long`) is bounded only: the tasks free in every input found no counterexample to depth 23 (compressed copy on) and 24 (off, and the edge build), which ends before the first fill write beside a written tile, and all covers of F8-once-reach stay unreached; only the narrowed F8-once-small (one MB, one luma tile row, depth 32) reaches that case, where it found the fault of the earlier fill and finds none now. Its simulation twin a_f8_once runs in every top-level test.
 10. Coverage (`make coverage` in `.ci/run` at 52dbbff, the current RTL): 99.4% of lines and 98.5% of branches, and 23 of 25 test-plan cover points. The two not hit cannot arise by the specification: an RWS lift on a fence (interface specification, section 8.6) and ERRF_WR_BOUNDS in a status entry (sections 5.1 and 9.1). Of the checkers' cover properties 45 of 49 are hit; c_done_wait (lv_ed_chk), c_bounds_flag (lv_pixel_chk), c_b_backpressure and c_slverr (lv_top_chk) are not. The listed misses are in `dv/coverage/known_misses`.
 11. Corruption campaign (`make campaign` on the RTL of 741aced, run in two parts into one folder): all 2,000 corruptions ran with every figure at its target. The checker assertion that failed in 2 of the 125 runs (seeds 400 to 415 and 480 to 495) was a wrong property; with it mended those two runs passed (0 assertion failures, 204 of 204 statuses, 40 of 40 pictures after the next intact IDR matching ffmpeg). The RTL has changed since (abort fill, record reader, scaling lists, descriptor copy, redundant slices, residual parser), and the campaign was not run again on it. The write and compressed-copy monitors have not been shown to fail on a planted fault.
 12. The L2 keeps six miss entries per bank, neither pooled nor sized from a 7,680-wide run. The 7,680-wide run (perf_ibbp_wide, `make perf` at aea3cab) spends 1.3 and 1.2 cycles per MB at the lanes' miss limit and 3.8 and 3.0 at the read port, but the occupancy of the L2 miss entries is not measured. No test measures how often a read to a set whose ways are all held is handed back to the fabric.
