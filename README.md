@@ -158,7 +158,7 @@ Each line gives the issue and its measured figure or reason.
 15. A picture whose record writes all fail ends RESULT_TIMEOUT only after the whole RE budget (err_axi_each), because the exhaustion rule of the interface specification, section 9.4, covers read errors only.
 16. Files past the 600-line split guideline (lines of logic): lv_l2_bank (1,092), lv_rc_decomp (722), lv_cavlc (673) and lv_ref_fetch (640). lv_engine and lv_vdec_core are past it with instance wiring.
 17. Tests that show less than their names suggest: at the top level a fence cannot arise inside an RWS-eligible pair, so throttling with a fenced partner is shown only in the l2 testbench; co-located pictures in the B tests keep one list setup across their slices; a CbCr fence fault that lets a read through one row early is caught only by the F1-lane proof; err_abort_parked never saw a miss entry shared by both ports.
-18. CI time: the requirement aims at 30 minutes, and CI is not near it. A clean clone of ed19479 ran `.ci/run` on this 8-core machine with nothing else running: lint and elaboration 82 s, `make test` 2,217 s (152 tests, each simulator run on one thread), the 30 coverage models all built after about 53 minutes, and 57 of 152 coverage runs had passed after 73 minutes while the mutants still ran; the run had not ended when this was written, so its total and the mutant and coverage figures of this RTL are not measured. The CI run of the previous landing took 5,836 s against 3,786 s for the same tree here, so a run here past 78 minutes can reach the 120-minute limit of a CI run. The work grew with the tests and monitors added since (write-once and fill monitors in every top-level test, ten new tests, a whole-design coverage model for regs); four monitor-only testbenches now share coverage models.
+18. CI time: the requirement aims at 30 minutes, and CI is not near it. A clean clone of ed19479 ran `.ci/run` on this 8-core machine with nothing else running: lint and elaboration 82 s, `make test` 2,217 s (152 tests, each simulator run on one thread), the 30 coverage models all built after about 53 minutes, the mutants (113 rows: 104 killed, 4 proved equivalent, 2 waived, 3 listed, 0 failures) and the 35 proofs (all passed) ended after 2,127 s on their own stage, and 75 of 152 coverage runs had passed after 75 minutes; the run had not ended when this was written, so its total and the coverage figures of this RTL are not measured. The CI run of the previous landing took 5,836 s against 3,786 s for the same tree here, so a run here past 78 minutes can reach the 120-minute limit of a CI run. The work grew with the tests and monitors added since (write-once and fill monitors in every top-level test, ten new tests, a whole-design coverage model for regs); four monitor-only testbenches now share coverage models.
 19. `make gls-edge` does not build with the current top-level testbench: its file list lacks the monitors added since the last netlist run (tb_layout_pkg, tb_fence_mon, tb_wr_hold, tb_write_once, tb_fill_mon), and the layout monitor reads engine progress through the RTL hierarchy, which a netlist need not keep. The netlist stream tests were not run on the current RTL.
 20. Output hold before layout (the PORT_HOLD line of every synthesis target, fast corner, ideal clocks, at c3ba6d6): every unit has outputs that miss the 50 ps hold requirement that the inputs of the next block assume, worst -18.8 ps (lv_writeback at c72f602; -18.2 ps in lv_inter at c3ba6d6), because a register can drive a port through one inverter; layout must add the delay, and no layout has been run with the new minimum output delay.
 21. Record reader weaknesses found by review and not covered by a test: a damaged header whose length fits its type is walked by that length. Cases on which the interface specification is silent and no test decides: whether an error record after the skipped records of a slice whose slice record failed covers, whether a skipped MB record moves the next expected MB, whether an all-zero word inside a picture fails the record checks, and whether an end-of-picture word that fails its own checks ends a cover at W*H. The covers of error records are exact while the error records between two concealment runs rise in address, which the entropy decoder's record order gives.
