@@ -150,7 +150,7 @@ Each line gives the issue and its measured figure or reason.
 7. Layout (`make pnr`): lv_cavlc ends with 2 and 6 router violations at register-file pins, lv_intra with 4, lv_deblock with 52 (3 shorts) after two attempts, none of them with a slack after detailed routing. lv_ed, lv_engine whole, lv_ref_fetch, lv_rec_rd, lv_iqit, lv_cabac, lv_mvd, lv_sched, lv_regs, lv_axi_fabric and the whole builds were not laid out. Those layouts used the former minimum output delay of +50 ps, under which output hold could not fail, so their hold figures do not cover the outputs.
 8. Equivalence (`make equiv-NAME`): see `doc/implementation.rst`, section 7. lv_intra gave no answer in 1,800 s twice, and the units whose RTL changed since their proof were not run again.
 9. Formal (`make formal`, `make formal-long`): F1-progress end to end (1,800 s, abc pdr to frame 19), the tile round trip F4-roundtrip (900 s after its harness took the coder's k stage), F3-comp and F3-comp-length stay undecided in `make formal-long`, and the progress rule is composed from proved steps and one argued step. F4-enc, F4-place, F4-row and F4-row-bmc have results only from before the coder's k stage, and their harness must be brought up to it. Of the four proof assumptions, the fetch being idle at picture start is proved only for its read IDs (Lobby-VDEC Test Plan, section 7.4). The rule that each picture buffer byte is written at most once (F8, `make formal-long`) is bounded only: the tasks free in every input found no counterexample to depth 23 (compressed copy on) and 24 (off, and the edge build), which ends before the first fill write beside a written tile, and all covers of F8-once-reach stay unreached; only the narrowed F8-once-small (one MB, one luma tile row, depth 32) reaches that case, where it found the fault of the earlier fill and finds none now. Its simulation twin a_f8_once runs in every top-level test.
-10. Coverage (`make coverage` in `.ci/run` at 52dbbff, the current RTL): 99.4% of lines and 98.5% of branches, and 23 of 25 test-plan cover points. The two not hit cannot arise by the specification: an RWS lift on a fence (interface specification, section 8.6) and ERRF_WR_BOUNDS in a status entry (sections 5.1 and 9.1). Of the checkers' cover properties 45 of 49 were hit at 52dbbff; the four missing ones are hit since by regs (c_slverr, c_b_backpressure), ed_done_wait (c_done_wait) and writeback_bounds (c_bounds_flag, but see known issue 23), each shown in a single-test coverage run, and the whole coverage run was not repeated on the current RTL. The listed misses are in `dv/coverage/known_misses`.
+10. Coverage (`make coverage` in `.ci/run` at ed19479, the current RTL, writeback_bounds left out as known issue 23): 99.4% of lines and 98.6% of branches, and 23 of 25 test-plan cover points (99.4%, 98.5% and 23 at 52dbbff). The two not hit cannot arise by the specification: an RWS lift on a fence (interface specification, section 8.6) and ERRF_WR_BOUNDS in a status entry (sections 5.1 and 9.1). Of the checkers' cover properties 45 of 49 were hit at 52dbbff; the four missing ones are hit since by regs (c_slverr, c_b_backpressure), ed_done_wait (c_done_wait) and writeback_bounds (c_bounds_flag, but see known issue 23), each shown in a single-test coverage run, and the whole coverage run was not repeated on the current RTL. The listed misses are in `dv/coverage/known_misses`.
 11. Corruption campaign (`make campaign` on the RTL of 741aced, run in two parts into one folder): all 2,000 corruptions ran with every figure at its target. The checker assertion that failed in 2 of the 125 runs (seeds 400 to 415 and 480 to 495) was a wrong property; with it mended those two runs passed (0 assertion failures, 204 of 204 statuses, 40 of 40 pictures after the next intact IDR matching ffmpeg). The RTL has changed since (abort fill, record reader, scaling lists, descriptor copy, redundant slices, residual parser), and the campaign was not run again on it. The write and compressed-copy monitors have not been shown to fail on a planted fault.
 12. The L2 keeps six miss entries per bank, neither pooled nor sized from a 7,680-wide run. The 7,680-wide run (perf_ibbp_wide, `make perf` at aea3cab) spends 1.3 and 1.2 cycles per MB at the lanes' miss limit and 3.8 and 3.0 at the read port, but the occupancy of the L2 miss entries is not measured. No test measures how often a read to a set whose ways are all held is handed back to the fabric.
 13. Deblocking under heavy tile back-pressure runs at 128.6 cycles per MB against 124.8 before its block store moved into RAM arrays (`make test-deblock` at 056ad90), because one output job runs at a time.
